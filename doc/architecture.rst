@@ -1,0 +1,383 @@
+Irbid-LDPC microarchitecture
+============================
+
+Irbid-LDPC decodes nonbinary LDPC codes over GF(64) and GF(256) with a layered mu-EMS decoder.
+A job's rows are processed in the order given by its code table, over P row pipelines that share one posterior store per decoding context.
+Each row pipeline fetches the posteriors of the row's columns, forms the extrinsic lists, runs a bubble check node, merges the new check messages back into the posteriors and writes them back.
+A column interlock in the scheduler makes the result equal to sequential layered decoding in the table's row order, whatever the timing, so the bit-accurate model in ``dv/model`` needs no timing to match decisions.
+
+This document fixes the arithmetic and the timing contract that the RTL and the model share.
+What is seen at the ports and registers is in the interface specification (``doc/interface.rst``).
+
+Builds
+------
+
+The build is chosen by a configuration package (``rtl/cfg``) and its file list (``rtl/irb_small.f``, ``rtl/irb_large.f``).
+The RTL is the same for both.
+
+==========================  ===============  =======================
+Parameter                   Small            Large
+==========================  ===============  =======================
+Fields                      GF(64)           GF(64), GF(256)
+Symbols N, max              192              384
+Check rows M, max           96               192
+Row weight, max (DC_MAX)    6                8
+Column weight, max          4                4
+Edges, max                  576              1,536
+Row pipelines (PIPES)       2                4
+Posterior banks             6                8
+Bank depth                  32               48
+==========================  ===============  =======================
+
+Fields and symbols
+------------------
+
+GF(64) uses the polynomial x^6 + x^4 + x^3 + x + 1 and GF(256) uses x^8 + x^4 + x^3 + x^2 + 1.
+These are the default (Conway) polynomials of the galois package, so the model uses ``galois.GF(2**m)`` unchanged.
+A symbol is an m-bit integer whose bit i is the coefficient of alpha^i, and addition is XOR.
+Code bit i of a symbol is bit i of that integer, and samples of a symbol arrive in the order i = 0 to m - 1.
+The constellation is BPSK with bit 1 sent as +1 and bit 0 as -1.
+
+Lists
+-----
+
+Every message is a list of at most n_m entries (symbol, value), a floor and a length.
+A symbol that is not listed has the floor value.
+Values are possibilities, so a larger value is more likely.
+All values are unsigned integers of VAL bits with a top value VMAX.
+
+=========  =====  ===========  =====  ======  ======
+Field      n_m    VAL bits     VMAX   T_row   m
+=========  =====  ===========  =====  ======  ======
+GF(64)     16     9            511    18      6
+GF(256)    24     10           1023   26      8
+=========  =====  ===========  =====  ======  ======
+
+GF(64) jobs use the same widths in both builds, so a GF(64) job decodes identically on the small and the large build.
+
+Every list leaves every unit *normalized*: its largest value is exactly VMAX.
+Normalizing a set of raw (possibly negative or wider) values with maximum ``top`` maps each value v to ``max(v - top + VMAX, 0)``, and the floor the same way.
+In RTL a list travels as ``irb_pkg::list_t``: ``NM_MAX`` entries, ``floor_val`` and ``len``.
+Entries at positions ``len`` and above are don't-care, and entry 0 is the first entry of the list.
+
+Two orders are used.
+The *value order* sorts by value, largest first, and breaks ties by the smaller symbol first.
+The posterior and the extrinsic list are held in value order.
+Check messages are held in the order in which the check node produced them, which is non-increasing in value except where the streaming rule below lets an entry arrive late.
+
+The mean of a list is ``(sum of the listed values + (q - len) * floor) >> log2(q)``, computed exactly in enough bits (no saturation).
+
+Channel lists (Algorithm 1 in integers)
+---------------------------------------
+
+Each symbol j of a job has m summed samples ``Y[i]`` (signed, 10 bits, saturated to -512..511), a receive count k (0 to 15) and a shortened flag, as written by irb_harq.
+A sample of value 32 stands for the BPSK amplitude 1.0 (``CHAN_AMP`` = A = 32).
+
+Hard decision
+  Bit i of the hard decision h is 1 when ``Y[i] > 0`` and 0 otherwise.
+
+Distances
+  With ``mag[i] = |Y[i]|``, the squared distance of the hard decision from the k-fold constellation point is
+  ``D_hd = sum over i of (mag[i] - k*A)^2``.
+  Flipping bit i adds ``cost[i] = 4*k*A*mag[i]``.
+  The distance of symbol x is ``d(x) = D_hd + sum of cost[i] over the bits i where x and h differ``.
+  This is m times the summed per-transmission squared distance of the k transmissions, less a term that is the same for every symbol, so the clipping distance is scaled as well.
+
+k-fold dmax and reciprocal
+  For count k the clipping distance is ``dmax_k = k^2 * dmax * A^2`` (dmax is the table's integer dmax, 40 or 70).
+  Its reciprocal is ``recip_k = floor((2^p - 1) * 2^24 / dmax_k)``, held in 17 bits, where p is the table's p (8 or 9).
+  irb_code computes both for k = 1 to 15 with a sequential divider when a table is loaded.
+
+Possibility
+  ``L(x) = ((dmax_k - min(d(x), dmax_k)) * recip_k) >> 24``, a value from 0 to 2^p - 1.
+
+Flip order
+  The bits are ranked by (cost, bit index), smallest first, so rank r names a bit.
+  A flip pattern is a set of ranks, and its *rank mask* is ``sum of 2^r``.
+  Patterns are ordered by (sum of costs, rank mask), smallest first.
+  The channel list is the first n_m + 1 patterns in that order: entries 0 to n_m - 1 are listed and pattern n_m gives the floor.
+  Entry e has the symbol ``h XOR (bits of pattern e)`` and the value ``L(symbol)``.
+  Pattern 0 is the empty pattern, so entry 0 is the hard decision.
+  The RTL enumerates patterns with a merge network (stage r merges the running list with itself plus bit r, ties to the entry without bit r, keeping n_m + 1 entries), which produces exactly this order.
+  The model sorts all q patterns with the same key.
+
+Normalization
+  The values are normalized so that entry 0 has VMAX: ``v = L(x) - L(h) + VMAX``, and the floor is normalized with the same offset.
+  The list length is n_m.
+
+Punctured symbol (k = 0, not shortened)
+  All-equal list: symbols 0 to n_m - 1 in order, every value VMAX, floor VMAX, length n_m.
+  Its hard decision is 0.
+
+Shortened symbol
+  Known zero: one entry (0, VMAX), floor 0, length 1.
+  Its hard decision is 0.
+
+VNU front: extrinsic, mu rule and permutation
+----------------------------------------------
+
+Inputs for one edge: the column's posterior P (or its channel list on the column's first touch in the job), the edge's old check message C (empty in the job's first iteration), the edge coefficient h and the table's offset c.
+An empty old message has length 0 and floor 0.
+
+1. Extrinsic floor ``ef_raw = P.floor - C.floor``.
+2. For each listed entry (x, p) of P, in P's order: ``e_raw(x) = max(p - C(x), ef_raw)``, where C(x) is C's listed value for x or C's floor.
+   Symbols listed only in C are not carried.
+3. Normalize with ``top`` = the largest ``e_raw``.
+   The normalized extrinsic E keeps P's symbols, P's length and the floor ``ef``.
+4. Sort E into value order.
+   This is the *full extrinsic*, which goes unpermuted to the pipeline's extrinsic FIFO for the VNU back.
+5. mu rule: ``mu = mean(E) - c`` (signed).
+   Entries with value below mu are dropped.
+   Entry 0 has VMAX, which is never below the mean, so at least one entry remains.
+   When mu is above every entry but the first, the list has one entry.
+6. Permute: every symbol x of the truncated list becomes ``h * x``.
+   The order of the entries does not change.
+   This *truncated permuted extrinsic* goes to the check node, with the floor ef.
+
+Check node: elementary check nodes (ECN)
+----------------------------------------
+
+An ECN combines two lists A and B into a list O whose symbol for a pair (i, j) is ``A.sym[i] XOR B.sym[j]``.
+
+Candidate value
+  ``s(i, j) = A.val[i] + B.val[j]`` and the output value of an accepted pair is ``max(s(i, j), A.val[0] + B.floor, A.floor + B.val[0]) - VMAX``.
+  The output floor is ``max(A.val[0] + B.floor, A.floor + B.val[0]) - VMAX``.
+  Inputs are normalized, so entry 0 of the output is always (A.sym[0] XOR B.sym[0], VMAX).
+
+Bubbles
+  Four bubbles walk four lines of the candidate matrix, which together cover rows 0 and 1 and columns 0 and 1 without overlap.
+
+  ======  =========  ========================
+  Bubble  Start      Advance after a pop
+  ======  =========  ========================
+  0       (0, 0)     (0, j) to (0, j + 1)
+  1       (1, 0)     (1, j) to (1, j + 1)
+  2       (2, 0)     (i, 0) to (i + 1, 0)
+  3       (2, 1)     (i, 1) to (i + 1, 1)
+  ======  =========  ========================
+
+Steps
+  An ECN runs exactly n_m + 2 steps per row, numbered 0 to n_m + 1.
+  At each step a bubble is a *candidate* when both of its entries A[i] and B[j] are visible at that step (see Streaming).
+  The candidate with the largest ``s(i, j)`` is popped, ties to the lower bubble number, and that bubble advances.
+  A step with no candidate pops nothing.
+  A popped pair whose output symbol has already been output in this row is dropped.
+  Otherwise it is output, as the next entry of O, until O holds n_m entries; later pops are dropped.
+  Duplicate removal is exact: every symbol output earlier in the row counts, including those of the last few steps, which the RTL forwards around its pipelined flag lookup.
+
+Streaming
+  Every ECN of a check node has a level.
+  The check node's own inputs have level -1 and are fully visible from step 0.
+  An ECN has level ``1 + max(level of its inputs)``, and its step t happens at global step ``level * ECN_LAG + t``.
+  An entry that its producer popped (and output) at global step g is visible to a consumer from global step ``g + ECN_VIS`` on.
+  ECN_LAG is 8 and ECN_VIS is 4.
+  A late entry is simply not a candidate yet, so a consumer's output can leave value order where a late entry had a larger sum than an entry popped before it.
+
+Check node: forward-backward network and scaling
+------------------------------------------------
+
+A row of weight d_c (3 to DC_MAX) has inputs U_0 to U_{d_c-1}, the truncated permuted extrinsics of its lanes.
+The forward, backward and merge ECNs are, with A the first argument:
+
+* forward ``F_1 = ECN(U_0, U_1)`` and ``F_k = ECN(F_{k-1}, U_k)`` for k = 2 to d_c - 2,
+* backward ``B_{d_c-2} = ECN(U_{d_c-1}, U_{d_c-2})`` and ``B_k = ECN(B_{k+1}, U_k)`` for k = d_c - 3 down to 1,
+* outputs ``O_0 = B_1``, ``O_{d_c-1} = F_{d_c-2}`` and ``O_k = ECN(F_{k-1}, B_{k+1})`` for k = 1 to d_c - 2, where ``F_0 = U_0`` and ``B_{d_c-1} = U_{d_c-1}``.
+
+That is 3(d_c - 2) ECNs at levels 0 to d_c - 3.
+For d_c = 3 the outputs are ``O_0 = ECN(U_2, U_1)``, ``O_2 = ECN(U_0, U_1)`` and ``O_1 = ECN(U_0, U_2)``.
+
+Each output entry and floor is scaled in 1/32 steps with the table's scale s (29 by default): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
+The scaled output keeps the ECN's entry order.
+
+VNU back: posterior merge
+-------------------------
+
+Inputs for one edge: the full extrinsic E from the FIFO (unpermuted, value order), the check node's output O for the lane and the edge's h^-1.
+
+1. New message ``N``: every symbol y of O becomes ``h^-1 * y``, order and values kept.
+   N is written to the edge memory as the edge's next old message.
+2. The union of the symbols of E and N gives raw values ``E(x) + N(x)``, where a symbol not listed in a list takes that list's floor.
+   The raw floor is ``E.floor + N.floor``.
+3. The union is sorted into value order and its first n_m entries are kept (fewer if the union is smaller).
+4. The result is normalized with the first entry's value as ``top``.
+   This is the new posterior.
+5. The decision is the first entry's symbol, or 0 when the normalized floor is VMAX (every symbol then ties).
+
+Layered decoding, stop rule and status
+--------------------------------------
+
+The decision store of a job starts with the channel hard decisions.
+Rows are processed in the table's row order, iteration after iteration.
+When a row writes back, its columns' new decisions replace theirs in the decision store, and the row is *satisfied* when ``sum over its edges of h * decision(column) = 0``.
+The row *changed* when any of its columns' decision differs from the value in the store before the write.
+
+A per-context run counter is cleared when a row is unsatisfied or changed and incremented otherwise.
+The job converges at the write-back that brings the counter to M.
+Rows issued after that row are discarded at their write-back: they write neither posterior, message nor decision.
+The decisions then satisfy every row.
+
+Without convergence the job stops after its maximum number of iterations, or at the deadline (see Scheduler).
+After the last write-back, a syndrome pass over all M rows gives the final syndrome weight (the number of unsatisfied rows).
+Converged is reported only with weight 0.
+Iterations used is the iteration in which the converging row wrote back, counting from 1, or the number of iterations run.
+
+Row timing
+----------
+
+Every stage of a row pipeline takes a new row every T_row = n_m + 2 cycles and has a fixed latency.
+The latencies depend on the field and on the table's largest row weight dc_max, never on data, and every row of a job has the same latency L_row.
+A row issued in cycle t writes back (its posterior reaches its bank's write buffer and its busy bits clear) in cycle t + L_row.
+
+==================  ====================================  ================
+Stage               Latency, cycles                        Unit
+==================  ====================================  ================
+Fetch               FETCH_LAT = 12                         pipeline
+VNU front           n_m + 12                               irb_vnu_front
+Check node          8 (dc_max - 3) + n_m + 12              irb_cnu
+VNU back            n_m + 10                               irb_vnu_back
+Write               WRITE_LAT = 2                          pipeline
+==================  ====================================  ================
+
+``L_row = 3 n_m + 48 + 8 (dc_max - 3)``, given by ``irb_pkg::l_row_of``.
+A unit that is faster pads to its latency, because the planner and the model count on it.
+
+=========  ==========  ======  =====  ==============
+Field      dc_max      T_row   L_row  L_row budget
+=========  ==========  ======  =====  ==============
+GF(64)     4           18      104    110
+GF(64)     6           18      120
+GF(64)     8           18      136    150
+GF(256)    4           26      128    150
+GF(256)    8           26      160    200
+=========  ==========  ======  =====  ==============
+
+Scheduler
+---------
+
+Row binding
+  The row at position i of the order (0 to M - 1) runs on pipeline ``(i + o) mod P`` for the job's whole life, where the offset o is the pipeline that was free first when the job started.
+  The pipeline's edge memory keeps that row's messages.
+
+Issue rule
+  Rows issue strictly in order, iteration after iteration, at most one per cycle.
+  A row may issue in cycle t when its pipeline issued its previous row at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
+  It issues in the first such cycle.
+  Busy bits per context and column are set at issue and cleared at write-back.
+
+Iteration cost
+  ``I_t`` is the issue cycle of the first row of iteration t.
+  The cost of iteration t is ``I_{t+1} - I_t``.
+  The last write-back of iteration t, ``W_t``, is the issue cycle of its last row plus L_row.
+  The issue rule does not depend on data, so the costs depend only on the table, P, o and L_row.
+
+Planner
+  The planner runs the issue rule in virtual time one iteration ahead and knows W for the next iteration before it starts.
+  An assertion compares the issued cost with the plan at every iteration boundary.
+
+Deadline
+  Before iteration t starts, it starts only if the planned ``W_t`` is no later than the job's deadline, compared modulo 2^32 on the timestamp counter.
+  A deadline of zero means none.
+  A job whose first iteration does not fit completes with zero iterations, the deadline-cut status and the channel hard decisions.
+
+Unit contracts
+--------------
+
+Each unit below has one clock ``i_clk`` and a synchronous active-low reset ``i_rst_n``.
+Latencies count from the cycle in which ``i_valid`` is high to the cycle in which ``o_valid`` is high.
+
+irb_gf_mul
+~~~~~~~~~~
+
+A pipelined multiplier in the job's field with latency ``GF_MUL_LAT`` = 2.
+
+===========  =====  ===========  =======================================
+Port         Dir    Type         Meaning
+===========  =====  ===========  =======================================
+i_clk        in     logic
+i_field      in     field_e      field of the operands
+i_a, i_b     in     sym_t        operands (upper bits zero for GF(64))
+o_p          out    sym_t        product, two cycles later
+===========  =====  ===========  =======================================
+
+irb_chan
+~~~~~~~~
+
+One lane's channel list generator.
+It accepts a symbol at most every T_row cycles and answers ``CHAN_LAT = n_m + 20`` cycles later.
+
+===========  =====  ===============  ==============================================
+Port         Dir    Type             Meaning
+===========  =====  ===============  ==============================================
+i_valid      in     logic            start a symbol
+i_field      in     field_e
+i_samples    in     sym_samples_t    sums, count and shortened flag
+i_par        in     chan_par_t       dmax_k and recip_k for the symbol's count
+o_valid      out    logic
+o_list       out    list_t           normalized channel list
+o_hd         out    sym_t            hard decision
+===========  =====  ===============  ==============================================
+
+irb_vnu_front
+~~~~~~~~~~~~~
+
+One lane of the VNU front, latency n_m + 12, a new edge every T_row cycles.
+
+===========  =====  ===========  ==============================================
+Port         Dir    Type         Meaning
+===========  =====  ===========  ==============================================
+i_valid      in     logic        an edge enters
+i_field      in     field_e
+i_post       in     list_t       posterior, or channel list on first touch
+i_old        in     list_t       old check message (empty in iteration 1)
+i_h          in     sym_t        edge coefficient
+i_offset     in     offset_t     mu offset c
+o_valid      out    logic
+o_trunc      out    list_t       truncated permuted extrinsic, to the CNU
+o_ext        out    list_t       full extrinsic, unpermuted, to the FIFO
+===========  =====  ===========  ==============================================
+
+irb_cnu
+~~~~~~~
+
+The check node of one pipeline, latency ``cnu_lat_of(field, dc_max)``, a new row every T_row cycles.
+``i_dc_max`` is the table's largest row weight and stays constant during a job.
+
+===========  =====  =======================  ==================================
+Port         Dir    Type                     Meaning
+===========  =====  =======================  ==================================
+i_valid      in     logic                    a row enters
+i_field      in     field_e
+i_dc         in     dc_t                     row weight, 3 to DC_MAX
+i_dc_max     in     dc_t                     table's largest row weight
+i_scale      in     scale_t                  s of the s/32 scaling
+i_lists      in     list_t [DC_MAX]          U_0 to U_{d_c-1} on lanes 0 up
+o_valid      out    logic
+o_lists      out    list_t [DC_MAX]          scaled O_0 to O_{d_c-1}
+===========  =====  =======================  ==================================
+
+irb_vnu_back
+~~~~~~~~~~~~
+
+One lane of the VNU back, latency n_m + 10, a new edge every T_row cycles.
+
+===========  =====  ===========  ==============================================
+Port         Dir    Type         Meaning
+===========  =====  ===========  ==============================================
+i_valid      in     logic
+i_field      in     field_e
+i_ext        in     list_t       full extrinsic from the FIFO
+i_msg        in     list_t       check node output for the lane
+i_hinv       in     sym_t        inverse edge coefficient
+o_valid      out    logic
+o_post       out    list_t       new posterior
+o_msg        out    list_t       new message, unpermuted, for the edge memory
+o_dec        out    sym_t        decision
+===========  =====  ===========  ==============================================
+
+RAM wrappers
+~~~~~~~~~~~~
+
+``irb_ram_sp`` is a single-port RAM with a fixed read latency of ``RD_LAT`` = 2 and a write buffer of ``WBUF_DEPTH`` entries that drains on cycles without a read and forwards to reads of the same address.
+Reads always win the port.
+An assertion fails when the write buffer overflows.
+Arrays over 4,096 bits map onto the ASAP7 fakeram macros, and smaller ones onto flip-flops.

@@ -1,0 +1,172 @@
+// Shared types, widths and timing constants of the decoder and its periphery
+package irb_pkg;
+
+  import irb_cfg_pkg::*;
+  export irb_cfg_pkg::*;
+
+  // Fields
+  typedef enum logic {
+    FIELD_GF64  = 1'b0,
+    FIELD_GF256 = 1'b1
+  } field_e;
+
+  localparam int unsigned SYM_W = GF256_EN ? 8 : 6;
+  localparam int unsigned VAL_W = GF256_EN ? 10 : 9;
+  localparam int unsigned NM_MAX = GF256_EN ? 24 : 16;
+  localparam int unsigned LEN_W = $clog2(NM_MAX + 1);
+
+  localparam int unsigned NM_GF64 = 16;
+  localparam int unsigned NM_GF256 = 24;
+  localparam int unsigned VMAX_GF64 = 511;
+  localparam int unsigned VMAX_GF256 = 1023;
+  localparam int unsigned MBITS_GF64 = 6;
+  localparam int unsigned MBITS_GF256 = 8;
+
+  // Widths
+  localparam int unsigned COL_W = $clog2(N_MAX);
+  localparam int unsigned ROW_W = $clog2(M_MAX);
+  localparam int unsigned LANE_W = $clog2(DC_MAX);
+  localparam int unsigned DC_W = $clog2(DC_MAX + 1);
+  localparam int unsigned BANK_W = $clog2(DC_MAX);
+  localparam int unsigned ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned PIPE_W = (PIPES > 1) ? $clog2(PIPES) : 1;
+  localparam int unsigned ITER_W = 6;
+  localparam int unsigned TS_W = 32;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned CTX_W = 1;
+
+  // Samples, sums and channel arithmetic
+  localparam int unsigned SAMPLE_W = 8;
+  localparam int unsigned SUM_W = 10;
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned COUNT_MAX = 15;
+  localparam int unsigned CHAN_AMP = 32;
+  localparam int unsigned DIST_W = 25;
+  localparam int unsigned RECIP_W = 17;
+  localparam int unsigned RECIP_FRAC = 24;
+  localparam int unsigned PBITS_W = 4;
+  localparam int unsigned DMAX_W = 8;
+
+  // Check node parameters
+  localparam int unsigned SCALE_W = 6;
+  localparam int unsigned SCALE_FRAC = 5;
+  localparam int unsigned OFFSET_W = 8;
+
+  // Row pipeline timing, in cycles
+  localparam int unsigned ECN_LAG = 8;
+  localparam int unsigned ECN_VIS = 4;
+  localparam int unsigned FETCH_LAT = 12;
+  localparam int unsigned VNU_FRONT_EXTRA = 12;
+  localparam int unsigned CNU_EXTRA = 12;
+  localparam int unsigned VNU_BACK_EXTRA = 10;
+  localparam int unsigned WRITE_LAT = 2;
+  localparam int unsigned DC_MIN = 3;
+  localparam int unsigned LROW_W = 8;
+
+  typedef logic [SYM_W-1:0] sym_t;
+  typedef logic [VAL_W-1:0] val_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [COL_W-1:0] col_t;
+  typedef logic [ROW_W-1:0] row_idx_t;
+  typedef logic [DC_W-1:0] dc_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [PIPE_W-1:0] pipe_t;
+  typedef logic [ITER_W-1:0] iter_t;
+  typedef logic [TS_W-1:0] ts_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [CTX_W-1:0] ctx_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [DIST_W-1:0] dist_t;
+  typedef logic [RECIP_W-1:0] recip_t;
+  typedef logic [SCALE_W-1:0] scale_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [LROW_W-1:0] lrow_t;
+
+  // One list entry and a whole message: NM_MAX entries, a floor and a length
+  typedef struct packed {
+    sym_t sym;
+    val_t val;
+  } entry_t;
+
+  typedef struct packed {
+    entry_t [NM_MAX-1:0] entry;
+    val_t floor_val;
+    len_t len;
+  } list_t;
+
+  localparam int unsigned LIST_W = $bits(list_t);
+
+  // One edge of a row in a code table
+  typedef struct packed {
+    bank_t bank;
+    addr_t addr;
+    sym_t h;
+    sym_t hinv;
+  } edge_t;
+
+  typedef struct packed {
+    row_idx_t row;
+    dc_t dc;
+    edge_t [DC_MAX-1:0] edges;
+  } row_t;
+
+  // Per-code decoding parameters, fixed for a job
+  typedef struct packed {
+    field_e field;
+    logic [COL_W:0] n;
+    logic [COL_W:0] k;
+    logic [ROW_W:0] m;
+    dc_t dc_max;
+    offset_t offset;
+    scale_t scale;
+  } code_par_t;
+
+  // Channel evaluation constants for one receive count
+  typedef struct packed {
+    dist_t dmax;
+    recip_t recip;
+  } chan_par_t;
+
+  // Combined samples of one symbol
+  typedef struct packed {
+    sum_t [MBITS_GF256-1:0] sum;
+    count_t count;
+    logic shortened;
+  } sym_samples_t;
+
+  function automatic int unsigned nm_of(field_e field);
+    return (field == FIELD_GF256) ? NM_GF256 : NM_GF64;
+  endfunction
+
+  function automatic int unsigned vmax_of(field_e field);
+    return (field == FIELD_GF256) ? VMAX_GF256 : VMAX_GF64;
+  endfunction
+
+  function automatic int unsigned mbits_of(field_e field);
+    return (field == FIELD_GF256) ? MBITS_GF256 : MBITS_GF64;
+  endfunction
+
+  function automatic int unsigned t_row_of(field_e field);
+    return nm_of(field) + 2;
+  endfunction
+
+  function automatic int unsigned vnu_front_lat_of(field_e field);
+    return nm_of(field) + VNU_FRONT_EXTRA;
+  endfunction
+
+  function automatic int unsigned cnu_lat_of(field_e field, int unsigned dc_max);
+    return ECN_LAG * (dc_max - DC_MIN) + nm_of(field) + CNU_EXTRA;
+  endfunction
+
+  function automatic int unsigned vnu_back_lat_of(field_e field);
+    return nm_of(field) + VNU_BACK_EXTRA;
+  endfunction
+
+  function automatic int unsigned l_row_of(field_e field, int unsigned dc_max);
+    return FETCH_LAT + vnu_front_lat_of(field) + cnu_lat_of(field, dc_max) +
+        vnu_back_lat_of(field) + WRITE_LAT;
+  endfunction
+
+endpackage
