@@ -381,3 +381,53 @@ RAM wrappers
 Reads always win the port.
 An assertion fails when the write buffer overflows.
 Arrays over 4,096 bits map onto the ASAP7 fakeram macros, and smaller ones onto flip-flops.
+
+Encoding
+--------
+
+Columns 0 to K - 1 are information symbols and column K + r is the parity symbol of staircase position r (r = 0 to M - 1), where the table's natural row index is the staircase position.
+Row r contains parity column K + r, and row r + 1 contains it too when r < M - 1.
+With ``s_r`` the sum of h * c over the information edges of row r and ``g_r``, ``f_r`` the coefficients of columns K + r - 1 and K + r in row r:
+``p_0 = s_0 * f_0^-1`` and ``p_r = (s_r + g_r * p_{r-1}) * f_r^-1``.
+
+Rate matching
+-------------
+
+Rate matching works on whole symbols.
+A job gives the shortening S (0 to K - 1), the number of punctured parity symbols Pn (0 to M - 1), the redundancy version rv (0 to 3) and the number of transmitted symbols E (1 or more).
+
+* The shortened symbols are the last S information columns, K - S to K - 1. They are zero and are not sent.
+* The punctured symbols are the last Pn parity columns, N - Pn to N - 1. They are never sent.
+* The circular buffer is columns 0 to K - S - 1 followed by columns K to N - Pn - 1, so its length is ``Ncb = K - S + M - Pn``.
+* Redundancy version rv starts at ``start = floor(rv * Ncb / 4)``, and transmitted symbol t (0 to E - 1) is buffer entry ``(start + t) mod Ncb``. When E exceeds Ncb the transmission wraps, which repeats symbols.
+* Each transmitted symbol gives m bits, bit 0 first, so the output has E * m bits, packed into bytes least significant bit first.
+
+De-rate-matching takes E * m signed 8-bit samples in the same order.
+Sample t * m + i adds to sum i of the symbol that transmitted symbol t carries, and every transmitted symbol adds 1 to its receive count.
+When the job combines with a stored HARQ process, the sums and counts start from the process's record, otherwise from zero.
+Sums saturate to -512 and 511 after every addition and counts saturate at 15.
+A shortened symbol is flagged as shortened, and a symbol with count 0 is treated as punctured.
+The HARQ process record of a symbol is 64 bits for GF(64) (sum i in bits 10i + 9 to 10i, the count in bits 63 to 60) and 128 bits for GF(256) (sums in bits 79 to 0, the count in bits 83 to 80, the rest zero).
+
+Code table image
+----------------
+
+A code table image is a sequence of 32-bit little-endian words.
+Fields not named are zero.
+
+==========  =================================================================
+Word        Contents
+==========  =================================================================
+0           magic 0x31425249 ("IRB1")
+1           [0] field (0 GF(64), 1 GF(256)), [11:8] p, [23:16] dmax
+2           [15:0] N, [31:16] K
+3           [15:0] M, [19:16] dc_max, [23:20] largest column weight
+4           [7:0] offset c, [13:8] scale s
+5           [15:0] number of words in the image
+6, 7        zero
+8 to 8+N-1  column j: [7:0] bank, [15:8] address in the bank
+then        M row records in the host's row order
+==========  =================================================================
+
+A row record is one header word (``[15:0]`` natural row index, ``[19:16]`` row weight d_c) followed by d_c edge words (``[15:0]`` column, ``[23:16]`` h, ``[31:24]`` h^-1).
+The image is padded with zero words to a multiple of four words.
