@@ -87,6 +87,7 @@ k-fold dmax and reciprocal
   For count k the clipping distance is ``dmax_k = k^2 * dmax * A^2`` (dmax is the table's integer dmax, 40 or 70).
   Its reciprocal is ``recip_k = floor((2^p - 1) * 2^24 / dmax_k)``, held in 17 bits, where p is the table's p (8 or 9).
   irb_code computes both for k = 1 to 15 with a sequential divider when a table is loaded.
+  The loader accepts p from 1 to the field's VAL bits and dmax from 1 to 145 with ``2^p - 1 < 8 * dmax``, which keeps ``recip_1`` within 17 bits and ``dmax_15`` within the 25-bit distance.
 
 Possibility
   ``L(x) = ((dmax_k - min(d(x), dmax_k)) * recip_k) >> 24``, a value from 0 to 2^p - 1.
@@ -260,9 +261,17 @@ Row binding
 
 Issue rule
   Rows issue strictly in order, iteration after iteration, at most one per cycle.
-  A row may issue in cycle t when its pipeline issued its previous row at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
+  A row may issue in cycle t when its pipeline issued its previous row at t - T_row or earlier (the T_row of that previous row) and every column of the row has had its previous writer's write-back at or before t.
   It issues in the first such cycle.
   Busy bits per context and column are set at issue and cleared at write-back.
+
+Channel list preparation
+  A column's channel list is needed only at its first touch, but the generator (CHAN_LAT = n_m + 20) is too slow to start at issue.
+  The scheduler therefore announces every row of a job's first iteration ahead of its issue (a *prepare* event, at most one per cycle, in row order).
+  Row i (i of 2P or more) is announced in the cycle in which row i - 2P issues.
+  At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators, and the lists wait in a two-row queue per lane until the row is fetched.
+  Row j below 2P is announced ``(j div P) * T_row + (j mod P)`` cycles after the job starts, so the first row of a job issues ``START_LAT = n_m + 16`` cycles after the job starts (the table read, the sample read and the generator take n_m + 27 cycles, and the fetch needs the list 11 cycles after issue).
+  The planner's cycle 0 is that first issue.
 
 Iteration cost
   ``I_t`` is the issue cycle of the first row of iteration t.
@@ -273,6 +282,12 @@ Iteration cost
 Planner
   The planner runs the issue rule in virtual time one iteration ahead and knows W for the next iteration before it starts.
   An assertion compares the issued cost with the plan at every iteration boundary.
+
+Row latency at a job switch
+  When a job issues rows while rows of the other context with a larger L_row are still in flight, its rows take that larger L_row and wait inside the pipeline behind them, so no stage sees rows out of order.
+  The job keeps the larger L_row up to its first iteration boundary after the other context's last write-back.
+  The first row after that boundary issues no earlier than the cycle that puts its write-back after the job's previous row, and later rows use the job's own L_row.
+  The planner applies the same rule.
 
 Deadline
   Before iteration t starts, it starts only if the planned ``W_t`` is no later than the job's deadline, compared modulo 2^32 on the timestamp counter.
