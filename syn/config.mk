@@ -1,0 +1,20 @@
+# OpenROAD flow configuration for one top of one build; syn/flow.sh sets DESIGN_NAME, BUILD and PROJECT_ROOT
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BUILD)
+export VERILOG_FILES = $(shell sed 's|^|$(PROJECT_ROOT)/|' $(PROJECT_ROOT)/rtl/irb_$(BUILD).f)
+export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D SYNTHESIS
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export SKIP_LAST_GASP ?= 1

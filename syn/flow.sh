@@ -1,0 +1,15 @@
+#!/usr/bin/env bash
+# Runs the OpenROAD flow on one top of one build: syn/flow.sh TOP BUILD [flow target]
+set -euo pipefail
+top=$1
+build=$2
+target=${3:-finish}
+root=$(cd "$(dirname "$0")/.." && pwd)
+[ -n "${FLOW_HOME:-}" ] || { echo "flow: FLOW_HOME is not set" >&2; exit 1; }
+work="$root/build/flow/${top}_${build}"
+mkdir -p "$work"
+cd "$work"
+export TMPDIR=/tmp
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  DESIGN_NAME="$top" BUILD="$build" PROJECT_ROOT="$root" \
+  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" "$target"
