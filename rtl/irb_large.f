@@ -1,2 +1,12 @@
 rtl/cfg/irb_cfg_large_pkg.sv
 rtl/irb_pkg.sv
+rtl/irb_gf_mul.sv
+rtl/irb_list_sorter.sv
+rtl/irb_vnu_front.sv
+rtl/irb_vnu_back.sv
+rtl/irb_cnu_scale.sv
+rtl/irb_ecn.sv
+rtl/irb_cnu.sv
+rtl/irb_planner.sv
+rtl/irb_sched.sv
+rtl/irb_dec.sv

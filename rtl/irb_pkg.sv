@@ -62,6 +62,13 @@ package irb_pkg;
   localparam int unsigned WRITE_LAT = 2;
   localparam int unsigned DC_MIN = 3;
   localparam int unsigned LROW_W = 8;
+  localparam int unsigned FETCH_READ_OFS = FETCH_LAT - 4;
+  localparam int unsigned CHAN_EXTRA = 20;
+  localparam int unsigned START_EXTRA = 16;
+
+  // Rows of one pipeline, which share its edge memory
+  localparam int unsigned PIPE_ROWS = (M_MAX + PIPES - 1) / PIPES;
+  localparam int unsigned PROW_W = $clog2(PIPE_ROWS);
 
   typedef logic [SYM_W-1:0] sym_t;
   typedef logic [VAL_W-1:0] val_t;
@@ -83,6 +90,7 @@ package irb_pkg;
   typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [LROW_W-1:0] lrow_t;
+  typedef logic [PROW_W-1:0] prow_t;
 
   // One list entry and a whole message: NM_MAX entries, a floor and a length
   typedef struct packed {
@@ -146,6 +154,14 @@ package irb_pkg;
 
   function automatic int unsigned mbits_of(field_e field);
     return (field == FIELD_GF256) ? MBITS_GF256 : MBITS_GF64;
+  endfunction
+
+  function automatic int unsigned chan_lat_of(field_e field);
+    return nm_of(field) + CHAN_EXTRA;
+  endfunction
+
+  function automatic int unsigned start_lat_of(field_e field);
+    return nm_of(field) + START_EXTRA;
   endfunction
 
   function automatic int unsigned t_row_of(field_e field);

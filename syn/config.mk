@@ -1,7 +1,8 @@
 # OpenROAD flow configuration for one top of one build; syn/flow.sh sets DESIGN_NAME, BUILD and PROJECT_ROOT
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BUILD)
-export VERILOG_FILES = $(shell sed 's|^|$(PROJECT_ROOT)/|' $(PROJECT_ROOT)/rtl/irb_$(BUILD).f)
+FILE_LIST ?= $(PROJECT_ROOT)/rtl/irb_$(BUILD).f
+export VERILOG_FILES = $(shell grep -v "^rtl/models/" $(FILE_LIST) | sed "s|^|$(PROJECT_ROOT)/|")
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -10,7 +10,7 @@ fail=0
 for build in "${builds[@]}"; do
   while read -r top; do
     case "$top" in ''|'#'*) continue ;; esac
-    if ! verilator --lint-only -Wall syn/lint_waivers.vlt -f "rtl/irb_${build}.f" --top-module "$top"; then
+    if ! verilator --lint-only --quiet -Wall syn/lint_waivers.vlt -f "rtl/irb_${build}.f" --top-module "$top"; then
       echo "lint: verilator failed on $top ($build)" >&2
       fail=1
     fi
