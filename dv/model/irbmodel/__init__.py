@@ -1,0 +1,1 @@
+"""Bit-accurate transaction-level model of the Irbid-LDPC codec."""

@@ -1,0 +1,27 @@
+"""Per-field constants of the decoder."""
+
+NM = {64: 16, 256: 24}
+VMAX = {64: 511, 256: 1023}
+VAL_BITS = {64: 9, 256: 10}
+MBITS = {64: 6, 256: 8}
+T_ROW = {64: 18, 256: 26}
+
+ECN_LAG = 8
+ECN_VIS = 4
+CHAN_AMP = 32
+
+# Channel sample widths
+SAMPLE_MIN = -128
+SAMPLE_MAX = 127
+SUM_MIN = -512
+SUM_MAX = 511
+SUM_BITS = 10
+COUNT_MAX = 15
+
+RECIP_FRAC = 24
+RECIP_BITS = 17
+SCALE_FRAC = 5
+
+
+def l_row(q, dc_max):
+    return 3 * NM[q] + 48 + 8 * (dc_max - 3)

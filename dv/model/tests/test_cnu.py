@@ -1,0 +1,88 @@
+# Check node against exact max-sum where the list rules make it exact
+import galois
+import numpy as np
+import pytest
+
+from irbmodel.cnu import cnu, cnu_unscaled
+from irbmodel.lists import Msg
+
+VMAX = {64: 511, 256: 1023}
+
+
+def max_sum(vectors, q):
+    """Max-plus combination over field addition, normalized by VMAX per step."""
+    field_class = galois.GF(q)
+    elements = field_class.elements
+    table = np.asarray(np.add.outer(elements, elements), dtype=int)
+    result = np.asarray(vectors[0])
+    for vector in vectors[1:]:
+        vector = np.asarray(vector)
+        combined = np.full(q, -10 ** 9)
+        for x in range(q):
+            np.maximum.at(combined, table[x], result[x] + vector)
+        result = combined - VMAX[q]
+    return result
+
+
+def scaled(vector, q, scale):
+    vmax = VMAX[q]
+    return [vmax - (((vmax - int(v)) * scale) >> 5) for v in vector]
+
+
+def short_list(rng, q, length):
+    vmax = VMAX[q]
+    symbols = rng.choice(q, length, replace=False)
+    values = [vmax] + sorted(rng.integers(vmax // 2, vmax + 1, length - 1).tolist(), reverse=True)
+    floor = int(rng.integers(0, min(values) + 1))
+    return Msg([(int(s), int(v)) for s, v in zip(symbols, values)], floor)
+
+
+@pytest.mark.parametrize("q", [64, 256])
+def test_dc3_short_lists_exact(q):
+    # Lists of at most two entries: the four bubbles and n_m + 2 steps reach every pair
+    rng = np.random.default_rng(300 + q)
+    for trial in range(60):
+        lists = [short_list(rng, q, int(rng.integers(1, 3))) for _ in range(3)]
+        scale = [29, 32, 16, 0][trial % 4]
+        outs = cnu(lists, q, scale)
+        for k in range(3):
+            others = [lists[i].vector(q) for i in range(3) if i != k]
+            expected = scaled(max_sum(others, q), q, scale)
+            assert outs[k].vector(q) == expected
+
+
+@pytest.mark.parametrize("dc", [4, 5, 6, 8])
+def test_one_entry_lists_exact(dc):
+    rng = np.random.default_rng(dc)
+    q = 64
+    for _ in range(10):
+        lists = [short_list(rng, q, 1) for _ in range(dc)]
+        outs = cnu(lists, q, 29)
+        for k in range(dc):
+            others = [lists[i].vector(q) for i in range(dc) if i != k]
+            assert outs[k].vector(q) == scaled(max_sum(others, q), q, 29)
+            assert len(outs[k]) == 1
+
+
+def test_levels():
+    lists = [Msg([(i, 511)], 0) for i in range(5)]
+    assert [node.level for node in cnu_unscaled(lists, 64)] == [2, 2, 1, 2, 2]
+    lists = [Msg([(i, 511)], 0) for i in range(3)]
+    assert [node.level for node in cnu_unscaled(lists, 64)] == [0, 0, 0]
+
+
+def test_dc3_wiring():
+    # O_0 = ECN(U_2, U_1), O_2 = ECN(U_0, U_1), O_1 = ECN(U_0, U_2): first output symbol shows the pairing
+    lists = [Msg([(1, 511), (2, 500)], 0), Msg([(4, 511), (8, 500)], 0), Msg([(16, 511), (32, 500)], 0)]
+    nodes = cnu_unscaled(lists, 64)
+    assert nodes[0].msg.entries[:2] == [(20, 511), (24, 500)]
+    assert nodes[2].msg.entries[:2] == [(5, 511), (9, 500)]
+    assert nodes[1].msg.entries[:2] == [(17, 511), (33, 500)]
+
+
+def test_scaling_hand_worked():
+    lists = [Msg([(0, 511), (1, 411)], 11)] + [Msg([(0, 511)], 11)] * 2
+    outs = cnu(lists, 64, 29)
+    # (511 - 411) * 29 >> 5 = 90, and the floor (500 * 29) >> 5 = 453
+    assert outs[1].entries == [(0, 511), (1, 421)]
+    assert outs[1].floor == 511 - 453
