@@ -10,3 +10,10 @@ rtl/irb_cnu.sv
 rtl/irb_planner.sv
 rtl/irb_sched.sv
 rtl/irb_dec.sv
+rtl/irb_ram_ff.sv
+rtl/irb_dma_pkg.sv
+rtl/irb_dma_fifo.sv
+rtl/irb_dma_rd.sv
+rtl/irb_dma_wr_queue.sv
+rtl/irb_dma_wr.sv
+rtl/irb_dma.sv

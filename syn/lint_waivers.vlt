@@ -4,3 +4,5 @@ lint_off -rule DECLFILENAME -file "*rtl/cfg/irb_cfg_*_pkg.sv"
 // Package constants serve units that a given top may not instantiate
 lint_off -rule UNUSEDPARAM -file "*rtl/irb_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/cfg/irb_cfg_*_pkg.sv"
+// DMA constants serve engines that a given top may not instantiate
+lint_off -rule UNUSEDPARAM -file "*rtl/irb_dma_pkg.sv"
