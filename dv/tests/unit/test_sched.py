@@ -1,0 +1,462 @@
+# irb_sched against the planner: issue cycles, interlock, row binding, deadline stop
+import dataclasses
+import random
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import irb_unit
+from irb_unit import T_ROW
+from irbmodel.codes import load_table
+from irbmodel.params import l_row
+from irbmodel.planner import plan
+
+CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_large", "c256_106_large"]}
+TAB_LAT = 2
+VT_MASK = 0xFFFF
+NOW_BASE = 2**32 - 6000
+
+
+def code_table(name):
+    return load_table(irb_unit.ROOT / "dv" / "codes" / f"{name}.json")
+
+
+def shuffled_order(table, seed):
+    # A random row order meets busy columns far more often than the compiled order
+    rows = list(table.rows)
+    random.Random(seed).shuffle(rows)
+    return dataclasses.replace(table, rows=tuple(rows))
+
+
+def edge_word(lay, bank, addr, h, hinv):
+    return (((bank << lay.addr_w | addr) << lay.sym_w | h) << lay.sym_w) | hinv
+
+
+class Bench:
+    """Drives irb_sched one cycle at a time: table reads, write-backs exactly L_row after issue."""
+
+    def __init__(self, dut, lay, rng):
+        self.dut, self.lay, self.rng = dut, lay, rng
+        self.cycle = -1
+        self.table = None
+        self.slot = None
+        self.tab_due = {}
+        self.wb_due = {}
+        self.start_req = None
+        self.go = [0, 0]
+        self.conv = None
+        self.ready = 0
+        self.rst_n = 1
+        self.issues, self.plans, self.dones = [], [], []
+        self.accepted = None
+        irb_unit.check_width(dut.i_tab_row, lay.row_rec_w)
+        irb_unit.check_width(dut.o_iss_row, lay.row_rec_w)
+        irb_unit.check_width(dut.i_tab_cols, lay.dc_max * lay.col_w)
+
+    # Packing
+
+    def row_word(self, table, pos):
+        lay = self.lay
+        row = table.rows[pos]
+        word = 0
+        for k in range(lay.dc_max):
+            if k < len(row.cols):
+                bank, addr = table.columns[row.cols[k]]
+                edge = edge_word(lay, bank, addr, row.h[k], row.hinv[k])
+            else:
+                edge = self.rng.getrandbits(lay.edge_w)
+            word |= edge << (k * lay.edge_w)
+        return (((row.row << lay.dc_w) | len(row.cols)) << (lay.dc_max * lay.edge_w)) | word
+
+    def cols_word(self, table, pos):
+        cols = table.rows[pos].cols
+        return sum(col << (k * self.lay.col_w) for k, col in enumerate(cols))
+
+    def par_word(self, table):
+        lay = self.lay
+        fields = [
+            (irb_unit.FIELD_CODE[table.q], 1),
+            (table.n, lay.col_w + 1),
+            (table.k, lay.col_w + 1),
+            (table.m, lay.row_w + 1),
+            (table.dc_max, lay.dc_w),
+            (table.offset, 8),
+            (table.scale, 6),
+        ]
+        word = 0
+        for value, width in fields:
+            assert 0 <= value < (1 << width), (value, width)
+            word = (word << width) | value
+        return word
+
+    # One cycle
+
+    async def step(self):
+        dut, lay = self.dut, self.lay
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        c = self.cycle
+        dut.i_now.value = (NOW_BASE + c) & 0xFFFFFFFF
+        dut.i_rst_n.value = self.rst_n
+
+        # Table row port
+        if c in self.tab_due:
+            pos = self.tab_due.pop(c)
+            dut.i_tab_row.value = self.row_word(self.table, pos)
+            dut.i_tab_cols.value = self.cols_word(self.table, pos)
+        else:
+            dut.i_tab_row.value = self.rng.getrandbits(lay.row_rec_w)
+            dut.i_tab_cols.value = self.rng.getrandbits(lay.dc_max * lay.col_w)
+
+        # Write-backs due this cycle
+        valid, ctxs, rows = 0, [0] * lay.pipes, [self.rng.getrandbits(lay.row_rec_w) for _ in range(lay.pipes)]
+        for issue in self.wb_due.pop(c, []):
+            assert not (valid >> issue["pipe"]) & 1, f"two write-backs on pipeline {issue['pipe']} in cycle {c}"
+            valid |= 1 << issue["pipe"]
+            ctxs[issue["pipe"]] = issue["ctx"]
+            rows[issue["pipe"]] = issue["row_bits"]
+        dut.i_wb_valid.value = valid
+        irb_unit.lanes_set(dut.i_wb_ctx, ctxs, 1)
+        irb_unit.lanes_set(dut.i_wb_row, rows, lay.row_rec_w)
+
+        # Job start and go
+        if self.start_req is not None:
+            req = self.start_req
+            dut.i_start_valid.value = 1
+            dut.i_start_ctx.value = req["ctx"]
+            dut.i_start_slot.value = req["slot"]
+            dut.i_start_par.value = self.par_word(req["table"])
+            dut.i_start_max_iter.value = req["max_iter"]
+            dut.i_start_deadline.value = req["deadline"]
+            dut.i_start_offset.value = req["offset"]
+        else:
+            dut.i_start_valid.value = 0
+        dut.i_go.value = self.go[0] | (self.go[1] << 1)
+        dut.i_conv_valid.value = int(self.conv is not None and self.conv[0] == c)
+        dut.i_conv_ctx.value = self.conv[1] if self.conv is not None else 0
+
+        await ReadOnly()
+
+        self.ready = dut.o_start_ready.value.to_unsigned()
+        if self.start_req is not None and (dut.o_start_ready.value.to_unsigned() >> self.start_req["ctx"]) & 1:
+            self.accepted = c
+            self.start_req = None
+
+        if irb_unit.bit(dut.o_tab_req):
+            self.tab_due[c + TAB_LAT] = dut.o_tab_pos.value.to_unsigned()
+            assert dut.o_tab_slot.value.to_unsigned() == self.slot, f"cycle {c}: table read names another slot"
+
+        if irb_unit.bit(dut.o_iss_valid):
+            issue = dict(
+                cycle=c,
+                pipe=dut.o_iss_pipe.value.to_unsigned(),
+                ctx=dut.o_iss_ctx.value.to_unsigned(),
+                row_text=str(dut.o_iss_row.value),
+                cols_text=str(dut.o_iss_cols.value),
+                pos=dut.o_iss_pos.value.to_unsigned(),
+                iter=dut.o_iss_iter.value.to_unsigned(),
+                first_iter=irb_unit.bit(dut.o_iss_first_iter),
+                first_touch=dut.o_iss_first_touch.value.to_unsigned(),
+            )
+            # Lanes past the row weight are don't care and may be unknown, so write back the table's row then
+            row_value = dut.o_iss_row.value
+            if row_value.is_resolvable:
+                issue["row_bits"] = row_value.to_unsigned()
+            else:
+                issue["row_bits"] = self.row_word(self.table, issue["pos"])
+            self.issues.append(issue)
+            if self.conv_at is not None and self.conv is None:
+                self.conv = (c + self.conv_at, issue["ctx"])
+            self.wb_due.setdefault(c + self.l_row, []).append(issue)
+
+        if irb_unit.bit(dut.o_plan_valid):
+            self.plans.append((c, dut.o_plan_iter.value.to_unsigned(), dut.o_plan_start.value.to_unsigned(),
+                               dut.o_plan_last_wb.value.to_unsigned()))
+
+        if irb_unit.bit(dut.o_done_valid):
+            self.dones.append(dict(
+                cycle=c,
+                ctx=dut.o_done_ctx.value.to_unsigned(),
+                iter=dut.o_done_iter.value.to_unsigned(),
+                converged=irb_unit.bit(dut.o_done_converged),
+                cut=irb_unit.bit(dut.o_done_deadline_cut),
+                rows=dut.o_done_rows.value.to_unsigned(),
+                discarded=dut.o_done_discarded.value.to_unsigned(),
+            ))
+
+    # One job
+
+    async def reset(self, length):
+        """Holds i_rst_n low for `length` cycles; everything in flight is abandoned."""
+        self.rst_n = 0
+        for n in range(length):
+            await self.step()
+            if n == 0:
+                self.issues, self.plans, self.dones = [], [], []
+            else:
+                assert not (self.issues or self.plans or self.dones), f"output valid in reset cycle {n}"
+        self.rst_n = 1
+        self.tab_due, self.wb_due = {}, {}
+        self.go = [0, 0]
+        self.conv = None
+
+    async def job(self, table, ctx, offset, max_iter, deadline=None, go_delay=0, conv_at=None, limit=20000,
+                  wait_ready=True, stop_after=None):
+        """Runs a job to o_done and returns its issues, plan reports, done record and accept cycle.
+
+        deadline is a function of the timestamp of the request cycle, or None. conv_at pulses
+        i_conv_valid that many cycles after I_1. Without wait_ready the request goes out in the
+        next cycle whatever o_start_ready showed. With stop_after we return that many cycles
+        after the accept, done or not.
+        """
+        self.table, self.slot = table, self.rng.randrange(4)
+        self.conv_at, self.conv = conv_at, None
+        self.l_row = l_row(table.q, table.dc_max)
+        self.issues, self.plans, self.dones = [], [], []
+        self.accepted = None
+        for _ in range(64):
+            if not wait_ready or (self.ready >> ctx) & 1:
+                break
+            await self.step()
+        else:
+            raise AssertionError(f"context {ctx} not ready for a new job")
+        self.start_req = dict(ctx=ctx, slot=self.slot, table=table, max_iter=max_iter, offset=offset,
+                              deadline=0)
+        requested = self.cycle + 1
+        if deadline is not None:
+            # The context is idle, so the request is accepted in its first cycle
+            self.start_req["deadline"] = deadline(NOW_BASE + requested) & 0xFFFFFFFF
+        for _ in range(limit):
+            if self.accepted is not None and self.cycle >= self.accepted + go_delay:
+                self.go[ctx] = 1
+            await self.step()
+            if self.dones:
+                break
+            if stop_after is not None and self.accepted is not None and self.cycle >= self.accepted + stop_after:
+                return self.issues, self.plans, None, self.accepted
+        else:
+            last = self.issues[-1] if self.issues else {}
+            where = {key: last.get(key) for key in ("cycle", "pos", "iter", "pipe")}
+            raise AssertionError(f"no o_done within {limit} cycles: {len(self.issues)} rows issued, last {where}, "
+                                 f"{len(self.plans)} plan reports, busy {self.dut.o_busy.value}")
+        self.go[ctx] = 0
+        assert self.accepted == requested, f"start requested in cycle {requested}, accepted in {self.accepted}"
+        for _ in range(4):
+            await self.step()
+        assert len(self.dones) == 1, f"{len(self.dones)} done pulses for one job"
+        return self.issues, self.plans, self.dones[0], self.accepted
+
+
+def check_issues(table, lay, offset, max_iter, ctx, issues, plans, done, label):
+    """Compares a job's issues with the planner and checks the interlock from our own write-backs."""
+    m = len(table.rows)
+    t_row = T_ROW[table.q]
+    lrow = l_row(table.q, table.dc_max)
+    expected = plan(table, lay.pipes, offset, max_iter, lrow, t_row)
+    assert len(issues) == m * max_iter, f"{label}: {len(issues)} rows issued, expected {m * max_iter}"
+    i1 = issues[0]["cycle"]
+
+    column_free = {}
+    pipe_last = {}
+    previous = None
+    for n, issue in enumerate(issues):
+        t, i = divmod(n, m)
+        row = table.rows[i]
+        where = f"{label}: iteration {t + 1} position {i} (cycle {issue['cycle']})"
+
+        # Order, binding and row record
+        assert issue["pos"] == i and issue["iter"] == t + 1, f"{where}: issued pos {issue['pos']} iter {issue['iter']}"
+        assert issue["pipe"] == (i + offset) % lay.pipes, f"{where}: pipeline {issue['pipe']}"
+        assert issue["ctx"] == ctx, f"{where}: context {issue['ctx']}"
+        assert issue["first_iter"] == int(t == 0), f"{where}: first-iteration flag {issue['first_iter']}"
+        bits = issue["row_text"]
+        record = int(bits[:lay.row_w + lay.dc_w], 2)
+        assert record == (row.row << lay.dc_w) | len(row.cols), f"{where}: row header {record:#x}"
+        for k, col in enumerate(row.cols):
+            low = k * lay.edge_w
+            edge = int(bits[len(bits) - low - lay.edge_w:len(bits) - low], 2)
+            bank, addr = table.columns[col]
+            assert edge == edge_word(lay, bank, addr, row.h[k], row.hinv[k]), f"{where}: lane {k} edge"
+            low = k * lay.col_w
+            cols = issue["cols_text"]
+            assert int(cols[len(cols) - low - lay.col_w:len(cols) - low], 2) == col, f"{where}: lane {k} column"
+
+        # First touch of each lane's column in the job
+        touch = sum(1 << k for k, col in enumerate(row.cols) if col not in column_free)
+        assert issue["first_touch"] == touch, f"{where}: first touch {issue['first_touch']:#x}, expected {touch:#x}"
+
+        # Interlock and spacing, from the write-backs we drove
+        for col in row.cols:
+            assert column_free.get(col, issue["cycle"]) <= issue["cycle"], (
+                f"{where}: column {col} written back in cycle {column_free[col]}, after this issue")
+        if issue["pipe"] in pipe_last:
+            assert issue["cycle"] - pipe_last[issue["pipe"]] >= t_row, f"{where}: pipeline spacing"
+        if previous is not None:
+            assert issue["cycle"] > previous, f"{where}: two rows in one cycle"
+        for col in row.cols:
+            column_free[col] = issue["cycle"] + lrow
+        pipe_last[issue["pipe"]] = issue["cycle"]
+        previous = issue["cycle"]
+
+        # Issue cycle from the planner
+        assert issue["cycle"] - i1 == expected.issue[t][i] - expected.issue[0][0], (
+            f"{where}: issued at I_1 + {issue['cycle'] - i1}, planned I_1 + {expected.issue[t][i]}")
+
+    # Plan reports ahead of each iteration
+    reported = {it: (cycle, start, last) for cycle, it, start, last in plans}
+    for t in range(max_iter):
+        assert t + 1 in reported, f"{label}: no plan report for iteration {t + 1}"
+        cycle, start, last = reported[t + 1]
+        origin = expected.first_issue[0]
+        planned = ((expected.first_issue[t] - origin) & VT_MASK, (expected.last_wb[t] - origin) & VT_MASK)
+        assert (start, last) == planned, (
+            f"{label}: iteration {t + 1} plan ({start}, {last}), planner "
+            f"({expected.first_issue[t]}, {expected.last_wb[t]})")
+        assert cycle < issues[t * m]["cycle"], f"{label}: plan of iteration {t + 1} reported after it started"
+
+    # Done after the last write-back
+    last_wb = issues[-1]["cycle"] + lrow
+    assert done["cycle"] > last_wb, f"{label}: done in cycle {done['cycle']}, last write-back {last_wb}"
+    assert (done["ctx"], done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
+        (ctx, max_iter, 0, 0, m * max_iter, 0), f"{label}: done record {done}"
+    return expected
+
+
+async def reset(dut, bench):
+    from cocotb.clock import Clock
+
+    dut.i_start_valid.value = 0
+    dut.i_go.value = 0
+    dut.i_conv_valid.value = 0
+    dut.i_wb_valid.value = 0
+    dut.i_rst_n.value = 0
+    Clock(dut.i_clk, 2, unit="ns").start()
+    for n in range(4):
+        await FallingEdge(dut.i_clk)
+        dut.i_now.value = NOW_BASE - 4 + n
+    dut.i_rst_n.value = 1
+
+
+async def plan_jobs(dut, names, ctx):
+    lay = irb_unit.current_layout()
+    rng = random.Random(sum(map(ord, "".join(names))) + ctx)
+    bench = Bench(dut, lay, rng)
+    await reset(dut, bench)
+    for name in names:
+        base = code_table(name)
+        for table, offset, go_delay in ((base, 0, 0), (shuffled_order(base, 11), lay.pipes - 1, 150)):
+            label = f"{name}{' shuffled' if table is not base else ''} o={offset} ctx {ctx}"
+            issues, plans, done, _ = await bench.job(table, ctx, offset, 3, go_delay=go_delay)
+            check_issues(table, lay, offset, 3, ctx, issues, plans, done, label)
+
+
+@cocotb.test()
+async def plan_context0(dut):
+    await plan_jobs(dut, CODES[irb_unit.current_layout().build], 0)
+
+
+@cocotb.test()
+async def plan_context1(dut):
+    await plan_jobs(dut, CODES[irb_unit.current_layout().build][:1], 1)
+
+
+@cocotb.test()
+async def deadline_boundary(dut):
+    lay = irb_unit.current_layout()
+    name = CODES[lay.build][-1]
+    table = code_table(name)
+    lrow = l_row(table.q, table.dc_max)
+    expected = plan(table, lay.pipes, 1, 3, lrow, T_ROW[table.q])
+    bench = Bench(dut, lay, random.Random(3))
+    await reset(dut, bench)
+
+    # Reference job: how long from the request to I_1
+    issues, plans, done, accepted = await bench.job(table, 0, 1, 1)
+    lead = issues[0]["cycle"] - accepted
+
+    def at(relative):
+        # Absolute deadline from the request stamp; the request is accepted in the cycle it is driven
+        return lambda stamp: stamp + lead + relative
+
+    # Iteration 2's planned last write-back one cycle past the deadline, then exactly on it
+    w2 = expected.last_wb[1] - expected.first_issue[0]
+    cases = [
+        ("first iteration does not fit", at(expected.last_wb[0] - expected.first_issue[0] - 1), 3, 0, 1, 0),
+        ("second iteration one cycle late", at(w2 - 1), 3, 1, 1, table.m),
+        ("second iteration exactly on time", at(w2), 2, 2, 0, 2 * table.m),
+    ]
+    for label, deadline, max_iter, iters, cut, rows in cases:
+        issues, plans, done, accepted = await bench.job(table, 0, 1, max_iter, deadline=deadline)
+        if issues:
+            assert issues[0]["cycle"] - accepted == lead, f"{label}: I_1 came {issues[0]['cycle'] - accepted} " \
+                f"cycles after the start, {lead} in the reference job"
+        assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (iters, cut, 0, rows), \
+            f"{label}: done record {done}"
+        assert len(issues) == rows, f"{label}: {len(issues)} rows issued"
+
+
+@cocotb.test()
+async def zero_iterations(dut):
+    # A job started with max_iter 0 ends at once, without a row or a cut
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    bench = Bench(dut, lay, random.Random(6))
+    await reset(dut, bench)
+    issues, plans, done, _ = await bench.job(table, 0, 0, 0, limit=2000)
+    assert not issues, f"{len(issues)} rows issued"
+    assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (0, 0, 0, 0), f"done record {done}"
+
+    # The context takes the next job normally
+    issues, plans, done, _ = await bench.job(table, 0, 0, 1)
+    check_issues(table, lay, 0, 1, 0, issues, plans, done, "job after a zero-iteration job")
+
+
+@cocotb.test()
+async def reset_mid_job(dut):
+    # Reset in the middle of a job's first iteration, then a new job in the first cycle after it
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][-1])
+    bench = Bench(dut, lay, random.Random(8))
+    await reset(dut, bench)
+    issues, _, _, _ = await bench.job(table, 0, 1, 3, stop_after=300)
+    assert issues, "no row issued before the reset"
+    await bench.reset(4)
+    issues, plans, done, _ = await bench.job(table, 0, 0, 2, wait_ready=False)
+    check_issues(table, lay, 0, 2, 0, issues, plans, done, "job after a reset")
+
+
+@cocotb.test()
+async def convergence_stop(dut):
+    lay = irb_unit.current_layout()
+    bench = Bench(dut, lay, random.Random(4))
+    await reset(dut, bench)
+    for name in CODES[lay.build]:
+        table = code_table(name)
+        lrow = l_row(table.q, table.dc_max)
+        expected = plan(table, lay.pipes, 0, 3, lrow, T_ROW[table.q])
+        origin = expected.issue[0][0]
+        issued = [cycle - origin for rows in expected.issue for cycle in rows]
+
+        # Stop in iteration 2, in a cycle with no write-back and no planned issue
+        written = {cycle + lrow for cycle in issued}
+        conv = next(c for c in range(issued[table.m + 10] + 1, issued[-1])
+                    if c not in written and c not in issued)
+        in_flight = sum(1 for cycle in issued if cycle < conv < cycle + lrow)
+        before = sum(1 for cycle in issued if cycle < conv)
+
+        issues, plans, done, _ = await bench.job(table, 0, 0, 3, conv_at=conv)
+        label = f"{name} converging {conv} cycles after I_1"
+        i1 = issues[0]["cycle"]
+        assert all(issue["cycle"] - i1 < conv for issue in issues), f"{label}: a row issued at or after the stop"
+        assert len(issues) == before, f"{label}: {len(issues)} rows issued, {before} planned before the stop"
+        assert [issue["cycle"] - i1 for issue in issues] == issued[:before], f"{label}: issue cycles"
+        last_wb = issues[-1]["cycle"] + lrow
+        assert done["cycle"] > last_wb, f"{label}: done in cycle {done['cycle']}, last write-back {last_wb}"
+        assert (done["converged"], done["cut"], done["iter"], done["rows"], done["discarded"]) == \
+            (1, 0, 2, before - in_flight, in_flight), f"{label}: done record {done}"
+
+
+@pytest.mark.parametrize("build", irb_unit.BUILDS)
+def test_irb_sched(build):
+    irb_unit.run("irb_sched", build, "test_sched")
