@@ -36,11 +36,13 @@ def sample_fields(sample):
     return sums, count, shortened
 
 
-def decode(table, sym_samples, max_iter, first_touch_chan=True, trace=None):
+def decode(table, sym_samples, max_iter, first_touch_chan=True, trace=None, row_limit=None):
     """Decode one job.
 
-    trace, when given, is called at every row write-back with the iteration
-    (from 1), the row's position in the order, the row and the lane lists.
+    row_limit stops the job after that many row write-backs in total, as a
+    deadline cut of a suspended job does. trace, when given, is called at every
+    row write-back with the iteration (from 1), the row's position in the
+    order, the row, the lane lists and the run counter.
     """
     q = table.q
 
@@ -61,10 +63,16 @@ def decode(table, sym_samples, max_iter, first_touch_chan=True, trace=None):
 
     run = 0
     converged = False
+    stopped = False
     iterations = 0
+    written = 0
     for iteration in range(1, max_iter + 1):
-        iterations = iteration
         for position, row in enumerate(table.rows):
+            if row_limit is not None and written == row_limit:
+                stopped = True
+                break
+            iterations = iteration
+            written += 1
 
             # VNU front
             truncs = []
@@ -98,7 +106,7 @@ def decode(table, sym_samples, max_iter, first_touch_chan=True, trace=None):
             if run == table.m:
                 converged = True
                 break
-        if converged:
+        if converged or stopped:
             break
 
     weight = syndrome_weight(table, decisions)

@@ -1,14 +1,14 @@
 """Variable node: extrinsic and mu rule ahead of the check node, posterior merge after it."""
 
 from .gf import mul_table
-from .lists import Msg, mean, normalize, value_order
+from .lists import Msg, empty, mean, normalize, value_order
 from .params import NM, VMAX
 
 
 def vnu_front(post, old, h, q, offset):
     vmax = VMAX[q]
     if old is None:
-        old = Msg([], 0)
+        old = empty()
 
     # Extrinsic over the posterior's symbols
     old_values = dict(old.entries)

@@ -7,6 +7,7 @@ from irbmodel.cnu import cnu, cnu_unscaled
 from irbmodel.lists import Msg
 
 VMAX = {64: 511, 256: 1023}
+NM_OF = {64: 16, 256: 24}
 
 
 def max_sum(vectors, q):
@@ -86,3 +87,86 @@ def test_scaling_hand_worked():
     # (511 - 411) * 29 >> 5 = 90, and the floor (500 * 29) >> 5 = 453
     assert outs[1].entries == [(0, 511), (1, 421)]
     assert outs[1].floor == 511 - 453
+
+
+def line_merge(a, b, a_vis, b_vis, start, q):
+    """Streaming ECN as a merge of four line queues, heads popped only once visible."""
+    nm = NM_OF[q]
+    la, lb = len(a), len(b)
+    lines = [
+        [(0, j) for j in range(lb)],
+        [(1, j) for j in range(lb)] if la > 1 else [],
+        [(i, 0) for i in range(2, la)],
+        [(i, 1) for i in range(2, la)] if lb > 1 else [],
+    ]
+    heads = [0, 0, 0, 0]
+    base = max(a.entries[0][1] + b.floor, a.floor + b.entries[0][1])
+    out, steps, seen = [], [], set()
+    for step in range(start, start + nm + 2):
+        offers = []
+        for line in range(4):
+            if heads[line] < len(lines[line]):
+                i, j = lines[line][heads[line]]
+                if a_vis[i] <= step and b_vis[j] <= step:
+                    offers.append((-(a.entries[i][1] + b.entries[j][1]), line, i, j))
+        if not offers:
+            continue
+        negative_sum, line, i, j = min(offers)
+        heads[line] += 1
+        sym = a.entries[i][0] ^ b.entries[j][0]
+        if sym not in seen and len(out) < nm:
+            seen.add(sym)
+            out.append((sym, max(-negative_sum, base) - VMAX[q]))
+            steps.append(step)
+    return Msg(out, base - VMAX[q]), steps
+
+
+def reference_cnu(lists, q, scale, delay=4):
+    dc = len(lists)
+    nodes = {("U", k): (lists[k], [0] * len(lists[k])) for k in range(dc)}
+
+    def run(name, first, second, level):
+        (a, a_vis), (b, b_vis) = nodes[first], nodes[second]
+        msg, steps = line_merge(a, b, a_vis, b_vis, 8 * level, q)
+        nodes[name] = (msg, [s + delay for s in steps])
+
+    # F_k at level k - 1, B_k at level dc - 2 - k
+    run(("F", 1), ("U", 0), ("U", 1), 0)
+    for k in range(2, dc - 1):
+        run(("F", k), ("F", k - 1), ("U", k), k - 1)
+    run(("B", dc - 2), ("U", dc - 1), ("U", dc - 2), 0)
+    for k in range(dc - 3, 0, -1):
+        run(("B", k), ("B", k + 1), ("U", k), dc - 2 - k)
+    nodes[("F", 0)] = nodes[("U", 0)]
+    nodes[("B", dc - 1)] = nodes[("U", dc - 1)]
+    outs = [nodes[("B", 1)][0]]
+    for k in range(1, dc - 1):
+        level = 1 + max(k - 2, dc - 3 - k)
+        run(("O", k), ("F", k - 1), ("B", k + 1), level)
+        outs.append(nodes[("O", k)][0])
+    outs.append(nodes[("F", dc - 2)][0])
+    return [Msg([(s, v) for s, v in zip(o.symbols(), scaled(o.values(), q, scale))],
+                scaled([o.floor], q, scale)[0]) for o in outs]
+
+
+@pytest.mark.parametrize("q", [64, 256])
+@pytest.mark.parametrize("dc", [3, 4, 5, 6, 8])
+def test_streaming_network_against_line_merge(q, dc):
+    # Few symbols, so duplicate drops delay entries and the lag decides what each ECN sees
+    rng = np.random.default_rng(dc * 7 + q)
+    vmax = VMAX[q]
+    differs = 0
+    for _ in range(100):
+        lists = []
+        for _ in range(dc):
+            length = int(rng.integers(1, NM_OF[q] + 1))
+            symbols = rng.choice(12, min(length, 12), replace=False)
+            values = sorted(rng.integers(vmax - 60, vmax + 1, len(symbols)), reverse=True)
+            values[0] = vmax
+            lists.append(Msg([(int(s), int(v)) for s, v in zip(symbols, values)],
+                             int(rng.integers(0, values[-1] + 1))))
+        got = cnu(lists, q, 29)
+        assert got == reference_cnu(lists, q, 29)
+        differs += got != reference_cnu(lists, q, 29, delay=-1000)
+    if dc >= 4:
+        assert differs > 0
