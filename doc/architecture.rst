@@ -81,7 +81,7 @@ Distances
   ``D_hd = sum over i of (mag[i] - k*A)^2``.
   Flipping bit i adds ``cost[i] = 4*k*A*mag[i]``.
   The distance of symbol x is ``d(x) = D_hd + sum of cost[i] over the bits i where x and h differ``.
-  This is m times the summed per-transmission squared distance of the k transmissions, less a term that is the same for every symbol, so the clipping distance is scaled as well.
+  This is k times the summed per-transmission squared distance of the k transmissions, plus a term that is the same for every symbol, so the clipping distance is scaled as well.
 
 k-fold dmax and reciprocal
   For count k the clipping distance is ``dmax_k = k^2 * dmax * A^2`` (dmax is the table's integer dmax, 40 or 70).
@@ -112,6 +112,7 @@ Punctured symbol (k = 0, not shortened)
 
 Shortened symbol
   Known zero: one entry (0, VMAX), floor 0, length 1.
+  The shortened flag wins over a nonzero count, which a stored HARQ record from another shortening can leave.
   Its hard decision is 0.
 
 VNU front: extrinsic, mu rule and permutation
@@ -187,7 +188,7 @@ The forward, backward and merge ECNs are, with A the first argument:
 That is 3(d_c - 2) ECNs at levels 0 to d_c - 3.
 For d_c = 3 the outputs are ``O_0 = ECN(U_2, U_1)``, ``O_2 = ECN(U_0, U_1)`` and ``O_1 = ECN(U_0, U_2)``.
 
-Each output entry and floor is scaled in 1/32 steps with the table's scale s (29 by default): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
+Each output entry and floor is scaled in 1/32 steps with the table's scale s (1 to 32, checked by the loader): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
 The scaled output keeps the ECN's entry order.
 
 VNU back: posterior merge
@@ -220,7 +221,7 @@ The decisions then satisfy every row.
 Without convergence the job stops after its maximum number of iterations, or at the deadline (see Scheduler).
 After the last write-back, a syndrome pass over all M rows gives the final syndrome weight (the number of unsatisfied rows).
 Converged is reported only with weight 0.
-Iterations used is the iteration in which the converging row wrote back, counting from 1, or the number of iterations run.
+Iterations used is the iteration in which the converging row wrote back, counting from 1, or the number of iterations run, where an iteration that a deadline cut part way through counts.
 
 Row timing
 ----------
