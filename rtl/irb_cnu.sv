@@ -63,7 +63,8 @@ module irb_cnu
   row_desc_t in_desc;
   slot_sel_t slot_r;
   bank_sel_t bank_r;
-  list_t [DC_MAX-1:0] ring_r[RING];
+  // Packed so that synthesis keeps the ring in flip-flops: every lane reads it at once
+  list_t [RING-1:0][DC_MAX-1:0] ring_r;
 
   assign in_desc = '{
           valid: i_valid,

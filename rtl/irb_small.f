@@ -1,6 +1,16 @@
 rtl/cfg/irb_cfg_small_pkg.sv
 rtl/irb_pkg.sv
 rtl/irb_gf_mul.sv
+rtl/models/fakeram7_128x64.sv
+rtl/models/fakeram7_2048x39.sv
+rtl/models/fakeram7_256x256.sv
+rtl/models/fakeram7_256x32.sv
+rtl/models/fakeram7_64x256.sv
+rtl/irb_ram_array.sv
+rtl/irb_ram_macro_tile.sv
+rtl/irb_ram_sp.sv
+rtl/irb_chan_merge.sv
+rtl/irb_chan.sv
 rtl/irb_list_sorter.sv
 rtl/irb_vnu_front.sv
 rtl/irb_vnu_back.sv
