@@ -395,6 +395,7 @@ RAM wrappers
 
 ``irb_ram_sp`` is a single-port RAM with a fixed read latency of ``RD_LAT`` = 2 and a write buffer of ``WBUF_DEPTH`` entries that drains on cycles without a read and forwards to reads of the same address.
 Reads always win the port.
+A read returns the newest data written to its address in the same cycle or earlier, from the write buffer where the array does not hold it yet.
 An assertion fails when the write buffer overflows.
 Arrays over 4,096 bits map onto the ASAP7 fakeram macros, and smaller ones onto flip-flops.
 
