@@ -27,3 +27,9 @@ rtl/irb_dma_rd.sv
 rtl/irb_dma_wr_queue.sv
 rtl/irb_dma_wr.sv
 rtl/irb_dma.sv
+rtl/irb_gearbox.sv
+rtl/irb_rm_seq.sv
+rtl/irb_enc_stair.sv
+rtl/irb_enc.sv
+rtl/irb_harq_acc.sv
+rtl/irb_harq.sv

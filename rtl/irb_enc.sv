@@ -1,0 +1,846 @@
+// Encode jobs: staircase encoding and rate matching
+// We unpack the information symbols from memory into a copy banked like the posterior store and a
+// column-indexed codeword array. Each row's information syndrome then takes one cycle, because the
+// row's columns sit in different banks, and the staircase walk gives one parity symbol per cycle.
+// Rate matching reads the codeword array in circular-buffer order and packs m bits per cycle.
+module irb_enc
+  import irb_pkg::*;
+  import irb_dma_pkg::*;
+#(
+    localparam int unsigned POS_W = COL_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input ts_t  i_now,
+
+    // Job
+    input  logic             i_job_valid,
+    output logic             o_job_ready,
+    input  slot_t            i_job_slot,
+    input  code_par_t        i_job_par,
+    input  logic      [15:0] i_job_s,
+    input  logic      [15:0] i_job_pn,
+    input  logic      [ 1:0] i_job_rv,
+    input  logic      [15:0] i_job_e,
+    input  logic             i_job_dst_stream,
+    input  logic      [31:0] i_job_src_addr,
+    input  logic      [31:0] i_job_src_len,
+    input  logic      [31:0] i_job_dst_addr,
+
+    // Result
+    output logic       o_done_valid,
+    input  logic       i_done_ready,
+    output logic [7:0] o_done_error,
+    output logic [7:0] o_done_detail,
+    output ts_t        o_done_start_ts,
+    output ts_t        o_done_stop_ts,
+    output ts_t        o_done_end_ts,
+
+    // Row records
+    output logic                  o_row_req,
+    input  logic                  i_row_ack,
+    output slot_t                 o_row_slot,
+    output row_idx_t              o_row_pos,
+    input  logic                  i_row_rvalid,
+    input  row_t                  i_row_row,
+    input  col_t     [DC_MAX-1:0] i_row_cols,
+
+    // Column map
+    output logic  o_col_req,
+    input  logic  i_col_ack,
+    output slot_t o_col_slot,
+    output col_t  o_col_col,
+    input  bank_t i_col_bank,
+    input  addr_t i_col_addr,
+
+    // Information symbols in
+    output logic         o_rd_req_valid,
+    input  logic         i_rd_req_ready,
+    output dma_req_t     o_rd_req,
+    input  logic         i_rd_rsp_valid,
+    output logic         o_rd_rsp_ready,
+    input  dma_rd_beat_t i_rd_rsp,
+
+    // Encoded bits out
+    output logic                      o_wr_req_valid,
+    input  logic                      i_wr_req_ready,
+    output dma_req_t                  o_wr_req,
+    output logic                      o_wr_data_valid,
+    input  logic                      i_wr_data_ready,
+    output logic     [DMA_DATA_W-1:0] o_wr_data,
+    input  logic                      i_wr_done,
+    input  logic                      i_wr_done_err,
+
+    output logic o_busy
+);
+
+  localparam int unsigned COL_LAT = 2;
+  localparam int unsigned MAP_DEPTH = 4;
+  localparam int unsigned MAP_CNT_W = $clog2(MAP_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned MUL_LAT = 2;
+  localparam int unsigned ACC_W = DMA_DATA_W + MBITS_GF256;
+  localparam int unsigned FILL_W = $clog2(ACC_W + 1);
+  localparam int unsigned E_BITS_W = 16 + 3;
+
+  localparam logic [7:0] ERR_NONE = 8'h00;
+  localparam logic [7:0] ERR_READ = 8'h01;
+  localparam logic [7:0] ERR_WRITE = 8'h02;
+  localparam logic [7:0] ERR_FIELD = 8'h06;
+  localparam logic [7:0] ERR_LENGTH = 8'h07;
+  localparam logic [7:0] DETAIL_READ_INFO = 8'd5;
+  localparam logic [7:0] DETAIL_WRITE_OUT = 8'd1;
+
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [ROW_W:0] rows_t;
+
+  typedef enum logic [3:0] {
+    ENC_IDLE,
+    ENC_CHECK,
+    ENC_UNPACK,
+    ENC_SYND,
+    ENC_STAIR,
+    ENC_RATE,
+    ENC_FLUSH,
+    ENC_WAIT_DONE,
+    ENC_RESULT
+  } enc_state_e;
+
+  typedef struct packed {
+    bank_t bank;
+    addr_t addr;
+  } place_t;
+
+  enc_state_e state_r;
+  enc_state_e state_nxt;
+
+  // Job registers
+  slot_t slot_r;
+  field_e field_r;
+  pos_t k_r;
+  rows_t m_r;
+  logic [15:0] s_r;
+  logic [15:0] pn_r;
+  logic [1:0] rv_r;
+  logic [15:0] e_r;
+  logic dst_stream_r;
+  logic [31:0] src_addr_r;
+  logic [31:0] src_len_r;
+  logic [31:0] dst_addr_r;
+  pos_t info_r;
+  logic [3:0] mbits;
+
+  // Result
+  logic [7:0] error_r;
+  logic [7:0] error_nxt;
+  logic [7:0] detail_r;
+  logic [7:0] detail_nxt;
+  ts_t start_ts_r;
+  ts_t stop_ts_r;
+  ts_t end_ts_r;
+
+  // Checks
+  logic [15:0] info_sent;
+  logic [18:0] info_bits;
+  logic [18:0] info_bytes_short;
+  logic [31:0] info_bytes;
+
+  // Read side
+  logic rd_req_pending_r;
+  logic rd_last_seen_r;
+  logic rd_err_r;
+  logic rd_beat;
+  logic gear_in_ready;
+  logic gear_out_valid;
+  logic [MBITS_GF256-1:0] gear_out;
+  logic gear_take;
+  logic gear_clear;
+
+  // Column map requests
+  pos_t col_req_idx_r;
+  logic [COL_LAT-1:0] col_ack_r;
+  logic [MAP_CNT_W-1:0] map_count;
+  logic map_empty;
+  logic map_full;
+  place_t map_head;
+  place_t map_resp;
+  logic col_credit;
+
+  // Unpack writes
+  pos_t info_idx_r;
+  logic unpack_write;
+  sym_t unpack_sym;
+
+  // Banked information copy
+  logic [DC_MAX-1:0] bank_wr_en;
+  addr_t bank_rd_addr[DC_MAX];
+  sym_t bank_rd_data[DC_MAX];
+
+  // Codeword array
+  logic cw_wr_en;
+  col_t cw_wr_addr;
+  sym_t cw_wr_data;
+  col_t cw_rd_addr;
+  sym_t cw_rd_data;
+
+  // Syndrome pipeline
+  rows_t row_req_idx_r;
+  logic row_in_valid_r;
+  row_t row_in_r;
+  col_t [DC_MAX-1:0] cols_in_r;
+  logic lane_valid_r;
+  row_idx_t lane_row_r;
+  sym_t lane_sym_r[DC_MAX];
+  sym_t lane_h_r[DC_MAX];
+  sym_t g_r;
+  sym_t finv_r;
+  sym_t lane_prod[DC_MAX];
+  logic [MUL_LAT-1:0] prod_valid_r;
+  row_idx_t prod_row_r[MUL_LAT];
+  sym_t prod_g_r[MUL_LAT];
+  sym_t prod_finv_r[MUL_LAT];
+  logic synd_valid_r;
+  row_idx_t synd_row_r;
+  sym_t synd_r;
+  sym_t synd_g_r;
+  sym_t synd_finv_r;
+  logic synd_next;
+  sym_t syndrome;
+  sym_t coef_a;
+  sym_t coef_b;
+  logic [MUL_LAT-1:0] coef_valid_r;
+  row_idx_t coef_row_r[MUL_LAT];
+  rows_t synd_done_r;
+
+  // a and b per natural row
+  logic ab_wr_en;
+  sym_t ab_rd_a;
+  sym_t ab_rd_b;
+
+  // Staircase walk
+  rows_t walk_idx_r;
+  logic walk_valid_r;
+  row_idx_t walk_row_r;
+  logic stair_valid;
+  row_idx_t stair_row;
+  sym_t stair_p;
+  rows_t stair_done_r;
+
+  // Rate matching
+  logic seq_init;
+  logic seq_ready;
+  logic seq_step;
+  col_t seq_col;
+  logic [POS_W-1:0] seq_ncb;
+  logic [15:0] sent_r;
+  logic sym_valid_r;
+  logic [ACC_W-1:0] acc_r;
+  logic [FILL_W-1:0] fill_r;
+  logic [ACC_W-1:0] acc_nxt;
+  logic [FILL_W-1:0] fill_nxt;
+  logic beat_push;
+  logic [DMA_DATA_W-1:0] beat_data;
+  logic out_empty;
+  logic out_full;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic out_pop;
+  logic wr_req_pending_r;
+  logic [E_BITS_W-1:0] out_bits;
+
+  logic job_take;
+
+  assign mbits = (field_r == FIELD_GF256) ? 4'(MBITS_GF256) : 4'(MBITS_GF64);
+
+  // Job intake
+  assign o_job_ready = state_r == ENC_IDLE;
+  assign job_take = i_job_valid && o_job_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (job_take) begin
+      slot_r       <= i_job_slot;
+      field_r      <= i_job_par.field;
+      k_r          <= pos_t'(i_job_par.k);
+      m_r          <= i_job_par.m;
+      s_r          <= i_job_s;
+      pn_r         <= i_job_pn;
+      rv_r         <= i_job_rv;
+      e_r          <= i_job_e;
+      dst_stream_r <= i_job_dst_stream;
+      src_addr_r   <= i_job_src_addr;
+      src_len_r    <= i_job_src_len;
+      dst_addr_r   <= i_job_dst_addr;
+    end
+  end
+
+  // Field and length checks
+  assign info_sent = 16'(k_r) - s_r;
+  assign info_bits = (field_r == FIELD_GF256) ? {info_sent, 3'b000} :
+      19'({info_sent, 2'b00}) + 19'({info_sent, 1'b0});
+  assign info_bytes_short = (info_bits + 19'd7) >> 3;
+  assign info_bytes = 32'(info_bytes_short);
+
+  always_comb begin
+    error_nxt  = ERR_NONE;
+    detail_nxt = '0;
+    if (s_r >= 16'(k_r)) begin
+      error_nxt  = ERR_FIELD;
+      detail_nxt = 8'd1;
+    end else if (pn_r >= 16'(m_r)) begin
+      error_nxt  = ERR_FIELD;
+      detail_nxt = 8'd2;
+    end else if (e_r == '0) begin
+      error_nxt  = ERR_FIELD;
+      detail_nxt = 8'd3;
+    end else if (dst_stream_r) begin
+      error_nxt  = ERR_FIELD;
+      detail_nxt = 8'd7;
+    end else if (src_len_r != info_bytes) begin
+      error_nxt  = ERR_LENGTH;
+      detail_nxt = 8'd2;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) info_r <= pos_t'(info_sent);
+  end
+
+  // Information read
+  assign o_rd_req_valid = rd_req_pending_r;
+  assign o_rd_req.addr = src_addr_r;
+  assign o_rd_req.len = dma_len_t'(src_len_r);
+  assign o_rd_req.tag = '0;
+
+  assign rd_beat = i_rd_rsp_valid && o_rd_rsp_ready;
+  assign o_rd_rsp_ready = state_r == ENC_UNPACK && (gear_in_ready || info_idx_r == info_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_pending_r <= 1'b0;
+      rd_last_seen_r   <= 1'b0;
+      rd_err_r         <= 1'b0;
+    end else begin
+      if (state_r == ENC_CHECK && error_nxt == ERR_NONE) rd_req_pending_r <= 1'b1;
+      else if (i_rd_req_ready) rd_req_pending_r <= 1'b0;
+      if (state_r == ENC_CHECK) begin
+        rd_last_seen_r <= 1'b0;
+        rd_err_r       <= 1'b0;
+      end else if (rd_beat && i_rd_rsp.last) begin
+        rd_last_seen_r <= 1'b1;
+        rd_err_r       <= i_rd_rsp.err;
+      end
+    end
+  end
+
+  assign gear_clear = state_r == ENC_CHECK;
+
+  irb_gearbox #(
+      .UNIT_W   (1),
+      .IN_UNITS (DMA_DATA_W),
+      .OUT_UNITS(MBITS_GF256)
+  ) u_unpack (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (gear_clear),
+      .i_in_valid  (i_rd_rsp_valid && state_r == ENC_UNPACK && info_idx_r != info_r),
+      .o_in_ready  (gear_in_ready),
+      .i_in_data   (i_rd_rsp.data),
+      .i_in_units  ({i_rd_rsp.bytes, 3'b000}),
+      .i_take_units(mbits),
+      .o_out_valid (gear_out_valid),
+      .i_out_take  (gear_take),
+      .o_out_data  (gear_out)
+  );
+
+  // Column map of the information columns, in order
+  assign col_credit = 32'(map_count) + 32'($countones(col_ack_r)) < MAP_DEPTH;
+  assign o_col_req  = state_r == ENC_UNPACK && col_req_idx_r != info_r && col_credit;
+  assign o_col_slot = slot_r;
+  assign o_col_col  = col_t'(col_req_idx_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_ack_r <= '0;
+    end else begin
+      col_ack_r <= {col_ack_r[COL_LAT-2:0], o_col_req && i_col_ack};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) col_req_idx_r <= '0;
+    else if (o_col_req && i_col_ack) col_req_idx_r <= col_req_idx_r + 1'b1;
+  end
+
+  assign map_resp.bank = i_col_bank;
+  assign map_resp.addr = i_col_addr;
+
+  irb_dma_fifo #(
+      .DEPTH(MAP_DEPTH),
+      .WIDTH($bits(place_t))
+  ) u_map_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (col_ack_r[COL_LAT-1]),
+      .i_data (map_resp),
+      .i_pop  (unpack_write),
+      .o_data (map_head),
+      .o_empty(map_empty),
+      .o_full (map_full),
+      .o_count(map_count)
+  );
+
+  // One information symbol per cycle into both copies
+  assign unpack_write = state_r == ENC_UNPACK && gear_out_valid && !map_empty && info_idx_r != info_r;
+  assign gear_take = unpack_write;
+  assign unpack_sym = sym_t'(gear_out) & ((field_r == FIELD_GF256) ? sym_t'(8'hFF) : sym_t'(8'h3F));
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) info_idx_r <= '0;
+    else if (unpack_write) info_idx_r <= info_idx_r + 1'b1;
+  end
+
+  for (genvar b = 0; b < DC_MAX; b++) begin : g_bank
+    assign bank_wr_en[b] = unpack_write && map_head.bank == bank_t'(b);
+
+    irb_ram_ff #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(SYM_W)
+    ) u_info_bank (
+        .i_clk    (i_clk),
+        .i_wr_en  (bank_wr_en[b]),
+        .i_wr_addr(map_head.addr),
+        .i_wr_data(unpack_sym),
+        .i_rd_addr(bank_rd_addr[b]),
+        .o_rd_data(bank_rd_data[b])
+    );
+  end
+
+  assign cw_wr_en   = unpack_write || stair_valid;
+  assign cw_wr_addr = unpack_write ? col_t'(info_idx_r) : col_t'(k_r + pos_t'(stair_row));
+  assign cw_wr_data = unpack_write ? unpack_sym : stair_p;
+
+  irb_ram_ff #(
+      .DEPTH(N_MAX),
+      .WIDTH(SYM_W)
+  ) u_codeword (
+      .i_clk    (i_clk),
+      .i_wr_en  (cw_wr_en),
+      .i_wr_addr(cw_wr_addr),
+      .i_wr_data(cw_wr_data),
+      .i_rd_addr(cw_rd_addr),
+      .o_rd_data(cw_rd_data)
+  );
+
+  // Row records, in host order
+  assign o_row_req  = state_r == ENC_SYND && row_req_idx_r != m_r;
+  assign o_row_slot = slot_r;
+  assign o_row_pos  = row_idx_t'(row_req_idx_r);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) row_req_idx_r <= '0;
+    else if (o_row_req && i_row_ack) row_req_idx_r <= row_req_idx_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) row_in_valid_r <= 1'b0;
+    else row_in_valid_r <= i_row_rvalid && state_r == ENC_SYND;
+  end
+
+  always_ff @(posedge i_clk) begin
+    row_in_r  <= i_row_row;
+    cols_in_r <= i_row_cols;
+  end
+
+  // Bank crossbar: each lane's column sits in its own bank
+  always_comb begin
+    for (int b = 0; b < DC_MAX; b++) begin
+      bank_rd_addr[b] = '0;
+      for (int l = 0; l < DC_MAX; l++) begin
+        if (dc_t'(l) < row_in_r.dc && row_in_r.edges[l].bank == bank_t'(b)) begin
+          bank_rd_addr[b] = row_in_r.edges[l].addr;
+        end
+      end
+    end
+  end
+
+  // Lane symbols, g and f^-1 of the row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lane_valid_r <= 1'b0;
+    else lane_valid_r <= row_in_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_row_r <= row_in_r.row;
+    g_r <= '0;
+    finv_r <= '0;
+    for (int l = 0; l < DC_MAX; l++) begin
+      lane_sym_r[l] <= '0;
+      lane_h_r[l]   <= row_in_r.edges[l].h;
+      if (dc_t'(l) < row_in_r.dc) begin
+        if (pos_t'(cols_in_r[l]) < info_r) lane_sym_r[l] <= bank_rd_data[row_in_r.edges[l].bank];
+        if (pos_t'(cols_in_r[l]) == k_r + pos_t'(row_in_r.row)) finv_r <= row_in_r.edges[l].hinv;
+        if (row_in_r.row != '0 && pos_t'(cols_in_r[l]) == k_r + pos_t'(row_in_r.row) - 1'b1) begin
+          g_r <= row_in_r.edges[l].h;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < DC_MAX; l++) begin : g_lane
+    irb_gf_mul u_mul (
+        .i_clk  (i_clk),
+        .i_field(field_r),
+        .i_a    (lane_h_r[l]),
+        .i_b    (lane_sym_r[l]),
+        .o_p    (lane_prod[l])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) prod_valid_r <= '0;
+    else prod_valid_r <= {prod_valid_r[MUL_LAT-2:0], lane_valid_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_row_r[0]  <= lane_row_r;
+    prod_g_r[0]    <= g_r;
+    prod_finv_r[0] <= finv_r;
+    for (int i = 1; i < MUL_LAT; i++) begin
+      prod_row_r[i]  <= prod_row_r[i-1];
+      prod_g_r[i]    <= prod_g_r[i-1];
+      prod_finv_r[i] <= prod_finv_r[i-1];
+    end
+  end
+
+  // Information syndrome s_r
+  always_comb begin
+    syndrome = '0;
+    for (int l = 0; l < DC_MAX; l++) syndrome ^= lane_prod[l];
+  end
+
+  assign synd_next = prod_valid_r[MUL_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) synd_valid_r <= 1'b0;
+    else synd_valid_r <= synd_next;
+  end
+
+  always_ff @(posedge i_clk) begin
+    synd_row_r  <= prod_row_r[MUL_LAT-1];
+    synd_r      <= syndrome;
+    synd_g_r    <= prod_g_r[MUL_LAT-1];
+    synd_finv_r <= prod_finv_r[MUL_LAT-1];
+  end
+
+  // a_r = s_r f_r^-1 and b_r = g_r f_r^-1
+  irb_gf_mul u_mul_a (
+      .i_clk  (i_clk),
+      .i_field(field_r),
+      .i_a    (synd_r),
+      .i_b    (synd_finv_r),
+      .o_p    (coef_a)
+  );
+
+  irb_gf_mul u_mul_b (
+      .i_clk  (i_clk),
+      .i_field(field_r),
+      .i_a    (synd_g_r),
+      .i_b    (synd_finv_r),
+      .o_p    (coef_b)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) coef_valid_r <= '0;
+    else coef_valid_r <= {coef_valid_r[MUL_LAT-2:0], synd_valid_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_row_r[0] <= synd_row_r;
+    for (int i = 1; i < MUL_LAT; i++) coef_row_r[i] <= coef_row_r[i-1];
+  end
+
+  assign ab_wr_en = coef_valid_r[MUL_LAT-1];
+
+  irb_ram_ff #(
+      .DEPTH(M_MAX),
+      .WIDTH(2 * SYM_W)
+  ) u_coef (
+      .i_clk    (i_clk),
+      .i_wr_en  (ab_wr_en),
+      .i_wr_addr(coef_row_r[MUL_LAT-1]),
+      .i_wr_data({coef_a, coef_b}),
+      .i_rd_addr(row_idx_t'(walk_idx_r)),
+      .o_rd_data({ab_rd_a, ab_rd_b})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) synd_done_r <= '0;
+    else if (ab_wr_en) synd_done_r <= synd_done_r + 1'b1;
+  end
+
+  // Staircase walk in natural row order
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) walk_idx_r <= '0;
+    else if (state_r == ENC_STAIR && walk_idx_r != m_r) walk_idx_r <= walk_idx_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) walk_valid_r <= 1'b0;
+    else walk_valid_r <= state_r == ENC_STAIR && walk_idx_r != m_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    walk_row_r <= row_idx_t'(walk_idx_r);
+  end
+
+  sym_t walk_a_r;
+  sym_t walk_b_r;
+
+  always_ff @(posedge i_clk) begin
+    walk_a_r <= ab_rd_a;
+    walk_b_r <= ab_rd_b;
+  end
+
+  irb_enc_stair u_stair (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_field(field_r),
+      .i_start(state_r == ENC_CHECK),
+      .i_valid(walk_valid_r),
+      .i_row  (walk_row_r),
+      .i_a    (walk_a_r),
+      .i_b    (walk_b_r),
+      .o_valid(stair_valid),
+      .o_row  (stair_row),
+      .o_p    (stair_p)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) stair_done_r <= '0;
+    else if (stair_valid) stair_done_r <= stair_done_r + 1'b1;
+  end
+
+  // Rate matching
+  assign seq_init = state_r == ENC_CHECK;
+  assign seq_step = state_r == ENC_RATE && seq_ready && sent_r != e_r &&
+      32'(out_count) + 32'(sym_valid_r) + 1 < OUT_DEPTH;
+
+  irb_rm_seq u_seq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init (seq_init),
+      .i_k    (k_r),
+      .i_m    (pos_t'(m_r)),
+      .i_s    (pos_t'(s_r)),
+      .i_pn   (pos_t'(pn_r)),
+      .i_rv   (rv_r),
+      .o_ready(seq_ready),
+      .i_step (seq_step),
+      .o_col  (seq_col),
+      .o_ncb  (seq_ncb)
+  );
+
+  assign cw_rd_addr = seq_col;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) sent_r <= '0;
+    else if (seq_step) sent_r <= sent_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sym_valid_r <= 1'b0;
+    else sym_valid_r <= seq_step;
+  end
+
+  // Bit packer, LSB first; the symbol read in the step cycle is appended one cycle later
+  sym_t sym_r;
+
+  always_ff @(posedge i_clk) begin
+    sym_r <= cw_rd_data;
+  end
+
+  always_comb begin
+    acc_nxt   = acc_r;
+    fill_nxt  = fill_r;
+    beat_push = 1'b0;
+    beat_data = acc_r[DMA_DATA_W-1:0];
+    if (sym_valid_r) begin
+      acc_nxt   = acc_r | (ACC_W'(sym_r) << fill_r);
+      fill_nxt  = fill_r + FILL_W'(mbits);
+      beat_data = acc_nxt[DMA_DATA_W-1:0];
+      if (fill_nxt >= FILL_W'(DMA_DATA_W)) begin
+        beat_push = 1'b1;
+        acc_nxt   = acc_nxt >> DMA_DATA_W;
+        fill_nxt  = fill_nxt - FILL_W'(DMA_DATA_W);
+      end
+    end else if (state_r == ENC_FLUSH && fill_r != '0 && !out_full) begin
+      beat_push = 1'b1;
+      acc_nxt   = '0;
+      fill_nxt  = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) begin
+      acc_r  <= '0;
+      fill_r <= '0;
+    end else begin
+      acc_r  <= acc_nxt;
+      fill_r <= fill_nxt;
+    end
+  end
+
+  irb_dma_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(DMA_DATA_W)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (beat_push),
+      .i_data (beat_data),
+      .i_pop  (out_pop),
+      .o_data (o_wr_data),
+      .o_empty(out_empty),
+      .o_full (out_full),
+      .o_count(out_count)
+  );
+
+  assign o_wr_data_valid = !out_empty;
+  assign out_pop = o_wr_data_valid && i_wr_data_ready;
+
+  // Output request
+  assign out_bits = (field_r == FIELD_GF256) ? {e_r, 3'b000} :
+      E_BITS_W'({e_r, 2'b00}) + E_BITS_W'({e_r, 1'b0});
+  assign o_wr_req_valid = wr_req_pending_r;
+  assign o_wr_req.addr = dst_addr_r;
+  assign o_wr_req.len = dma_len_t'((out_bits + E_BITS_W'(7)) >> 3);
+  assign o_wr_req.tag = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_req_pending_r <= 1'b0;
+    end else begin
+      if (state_r == ENC_STAIR && state_nxt == ENC_RATE) wr_req_pending_r <= 1'b1;
+      else if (i_wr_req_ready) wr_req_pending_r <= 1'b0;
+    end
+  end
+
+  // Job sequence
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ENC_IDLE: if (job_take) state_nxt = ENC_CHECK;
+      ENC_CHECK: state_nxt = (error_nxt != ERR_NONE) ? ENC_RESULT : ENC_UNPACK;
+      ENC_UNPACK: begin
+        if (info_idx_r == info_r && rd_last_seen_r && !rd_req_pending_r) begin
+          state_nxt = rd_err_r ? ENC_RESULT : ENC_SYND;
+        end
+      end
+      ENC_SYND: if (synd_done_r == m_r) state_nxt = ENC_STAIR;
+      ENC_STAIR: if (stair_done_r == m_r) state_nxt = ENC_RATE;
+      ENC_RATE: if (sent_r == e_r && !sym_valid_r) state_nxt = ENC_FLUSH;
+      ENC_FLUSH: if (fill_r == '0 && out_empty && !wr_req_pending_r) state_nxt = ENC_WAIT_DONE;
+      ENC_WAIT_DONE: if (i_wr_done) state_nxt = ENC_RESULT;
+      ENC_RESULT: if (i_done_ready) state_nxt = ENC_IDLE;
+      default: state_nxt = ENC_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) state_r <= ENC_IDLE;
+    else state_r <= state_nxt;
+  end
+
+  // Result and timestamps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r  <= ERR_NONE;
+      detail_r <= '0;
+    end else begin
+      if (state_r == ENC_CHECK) begin
+        error_r  <= error_nxt;
+        detail_r <= detail_nxt;
+      end else if (state_r == ENC_UNPACK && state_nxt == ENC_RESULT) begin
+        error_r  <= ERR_READ;
+        detail_r <= DETAIL_READ_INFO;
+      end else if (state_r == ENC_WAIT_DONE && i_wr_done && i_wr_done_err) begin
+        error_r  <= ERR_WRITE;
+        detail_r <= DETAIL_WRITE_OUT;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) begin
+      start_ts_r <= i_now;
+      stop_ts_r  <= i_now;
+      end_ts_r   <= i_now;
+    end
+    if (o_rd_req_valid && i_rd_req_ready) start_ts_r <= i_now;
+    if (state_r == ENC_UNPACK && state_nxt == ENC_RESULT) begin
+      stop_ts_r <= i_now;
+      end_ts_r  <= i_now;
+    end
+    if (out_pop) stop_ts_r <= i_now;
+    if (state_r == ENC_WAIT_DONE && i_wr_done) end_ts_r <= i_now;
+  end
+
+  assign o_done_valid = state_r == ENC_RESULT;
+  assign o_done_error = error_r;
+  assign o_done_detail = detail_r;
+  assign o_done_start_ts = start_ts_r;
+  assign o_done_stop_ts = stop_ts_r;
+  assign o_done_end_ts = end_ts_r;
+  assign o_busy = state_r != ENC_IDLE;
+
+  // Table constants and status bits we do not need
+  logic unused_ok;
+  assign unused_ok = ^{map_full, seq_ncb, i_rd_rsp.tag, i_job_par.n, i_job_par.dc_max,
+                       i_job_par.offset, i_job_par.scale, gear_out};
+
+`ifndef SYNTHESIS
+
+  a_rd_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+
+  a_wr_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req
+  ));
+
+  a_col_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_req && !i_col_ack |=> o_col_req && $stable(
+      o_col_col
+  ));
+
+  a_row_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_req && !i_row_ack |=> o_row_req && $stable(
+      o_row_pos
+  ));
+
+  a_map_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_ack_r[COL_LAT-1] |-> !map_full);
+
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !out_full);
+
+  a_rows_only_when_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_rvalid |-> state_r == ENC_SYND);
+
+  a_stair_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unpack_write && stair_valid));
+
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      o_done_error
+  ));
+`endif
+
+endmodule
