@@ -33,3 +33,6 @@ rtl/irb_enc_stair.sv
 rtl/irb_enc.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq.sv
+rtl/irb_recip_div.sv
+rtl/irb_code_load.sv
+rtl/irb_code.sv

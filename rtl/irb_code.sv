@@ -1,0 +1,307 @@
+// Code table store: four slots in two banks, their loader and their read ports
+// Every slot has its own row memory (one word per row record, in host order) and its own
+// column map, so a load writes only its slot's memories and reads of the other slots go on.
+// The scheduler's row reads win the row memory over the syndrome pass, which waits for an ack.
+module irb_code
+  import irb_pkg::*;
+  import irb_dma_pkg::*;
+#(
+    localparam int unsigned SLOTS = 1 << SLOT_W,
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1,
+    localparam int unsigned BYTES_W = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input ts_t  i_now,
+
+    // Load job
+    input  logic                i_load_valid,
+    output logic                o_load_ready,
+    input  slot_t               i_load_slot,
+    input  logic  [BYTES_W-1:0] i_load_addr,
+    input  logic  [BYTES_W-1:0] i_load_len,
+
+    // Load result
+    output logic        o_done_valid,
+    input  logic        i_done_ready,
+    output slot_t       o_done_slot,
+    output logic  [7:0] o_done_error,
+    output logic  [7:0] o_done_detail,
+    output ts_t         o_done_start_ts,
+    output ts_t         o_done_stop_ts,
+
+    // Image reads
+    output logic         o_rd_req_valid,
+    input  logic         i_rd_req_ready,
+    output dma_req_t     o_rd_req,
+    input  logic         i_rd_rsp_valid,
+    output logic         o_rd_rsp_ready,
+    input  dma_rd_beat_t i_rd_rsp,
+
+    // Slot state
+    output logic      [SLOTS-1:0]                o_slot_valid,
+    output code_par_t [SLOTS-1:0]                o_slot_par,
+    output chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] o_slot_chan,
+
+    // Scheduler rows
+    input  logic                  i_tab_req,
+    input  slot_t                 i_tab_slot,
+    input  row_idx_t              i_tab_pos,
+    output row_t                  o_tab_row,
+    output col_t     [DC_MAX-1:0] o_tab_cols,
+
+    // Syndrome pass rows
+    input  logic                  i_pass_req,
+    output logic                  o_pass_ack,
+    input  slot_t                 i_pass_slot,
+    input  row_idx_t              i_pass_pos,
+    output logic                  o_pass_rvalid,
+    output row_t                  o_pass_row,
+    output col_t     [DC_MAX-1:0] o_pass_cols,
+
+    // Column map
+    input  logic  i_col_req,
+    input  slot_t i_col_slot,
+    input  col_t  i_col_col,
+    output bank_t o_col_bank,
+    output addr_t o_col_addr
+);
+
+  typedef struct packed {
+    row_t row;
+    col_t [DC_MAX-1:0] cols;
+  } row_word_t;
+
+  typedef struct packed {
+    bank_t bank;
+    addr_t addr;
+  } col_word_t;
+
+  localparam int unsigned ROW_WORD_W = $bits(row_word_t);
+  localparam int unsigned COL_WORD_W = $bits(col_word_t);
+
+  // Loader
+  logic                                  load_take;
+  logic                                  loading;
+  slot_t                                 load_slot;
+  logic                                  commit;
+  logic                                  par_wr;
+  code_par_t                             par;
+  logic                                  chan_wr;
+  count_t                                chan_count;
+  chan_par_t                             chan_par;
+  logic                                  colmap_wr;
+  col_t                                  colmap_wr_col;
+  bank_t                                 colmap_wr_bank;
+  addr_t                                 colmap_wr_addr;
+  logic                                  colmap_rd;
+  col_t                                  colmap_rd_col;
+  logic                                  row_wr;
+  row_idx_t                              row_wr_pos;
+  row_t                                  row_wr_row;
+  col_t      [DC_MAX-1:0]                row_wr_cols;
+
+  // Slot memories
+  logic      [ SLOTS-1:0]                slot_loading;
+  logic      [ SLOTS-1:0]                tab_hit;
+  logic      [ SLOTS-1:0]                pass_hit;
+  row_word_t                             row_rd_data    [SLOTS];
+  col_word_t                             col_rd_data    [SLOTS];
+
+  // Read pipelines
+  logic                                  live_r;
+  logic                                  pass_block;
+  logic      [       1:0]                pass_ack_r;
+  slot_t     [       1:0]                tab_slot_r;
+  slot_t     [       1:0]                pass_slot_r;
+  slot_t     [       1:0]                col_slot_r;
+  row_word_t                             tab_word;
+  row_word_t                             pass_word;
+  col_word_t                             col_word;
+
+  // Slot state
+  logic      [ SLOTS-1:0]                valid_r;
+  code_par_t [ SLOTS-1:0]                par_r;
+  chan_par_t [ SLOTS-1:0][CHAN_PARS-1:1] chan_r;
+
+  irb_code_load u_load (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_now           (i_now),
+      .i_load_valid    (i_load_valid),
+      .o_load_ready    (o_load_ready),
+      .i_load_slot     (i_load_slot),
+      .i_load_addr     (i_load_addr),
+      .i_load_len      (i_load_len),
+      .o_done_valid    (o_done_valid),
+      .i_done_ready    (i_done_ready),
+      .o_done_slot     (o_done_slot),
+      .o_done_error    (o_done_error),
+      .o_done_detail   (o_done_detail),
+      .o_done_start_ts (o_done_start_ts),
+      .o_done_stop_ts  (o_done_stop_ts),
+      .o_commit        (commit),
+      .o_rd_req_valid  (o_rd_req_valid),
+      .i_rd_req_ready  (i_rd_req_ready),
+      .o_rd_req        (o_rd_req),
+      .i_rd_rsp_valid  (i_rd_rsp_valid),
+      .o_rd_rsp_ready  (o_rd_rsp_ready),
+      .i_rd_rsp        (i_rd_rsp),
+      .o_loading       (loading),
+      .o_slot          (load_slot),
+      .o_par_wr        (par_wr),
+      .o_par           (par),
+      .o_chan_wr       (chan_wr),
+      .o_chan_count    (chan_count),
+      .o_chan_par      (chan_par),
+      .o_colmap_wr     (colmap_wr),
+      .o_colmap_wr_col (colmap_wr_col),
+      .o_colmap_wr_bank(colmap_wr_bank),
+      .o_colmap_wr_addr(colmap_wr_addr),
+      .o_colmap_rd     (colmap_rd),
+      .o_colmap_rd_col (colmap_rd_col),
+      .i_colmap_bank   (col_rd_data[load_slot].bank),
+      .i_colmap_addr   (col_rd_data[load_slot].addr),
+      .o_row_wr        (row_wr),
+      .o_row_wr_pos    (row_wr_pos),
+      .o_row_wr_row    (row_wr_row),
+      .o_row_wr_cols   (row_wr_cols)
+  );
+
+  assign load_take  = i_load_valid && o_load_ready;
+
+  // Read arbitration per slot
+  assign pass_block = i_tab_req && i_tab_slot == i_pass_slot;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic     row_rd_en;
+    row_idx_t row_rd_addr;
+    logic     col_rd_en;
+    col_t     col_rd_addr;
+
+    // The loader owns its slot's memories, so other reads of that slot are dropped
+    assign slot_loading[s] = loading && load_slot == slot_t'(s);
+    assign tab_hit[s] = i_tab_req && i_tab_slot == slot_t'(s);
+    assign pass_hit[s] = o_pass_ack && i_pass_slot == slot_t'(s);
+
+    assign row_rd_en = (tab_hit[s] || pass_hit[s]) && !slot_loading[s];
+    assign row_rd_addr = tab_hit[s] ? i_tab_pos : i_pass_pos;
+
+    irb_ram_sp #(
+        .DEPTH(M_MAX),
+        .WIDTH(ROW_WORD_W)
+    ) u_rows (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (row_rd_en),
+        .i_rd_addr(row_rd_addr),
+        .o_rd_data(row_rd_data[s]),
+        .i_wr_en  (row_wr && slot_loading[s]),
+        .i_wr_addr(row_wr_pos),
+        .i_wr_data({row_wr_row, row_wr_cols})
+    );
+
+    assign col_rd_en   = slot_loading[s] ? colmap_rd : i_col_req && i_col_slot == slot_t'(s);
+    assign col_rd_addr = slot_loading[s] ? colmap_rd_col : i_col_col;
+
+    irb_ram_sp #(
+        .DEPTH(N_MAX),
+        .WIDTH(COL_WORD_W)
+    ) u_columns (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (col_rd_en),
+        .i_rd_addr(col_rd_addr),
+        .o_rd_data(col_rd_data[s]),
+        .i_wr_en  (colmap_wr && slot_loading[s]),
+        .i_wr_addr(colmap_wr_col),
+        .i_wr_data({colmap_wr_bank, colmap_wr_addr})
+    );
+  end
+
+  // Two-cycle read pipelines
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r     <= 1'b0;
+      pass_ack_r <= '0;
+    end else begin
+      live_r     <= 1'b1;
+      pass_ack_r <= {pass_ack_r[0], o_pass_ack};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tab_slot_r  <= {tab_slot_r[0], i_tab_slot};
+    pass_slot_r <= {pass_slot_r[0], i_pass_slot};
+    col_slot_r  <= {col_slot_r[0], i_col_slot};
+  end
+
+  // No ack in reset, when the request input may be anything
+  assign o_pass_ack = live_r && i_pass_req && !pass_block;
+
+  assign tab_word = row_rd_data[tab_slot_r[1]];
+  assign pass_word = row_rd_data[pass_slot_r[1]];
+  assign col_word = col_rd_data[col_slot_r[1]];
+
+  assign o_tab_row = tab_word.row;
+  assign o_tab_cols = tab_word.cols;
+  assign o_pass_rvalid = pass_ack_r[1];
+  assign o_pass_row = pass_word.row;
+  assign o_pass_cols = pass_word.cols;
+  assign o_col_bank = col_word.bank;
+  assign o_col_addr = col_word.addr;
+
+  // Slot state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (load_take && i_load_slot == slot_t'(s)) valid_r[s] <= 1'b0;
+        else if (commit && load_slot == slot_t'(s)) valid_r[s] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (par_wr) par_r[load_slot] <= par;
+    if (chan_wr) chan_r[load_slot][chan_count] <= chan_par;
+  end
+
+  assign o_slot_valid = valid_r;
+  assign o_slot_par   = par_r;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      o_slot_chan[s][0] = '0;
+      o_slot_chan[s][CHAN_PARS-1:1] = chan_r[s];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_tab_not_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tab_req |-> !slot_loading[i_tab_slot])
+  else $error("irb_code: scheduler read of the slot being loaded");
+
+  a_tab_pos_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tab_req |-> 32'(i_tab_pos) < M_MAX);
+
+  a_pass_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pass_req && !o_pass_ack |=> i_pass_req && $stable(
+      i_pass_slot
+  ) && $stable(
+      i_pass_pos
+  ));
+
+  a_col_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_req |-> 32'(i_col_col) < N_MAX);
+
+  a_load_slot_invalid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loading |-> !valid_r[load_slot]);
+
+  a_commit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |=> !commit);
+`endif
+
+endmodule
