@@ -141,10 +141,18 @@ Check node: elementary check nodes (ECN)
 
 An ECN combines two lists A and B into a list O whose symbol for a pair (i, j) is ``A.sym[i] XOR B.sym[j]``.
 
-Candidate value
-  ``s(i, j) = A.val[i] + B.val[j]`` and the output value of an accepted pair is ``max(s(i, j), A.val[0] + B.floor, A.floor + B.val[0]) - VMAX``.
-  The output floor is ``max(A.val[0] + B.floor, A.floor + B.val[0]) - VMAX``.
+Bound and candidate value
+  Inside the check node every list carries a *bound* beside its floor.
+  For the check node's own inputs the bound is the floor.
+  An ECN's output bound is ``b = max(A.val[0] + B.bound, A.bound + B.val[0]) - VMAX``, a value that every unlisted output symbol is known to reach.
+  With ``s(i, j) = A.val[i] + B.val[j]``, the output value of an accepted pair is ``max(s(i, j) - VMAX, b)``.
   Inputs are normalized, so entry 0 of the output is always (A.sym[0] XOR B.sym[0], VMAX).
+
+Output floor
+  When the output list ends the row with n_m entries, its floor is the smallest of its values.
+  Otherwise (fewer entries) its floor is the bound b.
+  We take the floor from a full list because the pairs that did not fit are about as likely as its last entries, while the bound alone makes unlisted symbols far too unlikely and the decoder then diverges.
+  A consumer ECN uses only its producer's bound, which is known from the producer's first step, so the floor rule does not affect streaming.
 
 Bubbles
   Four bubbles walk four lines of the candidate matrix, which together cover rows 0 and 1 and columns 0 and 1 without overlap.
