@@ -19,7 +19,7 @@ def ecn(a, b, q, a_vis=None, b_vis=None, start=0):
 
     a_val0 = a.entries[0][1]
     b_val0 = b.entries[0][1]
-    floor_raw = max(a_val0 + b.floor, a.floor + b_val0)
+    bound = max(a_val0 + b.bound_value(), a.bound_value() + b_val0) - vmax
 
     bubbles = [list(pos) for pos in BUBBLE_START]
     seen = set()
@@ -47,7 +47,9 @@ def ecn(a, b, q, a_vis=None, b_vis=None, start=0):
         if sym in seen or len(out) == nm:
             continue
         seen.add(sym)
-        out.append((sym, max(best_sum, floor_raw) - vmax))
+        out.append((sym, max(best_sum - vmax, bound)))
         out_steps.append(step)
 
-    return Msg(out, floor_raw - vmax), out_steps
+    # A full list sets the floor from its own values, a short one from the bound
+    floor = min(val for _, val in out) if len(out) == nm else bound
+    return Msg(out, floor, bound), out_steps

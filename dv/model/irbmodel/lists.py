@@ -7,6 +7,11 @@ from dataclasses import dataclass, field
 class Msg:
     entries: list = field(default_factory=list)
     floor: int = 0
+    bound: int = None
+
+    def bound_value(self):
+        """Inside the check node a list's bound, which is its floor unless an ECN set it."""
+        return self.floor if self.bound is None else self.bound
 
     def __len__(self):
         return len(self.entries)

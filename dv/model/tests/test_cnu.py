@@ -100,7 +100,7 @@ def line_merge(a, b, a_vis, b_vis, start, q):
         [(i, 1) for i in range(2, la)] if lb > 1 else [],
     ]
     heads = [0, 0, 0, 0]
-    base = max(a.entries[0][1] + b.floor, a.floor + b.entries[0][1])
+    base = max(a.entries[0][1] + b.bound_value(), a.bound_value() + b.entries[0][1])
     out, steps, seen = [], [], set()
     for step in range(start, start + nm + 2):
         offers = []
@@ -118,7 +118,9 @@ def line_merge(a, b, a_vis, b_vis, start, q):
             seen.add(sym)
             out.append((sym, max(-negative_sum, base) - VMAX[q]))
             steps.append(step)
-    return Msg(out, base - VMAX[q]), steps
+    bound = base - VMAX[q]
+    floor = min(val for _, val in out) if len(out) == nm else bound
+    return Msg(out, floor, bound), steps
 
 
 def reference_cnu(lists, q, scale, delay=4):

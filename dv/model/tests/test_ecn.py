@@ -25,7 +25,7 @@ def l_merge(a, b, q):
     candidates.sort()
     pops = candidates[: NM[q] + 2]
 
-    base = max(a.entries[0][1] + b.floor, a.floor + b.entries[0][1])
+    base = max(a.entries[0][1] + b.bound_value(), a.bound_value() + b.entries[0][1])
     out = []
     seen = set()
     for negative_sum, _, _, i, j in pops:
@@ -34,7 +34,9 @@ def l_merge(a, b, q):
             continue
         seen.add(sym)
         out.append((sym, max(-negative_sum, base) - VMAX[q]))
-    return out, base - VMAX[q]
+    bound = base - VMAX[q]
+    floor = min(val for _, val in out) if len(out) == NM[q] else bound
+    return out, floor, bound
 
 
 def random_list(rng, q, length, symbol_range, all_equal=False):
@@ -62,9 +64,10 @@ def test_all_visible_against_l_merge(q):
         a = random_list(rng, q, la, symbol_range, all_equal=trial % 17 == 0)
         b = random_list(rng, q, lb, symbol_range, all_equal=trial % 13 == 0)
         out, steps = ecn(a, b, q)
-        entries, floor = l_merge(a, b, q)
+        entries, floor, bound = l_merge(a, b, q)
         assert out.entries == entries
         assert out.floor == floor
+        assert out.bound == bound
         assert len(steps) == len(out)
         assert len(out) <= nm
         assert out.entries[0] == (a.entries[0][0] ^ b.entries[0][0], VMAX[q])
@@ -104,6 +107,19 @@ def test_output_cap():
     out, steps = ecn(a, b, 64)
     assert len(out) == 16
     assert len(steps) == 16
+    # A full list takes its floor from its smallest value, not from the bound
+    assert out.bound == 0
+    assert out.floor == min(val for _, val in out.entries)
+    assert out.floor > out.bound
+
+
+def test_bound_chains_through_levels():
+    # A consumer uses the producer's bound, not the full list's floor
+    a = Msg([(1, 511)], 100, bound=40)
+    b = Msg([(2, 511)], 200)
+    out, _ = ecn(a, b, 64)
+    assert out.bound == max(511 + 200, 40 + 511) - 511
+    assert out.floor == out.bound
 
 
 def test_streaming_hand_worked():

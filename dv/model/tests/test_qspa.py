@@ -1,0 +1,70 @@
+# Floating-point QSPA reference
+import itertools
+
+import numpy as np
+import pytest
+
+from irbmodel.encoder import encode
+from irbmodel.gf import inv, mul
+from irbmodel.qspa import Graph, check_update, decode_qspa, sigma2_of, walsh_hadamard
+from irbmodel.ratematch import received_symbols
+from small_codes import Row, Table, staircase_code
+
+MBITS = {64: 6, 256: 8}
+
+
+def noiseless_samples(cw, q):
+    return [([32 if (sym >> i) & 1 else -32 for i in range(MBITS[q])], 1, False) for sym in cw]
+
+
+def test_transform_turns_xor_convolution_into_product():
+    rng = np.random.default_rng(0)
+    a = rng.random(64)
+    b = rng.random(64)
+    direct = np.zeros(64)
+    for x, y in itertools.product(range(64), repeat=2):
+        direct[x ^ y] += a[x] * b[y]
+    via = walsh_hadamard(walsh_hadamard(a) * walsh_hadamard(b)) / 64
+    assert np.allclose(via, direct)
+
+
+@pytest.mark.parametrize("q", [64, 256])
+def test_check_update_matches_brute_force(q):
+    rng = np.random.default_rng(q)
+    h = [int(x) for x in rng.integers(1, q, 3)]
+    table = Table("one_row", q, 3, 1, 1, 8, 40, 8, 29, 3, 1,
+                  rows=[Row(0, [0, 1, 2], h, [inv(q, x) for x in h])])
+    prob = rng.random((1, 3, q)) ** 4
+    prob /= prob.sum(axis=2, keepdims=True)
+    got = check_update(Graph(table), prob)[0]
+
+    # Sum over every pair of the other two symbols, which fixes the third
+    for edge in range(3):
+        first, second = [k for k in range(3) if k != edge]
+        expect = np.zeros(q)
+        for x, y in itertools.product(range(q), repeat=2):
+            total = mul(q, h[first], x) ^ mul(q, h[second], y)
+            expect[mul(q, inv(q, h[edge]), total)] += prob[0, first, x] * prob[0, second, y]
+        assert np.allclose(got[edge], expect / expect.sum())
+
+
+@pytest.mark.parametrize("q, n, k, dc", [(64, 142, 71, 4), (256, 106, 53, 4)])
+def test_noiseless_decodes_in_one_iteration(q, n, k, dc):
+    table = staircase_code(q, n, k, dc, seed=n)
+    rng = np.random.default_rng(1)
+    cw = encode(table, [int(x) for x in rng.integers(0, q, k)])
+    decisions, done = decode_qspa(table, noiseless_samples(cw, q), sigma2_of(table, 2.0))
+    assert list(decisions[0]) == cw
+    assert done[0] == 1
+
+
+def test_corrects_noisy_frames_at_high_snr():
+    table = staircase_code(64, 142, 71, 4, seed=5)
+    rng = np.random.default_rng(2)
+    cws = [encode(table, [int(x) for x in rng.integers(0, 64, 71)]) for _ in range(8)]
+    frames = [received_symbols(table, cw, rng, ebn0_db=3.0) for cw in cws]
+    decisions, done = decode_qspa(table, frames, sigma2_of(table, 3.0))
+    hard = [[sum(1 << i for i in range(6) if sums[i] > 0) for sums, _, _ in f] for f in frames]
+    assert hard != cws
+    assert (decisions == np.array(cws)).all()
+    assert done.all()
