@@ -261,7 +261,7 @@ STATUS     [2]    CPL_FULL      a record is waiting for space in the completion 
 STATUS     [3]    STREAM_WAIT   a queued stream job is waiting for its packet
 STATUS     [6:4]  LOADS         loads posted and not yet retired, 0 to 4
 ERR        [0]    LOAD_REFUSED  BULK_LOAD refused because four loads are pending
-ERR        [1]    RING_FULL     BULK_LOAD refused because the bulk ring is full
+ERR        [1]    RING_FULL     doorbell refused: bulk ring full, or 16 doorbells not yet fetched
 ERR        [2]    BAD_INDEX     a TAIL, CPL_HEAD, SIZE or BULK_LOAD write refused for a value out of range
                                 or a ring not configured
 ERR        [3]    CFG_BUSY      a BASE or SIZE write refused because CTRL.EN or STATUS.BUSY is 1
@@ -327,11 +327,16 @@ Sequence numbers and table loads
 Every accepted doorbell write that posts at least one entry gets the next value of a 16-bit sequence counter, starting at 1 after reset, and SEQ shows the last value given.
 The jobs posted by one doorbell write share its number, and each job's record returns it.
 Numbers are compared modulo 2^16.
+Each ring keeps the numbers of at most 16 doorbell writes whose entries are not all fetched yet.
+A doorbell write that posts entries while 16 are kept is refused (SLVERR, ERR.RING_FULL) and posts nothing, so software writes it again later.
+Holding the write instead could block the register port, and with it the CPL_HEAD write that frees the completion ring.
 
 A load job is posted only through BULK_LOAD.
 A write of slot t to BULK_LOAD posts exactly one bulk entry, the one at the current BULK_TAIL, and advances BULK_TAIL by one.
 That entry must be a load job for slot t.
-The write is refused (SLVERR) when four loads are pending (ERR.LOAD_REFUSED), when the bulk ring is full, that is ``(BULK_TAIL + 1) mod 2^BULK_SIZE = BULK_HEAD`` (ERR.RING_FULL), or when BULK_SIZE is 0 (ERR.BAD_INDEX).
+The write is refused (SLVERR) when BULK_SIZE is 0 (ERR.BAD_INDEX), else when four loads are pending (ERR.LOAD_REFUSED), else when the bulk ring is full, that is ``(BULK_TAIL + 1) mod 2^BULK_SIZE = BULK_HEAD``, or the doorbell log is full (ERR.RING_FULL).
+Only the first of these reasons sets its ERR bit.
+A write of BULK_BASE or BULK_SIZE, accepted only while the block is idle, drops every pending load, because none of them can have been fetched.
 The block keeps each pending load's slot and sequence number on chip, so it knows of a load before it fetches its descriptor.
 A load is pending from its BULK_LOAD write until its completion record has been written.
 
@@ -390,7 +395,7 @@ Completion records
 
 A record is 32 bytes, eight 32-bit little-endian words.
 A job that ends with an error writes no further output after the error, and every field of its record other than word 0, ERROR, DETAIL and the timestamps is zero.
-Only a WRITE error on the output itself leaves part of the output written.
+A WRITE error on the output itself leaves part of the output written, and a failed HARQ write-back leaves the whole output written (see below).
 
 =====  =======  ==============  ================================================================================
 Word   Bits     Field           Meaning
@@ -414,6 +419,10 @@ Word   Bits     Field           Meaning
 =====  =======  ==============  ================================================================================
 
 TYPE, SLOT and TAG are zero when the descriptor read failed.
+A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
+A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
+Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.
+While CPL_SIZE is 0 the completion ring counts as full and records wait (STATUS.CPL_FULL).
 ITERATIONS counts as the microarchitecture specification, Layered decoding, stop rule and status, defines.
 ITERATIONS includes an iteration that the deadline cut part way through while the job was suspended.
 ROWS is ``(ITERATIONS - 1) M + r + 1`` for a job that converged at the row in position r, and for a job cut part way through an iteration, where r is the position of its last row written back.

@@ -22,6 +22,12 @@ rtl/irb_sched.sv
 rtl/irb_dec.sv
 rtl/irb_ram_ff.sv
 rtl/irb_dma_pkg.sv
+rtl/irb_host_pkg.sv
+rtl/irb_host_regs.sv
+rtl/irb_host_ring.sv
+rtl/irb_host_retire.sv
+rtl/irb_host_irq.sv
+rtl/irb_host.sv
 rtl/irb_dma_fifo.sv
 rtl/irb_dma_rd.sv
 rtl/irb_dma_wr_queue.sv

@@ -1,0 +1,512 @@
+// Host interface: registers, submission and completion rings, dispatch and interrupt
+//
+// Software posts descriptors to the bulk ring and rings its doorbell. irb_host_ring fetches them through DMA read
+// port 0, holds them in a window and hands them in ring order to the load, encode and decode engines, and
+// irb_host_retire writes one record per job into the completion ring in the same order. The urgent ring and the
+// input stream matching are not fetched or served yet, so the input stream stays not ready.
+module irb_host
+  import irb_pkg::*;
+  import irb_dma_pkg::*;
+  import irb_host_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output ts_t  o_now,
+    output logic o_irq,
+
+    // AXI4-Lite register port
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [REG_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [           2:0] s_axil_awprot,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    input  logic [REG_DATA_W-1:0] s_axil_wdata,
+    input  logic [           3:0] s_axil_wstrb,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    output logic [           1:0] s_axil_bresp,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    input  logic [REG_ADDR_W-1:0] s_axil_araddr,
+    input  logic [           2:0] s_axil_arprot,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
+    output logic [REG_DATA_W-1:0] s_axil_rdata,
+    output logic [           1:0] s_axil_rresp,
+
+    // Input stream and its hand-off to irb_harq
+    input  logic        s_axis_tvalid,
+    output logic        s_axis_tready,
+    input  logic [63:0] s_axis_tdata,
+    input  logic        s_axis_tlast,
+    input  logic [ 7:0] s_axis_tid,
+    output logic        o_strm_valid,
+    input  logic        i_strm_ready,
+    output logic [63:0] o_strm_data,
+    output logic        o_strm_last,
+    output logic        o_strm_hold_last,
+
+    // DMA read port 0, bulk descriptors
+    output logic         o_desc_req_valid,
+    input  logic         i_desc_req_ready,
+    output dma_req_t     o_desc_req,
+    input  logic         i_desc_rsp_valid,
+    output logic         o_desc_rsp_ready,
+    input  dma_rd_beat_t i_desc_rsp,
+
+    // DMA read port 4, urgent descriptors
+    output logic         o_urg_req_valid,
+    input  logic         i_urg_req_ready,
+    output dma_req_t     o_urg_req,
+    input  logic         i_urg_rsp_valid,
+    output logic         o_urg_rsp_ready,
+    input  dma_rd_beat_t i_urg_rsp,
+
+    // DMA write port 2, completion records
+    output logic                      o_cpl_req_valid,
+    input  logic                      i_cpl_req_ready,
+    output dma_req_t                  o_cpl_req,
+    output logic                      o_cpl_data_valid,
+    input  logic                      i_cpl_data_ready,
+    output logic     [DMA_DATA_W-1:0] o_cpl_data,
+    input  logic                      i_cpl_done,
+    input  logic                      i_cpl_done_err,
+
+    // DMA events
+    input logic i_dma_rd_err_burst,
+    input logic i_dma_wr_err_burst,
+    input logic i_dma_busy,
+
+    // Code table slots
+    input logic      [SLOTS-1:0]                i_slot_valid,
+    input code_par_t [SLOTS-1:0]                i_slot_par,
+    input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+
+    // Load jobs
+    output logic         o_load_valid,
+    input  logic         i_load_ready,
+    output slot_t        o_load_slot,
+    output logic  [31:0] o_load_addr,
+    output logic  [31:0] o_load_len,
+    input  logic         i_load_done_valid,
+    output logic         o_load_done_ready,
+    input  slot_t        i_load_done_slot,
+    input  logic  [ 7:0] i_load_done_error,
+    input  logic  [ 7:0] i_load_done_detail,
+    input  ts_t          i_load_done_start_ts,
+    input  ts_t          i_load_done_stop_ts,
+
+    // Encode jobs
+    output logic             o_enc_valid,
+    input  logic             i_enc_ready,
+    output slot_t            o_enc_slot,
+    output code_par_t        o_enc_par,
+    output logic      [15:0] o_enc_s,
+    output logic      [15:0] o_enc_pn,
+    output logic      [ 1:0] o_enc_rv,
+    output logic      [15:0] o_enc_e,
+    output logic             o_enc_dst_stream,
+    output logic      [31:0] o_enc_src_addr,
+    output logic      [31:0] o_enc_src_len,
+    output logic      [31:0] o_enc_dst_addr,
+    input  logic             i_enc_done_valid,
+    output logic             o_enc_done_ready,
+    input  logic      [ 7:0] i_enc_done_error,
+    input  logic      [ 7:0] i_enc_done_detail,
+    input  ts_t              i_enc_done_start_ts,
+    input  ts_t              i_enc_done_stop_ts,
+    input  ts_t              i_enc_done_end_ts,
+
+    // Decode jobs, sample side
+    output logic             o_harq_valid,
+    input  logic             i_harq_ready,
+    output ctx_t             o_harq_ctx,
+    output slot_t            o_harq_slot,
+    output code_par_t        o_harq_par,
+    output logic      [15:0] o_harq_s,
+    output logic      [15:0] o_harq_pn,
+    output logic      [ 1:0] o_harq_rv,
+    output logic      [15:0] o_harq_e,
+    output iter_t            o_harq_max_iter,
+    output logic             o_harq_src_stream,
+    output logic      [31:0] o_harq_src_addr,
+    output logic      [31:0] o_harq_src_len,
+    output logic             o_harq_harq_en,
+    output logic             o_harq_harq_combine,
+    output logic      [31:0] o_harq_harq_base,
+    input  logic             i_harq_go_valid,
+    input  ctx_t             i_harq_go_ctx,
+    input  logic             i_harq_done_valid,
+    output logic             o_harq_done_ready,
+    input  ctx_t             i_harq_done_ctx,
+    input  logic      [ 7:0] i_harq_done_error,
+    input  logic      [ 7:0] i_harq_done_detail,
+
+    // Decoder core
+    output logic                      o_core_start_valid,
+    input  logic      [    CTX_N-1:0] i_core_start_ready,
+    output ctx_t                      o_core_start_ctx,
+    output slot_t                     o_core_start_slot,
+    output code_par_t                 o_core_start_par,
+    output iter_t                     o_core_start_max_iter,
+    output ts_t                       o_core_start_deadline,
+    output logic      [      COL_W:0] o_core_start_info,
+    output chan_par_t [CHAN_PARS-1:0] o_core_start_chan_par,
+    output logic                      o_core_go_valid,
+    output ctx_t                      o_core_go_ctx,
+    input  logic                      i_core_stat_valid,
+    output logic                      o_core_stat_ready,
+    input  ctx_t                      i_core_stat_ctx,
+    input  logic                      i_core_stat_converged,
+    input  iter_t                     i_core_stat_iter,
+    input  logic                      i_core_stat_deadline_cut,
+    input  logic      [ WEIGHT_W-1:0] i_core_stat_weight,
+    input  logic      [   ROWS_W-1:0] i_core_stat_rows,
+    input  ts_t                       i_core_stat_start_ts,
+    input  ts_t                       i_core_stat_stop_ts,
+
+    // Output writer
+    output logic            o_out_valid,
+    input  logic            i_out_ready,
+    output ctx_t            o_out_ctx,
+    output logic            o_out_dst_stream,
+    output logic     [31:0] o_out_dst_addr,
+    output dma_len_t        o_out_len,
+    output logic     [ 7:0] o_out_tag,
+    input  logic            i_out_done_valid,
+    output logic            o_out_done_ready,
+    input  ctx_t            i_out_done_ctx,
+    input  logic            i_out_done_err,
+    input  ts_t             i_out_done_end_ts,
+    input  logic            i_out_busy
+);
+
+  // Register file outputs
+  logic ctrl_en;
+  logic [31:0] bulk_base;
+  ring_size_t bulk_size;
+  ring_idx_t bulk_tail;
+  logic [31:0] cpl_base;
+  ring_size_t cpl_size;
+  ring_idx_t cpl_head;
+  logic [15:0] irq_thresh;
+  logic [31:0] irq_timer;
+  logic [HARQ_PROCS-1:0][31:0] harq_base;
+  logic bulk_cfg;
+  logic cpl_cfg;
+  logic db_valid;
+  ring_idx_t db_end;
+  seq_t db_seq;
+  logic db_load;
+  slot_t db_slot;
+  ring_idx_t db_index;
+  logic irq_ack;
+  logic [15:0] irq_ack_count;
+  logic axil_awready;
+  logic axil_wready;
+  logic axil_bvalid;
+  logic axil_arready;
+  logic axil_rvalid;
+
+  // Ring and retirement state
+  ring_idx_t bulk_head;
+  logic db_log_full;
+  logic [LOAD_CNT_W-1:0] loads;
+  logic ring_busy;
+  logic head_valid;
+  job_view_t head;
+  logic head_pop;
+  logic load_retired;
+  ring_idx_t cpl_tail;
+  logic cpl_full;
+  logic fatal;
+  logic retire_busy;
+  logic record;
+  logic cpl_write_err;
+  logic job_err;
+  logic cut;
+  logic [15:0] irq_count;
+  logic irq;
+  logic busy;
+  logic [SLOTS-1:0] slot_gf256;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_gf256[i] = (i_slot_par[i].field == FIELD_GF256);
+    end
+  end
+
+  assign busy = ring_busy || retire_busy || i_dma_busy || i_out_busy;
+
+  irb_host_regs u_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_rvalid  (axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .o_now          (o_now),
+      .o_ctrl_en      (ctrl_en),
+      .o_bulk_base    (bulk_base),
+      .o_bulk_size    (bulk_size),
+      .o_bulk_tail    (bulk_tail),
+      .o_cpl_base     (cpl_base),
+      .o_cpl_size     (cpl_size),
+      .o_cpl_head     (cpl_head),
+      .o_irq_thresh   (irq_thresh),
+      .o_irq_timer    (irq_timer),
+      .o_harq_base    (harq_base),
+      .o_bulk_cfg     (bulk_cfg),
+      .o_cpl_cfg      (cpl_cfg),
+      .o_db_valid     (db_valid),
+      .o_db_end       (db_end),
+      .o_db_seq       (db_seq),
+      .o_db_load      (db_load),
+      .o_db_slot      (db_slot),
+      .o_db_index     (db_index),
+      .o_irq_ack      (irq_ack),
+      .o_irq_ack_count(irq_ack_count),
+      .i_bulk_head    (bulk_head),
+      .i_db_log_full  (db_log_full),
+      .i_loads        (loads),
+      .i_cpl_tail     (cpl_tail),
+      .i_busy         (busy),
+      .i_fatal        (fatal),
+      .i_cpl_full     (cpl_full),
+      .i_slot_valid   (i_slot_valid),
+      .i_slot_gf256   (slot_gf256),
+      .i_irq_count    (irq_count),
+      .i_cpl_write_err(cpl_write_err),
+      .i_job_err      (job_err),
+      .i_cut          (cut),
+      .i_rd_err       (i_dma_rd_err_burst),
+      .i_wr_err       (i_dma_wr_err_burst),
+      .i_drop         (1'b0)
+  );
+
+  irb_host_ring u_ring (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_now                   (o_now),
+      .i_ctrl_en               (ctrl_en),
+      .i_fatal                 (fatal),
+      .i_bulk_base             (bulk_base),
+      .i_bulk_size             (bulk_size),
+      .i_bulk_tail             (bulk_tail),
+      .i_bulk_cfg              (bulk_cfg),
+      .i_harq_base             (harq_base),
+      .i_db_valid              (db_valid),
+      .i_db_end                (db_end),
+      .i_db_seq                (db_seq),
+      .i_db_load               (db_load),
+      .i_db_slot               (db_slot),
+      .i_db_index              (db_index),
+      .o_bulk_head             (bulk_head),
+      .o_db_log_full           (db_log_full),
+      .o_loads                 (loads),
+      .o_busy                  (ring_busy),
+      .o_desc_req_valid        (o_desc_req_valid),
+      .i_desc_req_ready        (i_desc_req_ready),
+      .o_desc_req              (o_desc_req),
+      .i_desc_rsp_valid        (i_desc_rsp_valid),
+      .o_desc_rsp_ready        (o_desc_rsp_ready),
+      .i_desc_rsp              (i_desc_rsp),
+      .i_slot_valid            (i_slot_valid),
+      .i_slot_par              (i_slot_par),
+      .i_slot_chan             (i_slot_chan),
+      .o_load_valid            (o_load_valid),
+      .i_load_ready            (i_load_ready),
+      .o_load_slot             (o_load_slot),
+      .o_load_addr             (o_load_addr),
+      .o_load_len              (o_load_len),
+      .i_load_done_valid       (i_load_done_valid),
+      .o_load_done_ready       (o_load_done_ready),
+      .i_load_done_slot        (i_load_done_slot),
+      .i_load_done_error       (i_load_done_error),
+      .i_load_done_detail      (i_load_done_detail),
+      .i_load_done_start_ts    (i_load_done_start_ts),
+      .i_load_done_stop_ts     (i_load_done_stop_ts),
+      .o_enc_valid             (o_enc_valid),
+      .i_enc_ready             (i_enc_ready),
+      .o_enc_slot              (o_enc_slot),
+      .o_enc_par               (o_enc_par),
+      .o_enc_s                 (o_enc_s),
+      .o_enc_pn                (o_enc_pn),
+      .o_enc_rv                (o_enc_rv),
+      .o_enc_e                 (o_enc_e),
+      .o_enc_dst_stream        (o_enc_dst_stream),
+      .o_enc_src_addr          (o_enc_src_addr),
+      .o_enc_src_len           (o_enc_src_len),
+      .o_enc_dst_addr          (o_enc_dst_addr),
+      .i_enc_done_valid        (i_enc_done_valid),
+      .o_enc_done_ready        (o_enc_done_ready),
+      .i_enc_done_error        (i_enc_done_error),
+      .i_enc_done_detail       (i_enc_done_detail),
+      .i_enc_done_start_ts     (i_enc_done_start_ts),
+      .i_enc_done_stop_ts      (i_enc_done_stop_ts),
+      .i_enc_done_end_ts       (i_enc_done_end_ts),
+      .o_harq_valid            (o_harq_valid),
+      .i_harq_ready            (i_harq_ready),
+      .o_harq_ctx              (o_harq_ctx),
+      .o_harq_slot             (o_harq_slot),
+      .o_harq_par              (o_harq_par),
+      .o_harq_s                (o_harq_s),
+      .o_harq_pn               (o_harq_pn),
+      .o_harq_rv               (o_harq_rv),
+      .o_harq_e                (o_harq_e),
+      .o_harq_max_iter         (o_harq_max_iter),
+      .o_harq_src_stream       (o_harq_src_stream),
+      .o_harq_src_addr         (o_harq_src_addr),
+      .o_harq_src_len          (o_harq_src_len),
+      .o_harq_harq_en          (o_harq_harq_en),
+      .o_harq_harq_combine     (o_harq_harq_combine),
+      .o_harq_harq_base        (o_harq_harq_base),
+      .i_harq_go_valid         (i_harq_go_valid),
+      .i_harq_go_ctx           (i_harq_go_ctx),
+      .i_harq_done_valid       (i_harq_done_valid),
+      .o_harq_done_ready       (o_harq_done_ready),
+      .i_harq_done_ctx         (i_harq_done_ctx),
+      .i_harq_done_error       (i_harq_done_error),
+      .i_harq_done_detail      (i_harq_done_detail),
+      .o_core_start_valid      (o_core_start_valid),
+      .i_core_start_ready      (i_core_start_ready),
+      .o_core_start_ctx        (o_core_start_ctx),
+      .o_core_start_slot       (o_core_start_slot),
+      .o_core_start_par        (o_core_start_par),
+      .o_core_start_max_iter   (o_core_start_max_iter),
+      .o_core_start_deadline   (o_core_start_deadline),
+      .o_core_start_info       (o_core_start_info),
+      .o_core_start_chan_par   (o_core_start_chan_par),
+      .o_core_go_valid         (o_core_go_valid),
+      .o_core_go_ctx           (o_core_go_ctx),
+      .i_core_stat_valid       (i_core_stat_valid),
+      .o_core_stat_ready       (o_core_stat_ready),
+      .i_core_stat_ctx         (i_core_stat_ctx),
+      .i_core_stat_converged   (i_core_stat_converged),
+      .i_core_stat_iter        (i_core_stat_iter),
+      .i_core_stat_deadline_cut(i_core_stat_deadline_cut),
+      .i_core_stat_weight      (i_core_stat_weight),
+      .i_core_stat_rows        (i_core_stat_rows),
+      .i_core_stat_start_ts    (i_core_stat_start_ts),
+      .i_core_stat_stop_ts     (i_core_stat_stop_ts),
+      .o_out_valid             (o_out_valid),
+      .i_out_ready             (i_out_ready),
+      .o_out_ctx               (o_out_ctx),
+      .o_out_dst_stream        (o_out_dst_stream),
+      .o_out_dst_addr          (o_out_dst_addr),
+      .o_out_len               (o_out_len),
+      .o_out_tag               (o_out_tag),
+      .i_out_done_valid        (i_out_done_valid),
+      .o_out_done_ready        (o_out_done_ready),
+      .i_out_done_ctx          (i_out_done_ctx),
+      .i_out_done_err          (i_out_done_err),
+      .i_out_done_end_ts       (i_out_done_end_ts),
+      .o_head_valid            (head_valid),
+      .o_head                  (head),
+      .i_head_pop              (head_pop),
+      .i_load_retired          (load_retired)
+  );
+
+  irb_host_retire u_retire (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cpl_base      (cpl_base),
+      .i_cpl_size      (cpl_size),
+      .i_cpl_head      (cpl_head),
+      .i_cpl_cfg       (cpl_cfg),
+      .i_head_valid    (head_valid),
+      .i_head          (head),
+      .o_head_pop      (head_pop),
+      .o_load_retired  (load_retired),
+      .o_cpl_req_valid (o_cpl_req_valid),
+      .i_cpl_req_ready (i_cpl_req_ready),
+      .o_cpl_req       (o_cpl_req),
+      .o_cpl_data_valid(o_cpl_data_valid),
+      .i_cpl_data_ready(i_cpl_data_ready),
+      .o_cpl_data      (o_cpl_data),
+      .i_cpl_done      (i_cpl_done),
+      .i_cpl_done_err  (i_cpl_done_err),
+      .o_cpl_tail      (cpl_tail),
+      .o_cpl_full      (cpl_full),
+      .o_fatal         (fatal),
+      .o_busy          (retire_busy),
+      .o_record        (record),
+      .o_cpl_write_err (cpl_write_err),
+      .o_job_err       (job_err),
+      .o_cut           (cut)
+  );
+
+  irb_host_irq u_irq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_record   (record),
+      .i_ack      (irq_ack),
+      .i_ack_count(irq_ack_count),
+      .i_thresh   (irq_thresh),
+      .i_timer    (irq_timer),
+      .i_fatal    (fatal),
+      .o_count    (irq_count),
+      .o_irq      (irq)
+  );
+
+  // Port outputs gated by reset
+  assign s_axil_awready = axil_awready;
+  assign s_axil_wready = axil_wready;
+  assign s_axil_bvalid = axil_bvalid;
+  assign s_axil_arready = axil_arready;
+  assign s_axil_rvalid = axil_rvalid;
+  assign o_irq = irq && i_rst_n;
+
+  // Input stream: no stream job is queued while the urgent ring is not fetched
+  assign s_axis_tready = 1'b0;
+  assign o_strm_valid = 1'b0;
+  assign o_strm_data = '0;
+  assign o_strm_last = 1'b0;
+  assign o_strm_hold_last = 1'b0;
+
+  // Urgent descriptor port idle
+  assign o_urg_req_valid = 1'b0;
+  assign o_urg_req = '0;
+  assign o_urg_rsp_ready = 1'b1;
+
+  // Inputs that serve the urgent ring and the stream queue
+  logic unused;
+  assign unused = ^{
+          s_axil_awprot,
+          s_axil_arprot,
+          s_axis_tvalid,
+          s_axis_tdata,
+          s_axis_tlast,
+          s_axis_tid,
+          i_strm_ready,
+          i_urg_req_ready,
+          i_urg_rsp_valid,
+          i_urg_rsp
+      };
+
+`ifndef SYNTHESIS
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid && !s_axis_tready && !o_irq);
+
+  a_no_urgent_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_urg_req_valid && !i_urg_rsp_valid);
+`endif
+
+endmodule
