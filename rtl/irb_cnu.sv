@@ -3,7 +3,8 @@
 // merges that finish on that level. A row of weight d_c is shifted by dc_max - d_c levels so that its
 // last level is always the deepest one in use, which keeps every unit on a fixed level and the latency
 // a function of dc_max only. Inputs are held in a ring of row slots, each ECN streams into its consumers
-// through banked output lists, and the output ECNs write scaled lists that are read out at o_valid.
+// through banked output lists and bounds, and the output ECNs write scaled lists that are read out at
+// o_valid.
 module irb_cnu
   import irb_pkg::*;
 (
@@ -58,6 +59,13 @@ module irb_cnu
   } row_desc_t;
 
   typedef list_t [BANKS-1:0] banks_t;
+  typedef val_t [BANKS-1:0] bounds_t;
+
+  // An ECN input: a list and the bound that stands in for its floor
+  typedef struct packed {
+    list_t list;
+    val_t  bound;
+  } link_t;
 
   // Row intake
   row_desc_t in_desc;
@@ -169,17 +177,25 @@ module irb_cnu
     end
   end
 
-  function automatic list_t raw(slot_sel_t slot, int unsigned lane);
-    return ring_r[slot][lane];
+  // The check node's own inputs take their floor as the bound
+  function automatic link_t raw(slot_sel_t slot, int unsigned lane);
+    return '{list: ring_r[slot][lane], bound: ring_r[slot][lane].floor_val};
+  endfunction
+
+  function automatic link_t chained(banks_t lists, bounds_t bounds, bank_sel_t bank);
+    return '{list: lists[bank], bound: bounds[bank]};
   endfunction
 
   // ECN outputs, by unit
-  banks_t forward_out [     LEVELS];
-  banks_t backward_out[     LEVELS];
-  banks_t low_out     [ LOW_MERGES];
-  banks_t high_out    [HIGH_MERGES];
+  banks_t  forward_out   [     LEVELS];
+  banks_t  backward_out  [     LEVELS];
+  bounds_t forward_bound [     LEVELS];
+  bounds_t backward_bound[     LEVELS];
+  banks_t  low_out       [ LOW_MERGES];
+  banks_t  high_out      [HIGH_MERGES];
 
-  // The ECNs' entry stream and row-done outputs serve their own testbench, the CNU reads the banks
+  // The ECNs' entry stream and row-done outputs serve their own testbench, the CNU reads the banks.
+  // Merges feed no other ECN, so their bounds stay open.
   /* verilator lint_off PINCONNECTEMPTY */
 
   // Forward and backward chains
@@ -187,12 +203,12 @@ module irb_cnu
     localparam bit OUTPUT_ONLY = (p == LEVELS - 1);
 
     int unsigned dc;
-    list_t forward_a;
-    list_t forward_b;
-    list_t backward_a;
-    list_t backward_b;
-    list_t forward_chain;
-    list_t backward_chain;
+    link_t forward_a;
+    link_t forward_b;
+    link_t backward_a;
+    link_t backward_b;
+    link_t forward_chain;
+    link_t backward_chain;
 
     assign dc = int'(level_r[p].dc);
 
@@ -200,8 +216,8 @@ module irb_cnu
       assign forward_chain  = raw(level_r[p].slot, 0);
       assign backward_chain = raw(level_r[p].slot, 0);
     end else begin : g_tail
-      assign forward_chain  = forward_out[p-1][level_r[p].bank];
-      assign backward_chain = backward_out[p-1][level_r[p].bank];
+      assign forward_chain  = chained(forward_out[p-1], forward_bound[p-1], level_r[p].bank);
+      assign backward_chain = chained(backward_out[p-1], backward_bound[p-1], level_r[p].bank);
     end
 
     // The first level of a row takes U_0 and U_{dc-1}, later ones the chain
@@ -232,9 +248,12 @@ module irb_cnu
         .i_field    (level_r[p].field),
         .i_bank     (level_r[p].bank),
         .i_scale    (level_r[p].scale),
-        .i_a        (forward_a),
-        .i_b        (forward_b),
+        .i_a        (forward_a.list),
+        .i_a_bound  (forward_a.bound),
+        .i_b        (forward_b.list),
+        .i_b_bound  (forward_b.bound),
         .o_list     (forward_out[p]),
+        .o_bound    (forward_bound[p]),
         .o_ent_valid(),
         .o_ent_idx  (),
         .o_ent      (),
@@ -252,9 +271,12 @@ module irb_cnu
         .i_field    (level_r[p].field),
         .i_bank     (level_r[p].bank),
         .i_scale    (level_r[p].scale),
-        .i_a        (backward_a),
-        .i_b        (backward_b),
+        .i_a        (backward_a.list),
+        .i_a_bound  (backward_a.bound),
+        .i_b        (backward_b.list),
+        .i_b_bound  (backward_b.bound),
         .o_list     (backward_out[p]),
+        .o_bound    (backward_bound[p]),
         .o_ent_valid(),
         .o_ent_idx  (),
         .o_ent      (),
@@ -269,8 +291,8 @@ module irb_cnu
     localparam int unsigned P = LEVELS - 1 - j;
 
     int unsigned dc;
-    list_t merge_a;
-    list_t merge_b;
+    link_t merge_a;
+    link_t merge_b;
 
     assign dc = int'(level_r[P].dc);
 
@@ -280,12 +302,14 @@ module irb_cnu
       for (int d = 2 * j + 3; d <= DC_MAX; d++) begin
         if (dc == d) begin
           if (j > 0) begin
-            merge_a = forward_out[j+DC_MAX-d-1][level_r[P].bank];
+            merge_a =
+                chained(forward_out[j+DC_MAX-d-1], forward_bound[j+DC_MAX-d-1], level_r[P].bank);
           end
           if (d == j + 3) begin
             merge_b = raw(level_r[P].slot, d - 1);
           end else begin
-            merge_b = backward_out[DC_MAX-4-j][level_r[P].bank];
+            merge_b =
+                chained(backward_out[DC_MAX-4-j], backward_bound[DC_MAX-4-j], level_r[P].bank);
           end
         end
       end
@@ -301,9 +325,12 @@ module irb_cnu
         .i_field    (level_r[P].field),
         .i_bank     (level_r[P].bank),
         .i_scale    (level_r[P].scale),
-        .i_a        (merge_a),
-        .i_b        (merge_b),
+        .i_a        (merge_a.list),
+        .i_a_bound  (merge_a.bound),
+        .i_b        (merge_b.list),
+        .i_b_bound  (merge_b.bound),
         .o_list     (low_out[j]),
+        .o_bound    (),
         .o_ent_valid(),
         .o_ent_idx  (),
         .o_ent      (),
@@ -316,11 +343,11 @@ module irb_cnu
     localparam int unsigned P = LEVELS - 1 - j;
 
     int unsigned dc;
-    list_t merge_a;
-    list_t merge_b;
+    link_t merge_a;
+    link_t merge_b;
 
     assign dc = int'(level_r[P].dc);
-    assign merge_a = forward_out[P-1][level_r[P].bank];
+    assign merge_a = chained(forward_out[P-1], forward_bound[P-1], level_r[P].bank);
 
     always_comb begin
       merge_b = raw(level_r[P].slot, 0);
@@ -329,7 +356,8 @@ module irb_cnu
           if (j == 0) begin
             merge_b = raw(level_r[P].slot, d - 1);
           end else begin
-            merge_b = backward_out[DC_MAX-1-d+j][level_r[P].bank];
+            merge_b =
+                chained(backward_out[DC_MAX-1-d+j], backward_bound[DC_MAX-1-d+j], level_r[P].bank);
           end
         end
       end
@@ -345,9 +373,12 @@ module irb_cnu
         .i_field    (level_r[P].field),
         .i_bank     (level_r[P].bank),
         .i_scale    (level_r[P].scale),
-        .i_a        (merge_a),
-        .i_b        (merge_b),
+        .i_a        (merge_a.list),
+        .i_a_bound  (merge_a.bound),
+        .i_b        (merge_b.list),
+        .i_b_bound  (merge_b.bound),
         .o_list     (high_out[j]),
+        .o_bound    (),
         .o_ent_valid(),
         .o_ent_idx  (),
         .o_ent      (),

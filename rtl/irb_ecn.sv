@@ -4,7 +4,8 @@
 // and its next position a cycle ahead, so the pop is one compare of four registered sums. Popped
 // symbols go through a two-stage lookup in a q-bit flag vector, with the previous decision forwarded
 // around it, and accepted entries are written to one of BANKS output lists that consumers read while
-// the row is still running.
+// the row is still running. Consumers use the row's bound, held beside each bank, in place of its
+// floor, because the floor of a full list is only known when the row ends.
 module irb_ecn
   import irb_pkg::*;
 #(
@@ -19,8 +20,11 @@ module irb_ecn
     input  logic   [BANK_SEL_W-1:0] i_bank,
     input  scale_t                  i_scale,
     input  list_t                   i_a,
+    input  val_t                    i_a_bound,
     input  list_t                   i_b,
+    input  val_t                    i_b_bound,
     output list_t  [     BANKS-1:0] o_list,
+    output val_t   [     BANKS-1:0] o_bound,
     output logic                    o_ent_valid,
     output len_t                    o_ent_idx,
     output entry_t                  o_ent,
@@ -113,10 +117,16 @@ module irb_ecn
     end
   end
 
-  assign base_nxt = (total_t'(i_a.entry[0].val) + total_t'(i_b.floor_val) >
-                     total_t'(i_a.floor_val) + total_t'(i_b.entry[0].val)) ?
-      total_t'(i_a.entry[0].val) + total_t'(i_b.floor_val) :
-      total_t'(i_a.floor_val) + total_t'(i_b.entry[0].val);
+  assign base_nxt = (total_t'(i_a.entry[0].val) + total_t'(i_b_bound) >
+                     total_t'(i_a_bound) + total_t'(i_b.entry[0].val)) ?
+      total_t'(i_a.entry[0].val) + total_t'(i_b_bound) :
+      total_t'(i_a_bound) + total_t'(i_b.entry[0].val);
+
+  // The input floors are not used: inside the check node the bound stands in for them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_floor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_floor = ^{i_a.floor_val, i_b.floor_val};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,7 +253,7 @@ module irb_ecn
   total_t stage1_base_r;
   group_bits_t group_bits;
   val_t stage1_val;
-  val_t stage1_floor;
+  val_t stage1_bound;
   val_t stage1_vmax;
   flags_t flags_r;
   flags_t flags_nxt;
@@ -278,12 +288,12 @@ module irb_ecn
   assign stage1_vmax = val_t'(vmax_of(stage1_r.field));
   assign stage1_val = (stage1_total_r > stage1_base_r) ?
       val_t'(stage1_total_r - total_t'(stage1_vmax)) : val_t'(stage1_base_r - total_t'(stage1_vmax));
-  assign stage1_floor = val_t'(stage1_base_r - total_t'(stage1_vmax));
+  assign stage1_bound = val_t'(stage1_base_r - total_t'(stage1_vmax));
 
   // Stage 2: duplicate decision, output cap, flag update
   slot_t stage2_r;
   val_t stage2_val_r;
-  val_t stage2_floor_r;
+  val_t stage2_bound_r;
   group_bits_t stage2_groups_r;
   logic stage2_same_r;
   logic accept;
@@ -293,6 +303,7 @@ module irb_ecn
   len_t count_r;
   len_t count_base;
   len_t count_nxt;
+  logic full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,7 +323,7 @@ module irb_ecn
     stage2_r.scale  <= stage1_r.scale;
     stage2_r.sym    <= stage1_r.sym;
     stage2_val_r    <= stage1_val;
-    stage2_floor_r  <= stage1_floor;
+    stage2_bound_r  <= stage1_bound;
     stage2_groups_r <= group_bits;
     stage2_same_r   <= (stage1_r.sym == stage2_r.sym);
   end
@@ -328,6 +339,7 @@ module irb_ecn
       stage2_r.field
   )));
   assign count_nxt = stage2_r.run ? count_base + len_t'(accept) : count_r;
+  assign full = count_nxt == len_t'(nm_of(stage2_r.field));
 
   always_comb begin
     flags_nxt = flags_r;
@@ -361,8 +373,10 @@ module irb_ecn
   bank_sel_t write_bank;
   len_t      write_idx;
   len_t      write_len;
+  logic      write_full;
   entry_t    write_entry;
-  val_t      write_floor;
+  val_t      write_bound;
+  val_t      write_short_floor;
 
   if (SCALED) begin : g_scaled
     logic      delay_run_r   [2];
@@ -372,9 +386,11 @@ module irb_ecn
     bank_sel_t delay_bank_r  [2];
     len_t      delay_idx_r   [2];
     len_t      delay_len_r   [2];
+    logic      delay_full_r  [2];
     sym_t      delay_sym_r   [2];
+    val_t      delay_bound_r [2];
     val_t      scaled_val;
-    val_t      scaled_floor;
+    val_t      scaled_bound;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -401,8 +417,12 @@ module irb_ecn
       delay_idx_r[1]   <= delay_idx_r[0];
       delay_len_r[0]   <= count_nxt;
       delay_len_r[1]   <= delay_len_r[0];
+      delay_full_r[0]  <= full;
+      delay_full_r[1]  <= delay_full_r[0];
       delay_sym_r[0]   <= stage2_r.sym;
       delay_sym_r[1]   <= delay_sym_r[0];
+      delay_bound_r[0] <= stage2_bound_r;
+      delay_bound_r[1] <= delay_bound_r[0];
     end
 
     irb_cnu_scale u_scale_entry (
@@ -413,12 +433,12 @@ module irb_ecn
         .o_val  (scaled_val)
     );
 
-    irb_cnu_scale u_scale_floor (
+    irb_cnu_scale u_scale_bound (
         .i_clk  (i_clk),
         .i_field(stage2_r.field),
         .i_scale(stage2_r.scale),
-        .i_val  (stage2_floor_r),
-        .o_val  (scaled_floor)
+        .i_val  (stage2_bound_r),
+        .o_val  (scaled_bound)
     );
 
     assign write_run = delay_run_r[1];
@@ -428,8 +448,10 @@ module irb_ecn
     assign write_bank = delay_bank_r[1];
     assign write_idx = delay_idx_r[1];
     assign write_len = delay_len_r[1];
+    assign write_full = delay_full_r[1];
     assign write_entry = '{sym: delay_sym_r[1], val: scaled_val};
-    assign write_floor = scaled_floor;
+    assign write_bound = delay_bound_r[1];
+    assign write_short_floor = scaled_bound;
   end else begin : g_plain
     // The scale travels with every step but is only used by the scaled variant
     /* verilator lint_off UNUSEDSIGNAL */
@@ -444,12 +466,33 @@ module irb_ecn
     assign write_bank = stage2_r.bank;
     assign write_idx = count_base;
     assign write_len = count_nxt;
+    assign write_full = full;
     assign write_entry = '{sym: stage2_r.sym, val: stage2_val_r};
-    assign write_floor = stage2_floor_r;
+    assign write_bound = stage2_bound_r;
+    assign write_short_floor = stage2_bound_r;
+  end
+
+  // Floor at the row end
+  // Scaling keeps the value order, so the smallest scaled value is the scaled smallest value and the
+  // scaled variant can take its minimum after the scaler.
+  val_t least_r;
+  val_t least_base;
+  val_t least_nxt;
+  val_t write_floor;
+
+  assign least_base = write_first ? '1 : least_r;
+  assign least_nxt = (write_accept && write_entry.val < least_base) ? write_entry.val : least_base;
+  assign write_floor = (write_last && write_full) ? least_nxt : write_short_floor;
+
+  always_ff @(posedge i_clk) begin
+    if (write_run) begin
+      least_r <= least_nxt;
+    end
   end
 
   // Output banks
   list_t [BANKS-1:0] banks_r;
+  val_t  [BANKS-1:0] bounds_r;
 
   for (genvar k = 0; k < BANKS; k++) begin : g_bank
     always_ff @(posedge i_clk) begin
@@ -463,6 +506,9 @@ module irb_ecn
     always_ff @(posedge i_clk) begin
       if (write_run && write_bank == bank_sel_t'(k)) begin
         if (write_first) begin
+          bounds_r[k] <= write_bound;
+        end
+        if (write_first || write_last) begin
           banks_r[k].floor_val <= write_floor;
         end
         if (write_accept) begin
@@ -472,7 +518,8 @@ module irb_ecn
     end
   end
 
-  assign o_list = banks_r;
+  assign o_list  = banks_r;
+  assign o_bound = bounds_r;
 
   // Entry stream and row end
   always_ff @(posedge i_clk) begin
@@ -511,6 +558,10 @@ module irb_ecn
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= len_t'(NM_MAX))
   else $error("irb_ecn: output count above the cap");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_run && write_accept |-> write_entry.val >= write_short_floor)
+  else $error("irb_ecn: output value below the bound");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || int'(i_bank) < BANKS)
   else $error("irb_ecn: bank index out of range");

@@ -180,12 +180,16 @@ async def run_rows(dut, q, rows, seed, reset_row=None):
             b = Msg(row["b"].entries[:visible(row["b_vis"], offset)], row["b"].floor)
             dut.i_a.value = irb_unit.pack_list(lay, a)
             dut.i_b.value = irb_unit.pack_list(lay, b)
+            dut.i_a_bound.value = row["a"].bound_value()
+            dut.i_b_bound.value = row["b"].bound_value()
             dut.i_start.value = int(offset == 0 and not (begin is not None and begin <= cycle < end))
             dut.i_bank.value = row["bank"]
             dut.i_scale.value = row["scale"]
         else:
             dut.i_a.value = irb_unit.idle_list_word(lay, rng)
             dut.i_b.value = irb_unit.idle_list_word(lay, rng)
+            dut.i_a_bound.value = rng.getrandbits(lay.val_w)
+            dut.i_b_bound.value = rng.getrandbits(lay.val_w)
             dut.i_start.value = 0
             dut.i_bank.value = rng.randrange(BANKS)
             dut.i_scale.value = rng.getrandbits(6)
