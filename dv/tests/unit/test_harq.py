@@ -1,0 +1,534 @@
+# irb_harq: de-rate-matching, HARQ combining and write-back against irbmodel
+from collections import deque
+
+import cocotb
+import pytest
+
+import irb_unit
+from irb_ports import Bench, ColumnPort, Memory, ReadPort, Shapes, WritePort, beat_count
+from irbmodel.codes import load_table
+from irbmodel.harq import pack_process, process_bytes, process_words, record_bits, unpack_process
+from irbmodel.params import COUNT_MAX, SUM_MAX, SUM_MIN
+from irbmodel.ratematch import circular_buffer, derate
+
+CODES = irb_unit.ROOT / "dv" / "codes"
+TABLES = {"small": ("c64_142_small",), "large": ("c64_142_large", "c256_106_large", "c64_378_large")}
+ERR_READ, ERR_WRITE, ERR_FIELD, ERR_LENGTH, ERR_STREAM_LENGTH = 0x01, 0x02, 0x06, 0x07, 0x09
+JOB_TIMEOUT = 30000
+CTX_N = 2
+
+QUIET = ("o_job_ready", "o_done_valid", "o_go_valid", "o_col_req", "o_rd_req_valid", "o_rd_rsp_ready",
+         "o_wr_req_valid", "o_wr_data_valid", "o_strm_ready", "o_smp_valid", "o_init_valid")
+
+
+def signed_bytes(values):
+    return bytes(v & 0xFF for v in values)
+
+
+class HarqJob:
+    def __init__(self, code, table, ctx, slot, s, pn, rv, e, samples, stream, src_addr, base, harq_en,
+                 combine, max_iter=10, src_len=None):
+        self.code, self.table, self.ctx, self.slot = code, table, ctx, slot
+        self.s, self.pn, self.rv, self.e = s, pn, rv, e
+        self.samples, self.stream, self.src_addr = samples, stream, src_addr
+        self.base, self.harq_en, self.combine, self.max_iter = base, harq_en, combine, max_iter
+        self.m = irb_unit.MBITS[table.q]
+        self.src_len = e * self.m if src_len is None else src_len
+        self.read_fault = None
+        self.write_fault = False
+        self.tlast_at = None
+
+    def check_error(self):
+        t = self.table
+        for broken, code in ((self.s >= t.k, (ERR_FIELD, 1)), (self.pn >= t.m, (ERR_FIELD, 2)),
+                             (self.e == 0, (ERR_FIELD, 3)), (self.max_iter == 0, (ERR_FIELD, 4)),
+                             (self.combine and not self.harq_en, (ERR_FIELD, 5)),
+                             (self.stream and self.ctx == 0, (ERR_FIELD, 6)),
+                             (not self.stream and self.src_len != self.e * self.m, (ERR_LENGTH, 1))):
+            if broken:
+                return code
+        return None
+
+    def __repr__(self):
+        source = "stream" if self.stream else "memory"
+        return (f"{self.code} ctx {self.ctx} {source} S {self.s} PN {self.pn} RV {self.rv} E {self.e} "
+                f"harq_en {int(self.harq_en)} combine {int(self.combine)}")
+
+
+# Core sample and hard-decision ports
+
+class Core:
+    def __init__(self, rng):
+        self.rng = rng
+        self.samples = [dict() for _ in range(CTX_N)]
+        self.decisions = [dict() for _ in range(CTX_N)]
+        self.go = []
+        self.reset()
+
+    def reset(self):
+        self.smp_ready = 0
+        self.init_ready = 0
+
+    def clear(self, ctx):
+        self.samples[ctx] = {}
+        self.decisions[ctx] = {}
+
+    def drive(self, bench):
+        self.smp_ready = int(self.rng.random() < 0.8)
+        self.init_ready = self.rng.getrandbits(CTX_N)
+        bench.bus.set("i_smp_ready", self.smp_ready)
+        bench.bus.set("i_init_ready", self.init_ready)
+
+    def sample(self, bench):
+        bus = bench.bus
+        if bus.get("o_smp_valid") and self.smp_ready:
+            key = (bus.get("o_smp_bank"), bus.get("o_smp_addr"))
+            self.samples[bus.get("o_smp_ctx")][key] = bus.get("o_smp_data")
+        if bus.get("o_init_valid"):
+            ctx = bus.get("o_init_ctx")
+            if self.init_ready >> ctx & 1:
+                self.decisions[ctx][bus.get("o_init_col")] = bus.get("o_init_sym")
+        if bus.get("o_go_valid"):
+            self.go.append((bench.cycle, bus.get("o_go_ctx")))
+
+
+# Input stream
+
+class Stream:
+    def __init__(self, rng):
+        self.rng = rng
+        self.beats = deque()
+        self.violations = []
+        self.accepted = 0
+        self.reset()
+
+    def reset(self):
+        self.beats = deque()
+        self.offered = None
+        self.hold = 0
+        self.stream_job = False
+
+    def load(self, job):
+        data = job.samples
+        count = -(-len(data) // 8)
+        beats = []
+        for b in range(count):
+            chunk = data[8 * b:8 * b + 8]
+            word = int.from_bytes(signed_bytes(chunk) + self.rng.randbytes(8 - len(chunk)), "little")
+            beats.append(word)
+        last = count - 1 if job.tlast_at is None else job.tlast_at
+        while len(beats) <= last:
+            beats.append(self.rng.getrandbits(64))
+        self.last_beat = count - 1
+        self.beats = deque((word, int(b == last), b) for b, word in enumerate(beats[:last + 1]))
+        self.stream_job = True
+
+    def drive(self, bench):
+        bus = bench.bus
+        self.hold = int(bool(self.beats) and self.rng.random() < 0.3)
+        bus.set("i_strm_hold_last", self.hold)
+        self.offered = self.beats[0] if self.beats and self.rng.random() < 0.85 else None
+        bus.set("i_strm_valid", int(self.offered is not None))
+        word, last, _ = self.offered if self.offered else (self.rng.getrandbits(64), self.rng.getrandbits(1), 0)
+        bus.set("i_strm_data", word)
+        bus.set("i_strm_last", last)
+
+    def sample(self, bench):
+        ready = bench.bus.get("o_strm_ready")
+        if ready and not self.stream_job:
+            self.violations.append(f"cycle {bench.cycle}: o_strm_ready high without a stream job")
+        if self.offered is not None and ready:
+            _, last, index = self.offered
+            # Beats after the job's own last beat are a drain, which the hold does not cover
+            if self.hold and index <= self.last_beat and (last or index == self.last_beat):
+                self.violations.append(f"cycle {bench.cycle}: last beat {index} taken while held")
+            self.beats.popleft()
+            self.accepted += 1
+
+
+# Job port
+
+class JobPort:
+    def __init__(self, lay, rng, core):
+        self.lay, self.rng, self.core = lay, rng, core
+        self.shapes = Shapes(lay)
+        self.results = []
+        self.reset()
+
+    def reset(self):
+        self.job = None
+        self.active = None
+        self.done_ready = 0
+
+    def drive(self, bench):
+        bus, job = bench.bus, self.job
+        bus.set("i_job_valid", int(job is not None))
+        if job is not None:
+            bus.set("i_job_ctx", job.ctx)
+            bus.set("i_job_slot", job.slot)
+            bus.set("i_job_par", self.shapes.pack_par(job.table))
+            bus.set("i_job_s", job.s)
+            bus.set("i_job_pn", job.pn)
+            bus.set("i_job_rv", job.rv)
+            bus.set("i_job_e", job.e)
+            bus.set("i_job_max_iter", job.max_iter)
+            bus.set("i_job_src_stream", int(job.stream))
+            bus.set("i_job_src_addr", job.src_addr)
+            bus.set("i_job_src_len", job.src_len)
+            bus.set("i_job_harq_en", int(job.harq_en))
+            bus.set("i_job_harq_combine", int(job.combine))
+            bus.set("i_job_harq_base", job.base)
+        self.done_ready = int(self.rng.random() < 0.6)
+        bus.set("i_done_ready", self.done_ready)
+
+    def sample(self, bench):
+        bus, cycle = bench.bus, bench.cycle
+        done = bus.get("o_done_valid")
+        if self.active is None:
+            assert not done, f"cycle {cycle}: o_done_valid without a job"
+        elif done and self.done_ready:
+            self.results.append(dict(job=self.active, cycle=cycle, ctx=bus.get("o_done_ctx"),
+                                     error=bus.get("o_done_error"), detail=bus.get("o_done_detail")))
+            self.active = None
+        if self.job is not None and bus.get("o_job_ready"):
+            self.active, self.job = self.job, None
+            self.core.clear(self.active.ctx)
+
+
+class HarqBench:
+    def __init__(self, dut, seed):
+        self.lay = irb_unit.current_layout()
+        self.shapes = Shapes(self.lay)
+        self.bench = Bench(dut, seed + irb_unit.BUILDS.index(self.lay.build), quiet_in_reset=QUIET)
+        self.rng = self.bench.rng
+        self.memory = Memory()
+        self.tables = {}
+        self.job_now = None
+        self.rd = [self.bench.add(ReadPort(self.memory, self.rng, index=c, errors=self.rd_errors(c)))
+                   for c in range(CTX_N)]
+        self.wr = [self.bench.add(WritePort(self.memory, self.rng, index=c, errors=self.wr_errors))
+                   for c in range(CTX_N)]
+        self.cols = self.bench.add(ColumnPort(self.rng, self.lay, self.tables))
+        self.core = self.bench.add(Core(self.rng))
+        self.stream = self.bench.add(Stream(self.rng))
+        self.port = self.bench.add(JobPort(self.lay, self.rng, self.core))
+        self.next_addr = 0x80000
+        self.checked = 0
+
+    def rd_errors(self, ctx):
+        def errors(addr, length):
+            job = self.job_now
+            if job is None or job.read_fault is None:
+                return None
+            kind, beat = job.read_fault
+            wanted = job.base if kind == "records" else job.src_addr
+            if addr == wanted:
+                return min(beat, beat_count(length) - 1)
+            return None
+        return errors
+
+    def wr_errors(self, addr, length):
+        return self.job_now is not None and self.job_now.write_fault
+
+    def place(self, length, align=1):
+        addr = self.next_addr + self.rng.randrange(16 // align) * align
+        self.next_addr = (addr + length + 0x80) & ~0xF
+        return addr
+
+    def job(self, name, ctx=0, stream=False, s=0, pn=0, rv=0, e=None, harq_en=False, combine=False, base=None,
+            slot=None, samples=None, **kwargs):
+        table = load_table(CODES / f"{name}.json")
+        m = irb_unit.MBITS[table.q]
+        ncb = len(circular_buffer(table, min(s, table.k - 1), min(pn, table.m - 1)))
+        e = ncb if e is None else e
+        if samples is None:
+            samples = [self.rng.randint(-128, 127) for _ in range(e * m)]
+        src_addr = self.place(e * m)
+        if base is None:
+            base = self.place(table.n * record_bits(table.q) // 8, align=16)
+        slot = self.rng.randrange(4) if slot is None else slot
+        return HarqJob(name, table, ctx, slot, s, pn, rv, e, samples, stream, src_addr, base, harq_en, combine,
+                       **kwargs)
+
+    def store_process(self, job, sums=None, counts=None):
+        q, n, m = job.table.q, job.table.n, job.m
+        sums = sums or [[self.rng.randint(SUM_MIN, SUM_MAX) for _ in range(m)] for _ in range(n)]
+        counts = counts or [self.rng.randint(0, COUNT_MAX) for _ in range(n)]
+        self.memory.write(job.base, process_bytes(q, pack_process(q, sums, counts)))
+
+    async def run(self, job):
+        bench, t = self.bench, job.table
+        q, n, m = t.q, t.n, job.m
+        self.tables[job.slot] = t
+        self.job_now = job
+        self.memory.write(job.src_addr, signed_bytes(job.samples))
+        rec_bytes = record_bits(q) // 8
+        stored_image = self.memory.read(job.base, n * rec_bytes)
+        stored = unpack_process(q, process_words(q, stored_image)) if job.combine else None
+        reads = [len(p.requests) for p in self.rd]
+        writes = [len(p.requests) for p in self.wr]
+        go_before = len(self.core.go)
+        count = len(self.port.results)
+        # A job that fails its checks never takes a packet, so none is offered
+        if job.stream and job.check_error() is None:
+            self.stream.load(job)
+
+        self.port.job = job
+        await bench.until(lambda: len(self.port.results) > count, JOB_TIMEOUT, f"result of {job}")
+        result = self.port.results[-1]
+        if self.stream.stream_job:
+            await bench.until(lambda: not self.stream.beats, 300, f"stream packet of {job} consumed")
+            self.stream.stream_job = False
+        new_reads = [p.requests[r:] for p, r in zip(self.rd, reads)]
+        new_writes = [p.requests[w:] for p, w in zip(self.wr, writes)]
+        go = self.core.go[go_before:]
+        other = 1 - job.ctx
+        assert not new_reads[other] and not new_writes[other], f"{job}: transfers on the other context's ports"
+        assert result["ctx"] == job.ctx, f"{job}: o_done_ctx {result['ctx']}"
+        assert all(r.sent == r.beats for r in new_reads[job.ctx]), f"{job}: result before every read beat"
+
+        # Expected error
+        error = job.check_error()
+        if error is None and job.read_fault is not None:
+            error = (ERR_READ, 4 if job.read_fault[0] == "records" else 3)
+        if error is None and job.stream and job.tlast_at is not None:
+            error = (ERR_STREAM_LENGTH, 1 if job.tlast_at < self.stream.last_beat else 2)
+        if error is None and job.write_fault and job.harq_en:
+            error = (ERR_WRITE, 2)
+        seen = (result["error"], result["detail"])
+        assert seen == (error or (0, 0)), f"{job}: error/detail {seen}, expected {error or (0, 0)}"
+        if error and error[0] in (ERR_FIELD, ERR_LENGTH):
+            assert not new_reads[job.ctx] and not new_writes[job.ctx] and not go, f"{job}: activity after {error}"
+            return
+
+        want_reads = ([(job.base, n * rec_bytes)] if job.combine else []) + \
+            ([] if job.stream else [(job.src_addr, job.e * m)])
+        got_reads = [(r.addr, r.length) for r in new_reads[job.ctx]]
+        if error and error[0] == ERR_READ and error[1] == 4:
+            want_reads = want_reads[:1]
+        assert got_reads == want_reads, f"{job}: reads {got_reads}, expected {want_reads}"
+        if error and error[0] in (ERR_READ, ERR_STREAM_LENGTH):
+            assert not go and not new_writes[job.ctx], f"{job}: o_go or write-back after {error}"
+            return
+
+        # Samples and decisions at the core
+        assert len(go) == 1 and go[0][1] == job.ctx, f"{job}: o_go pulses {go}"
+        sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored)
+        store, decisions = self.core.samples[job.ctx], self.core.decisions[job.ctx]
+        for col in range(n):
+            bank, addr = t.columns[col]
+            assert (bank, addr) in store, f"{job}: column {col} never written to the core"
+            got = self.shapes.unpack_samples(store[(bank, addr)])
+            want = (sums[col] + [0] * (irb_unit.MBITS_MAX - m), counts[col], int(shortened[col]))
+            assert got == want, f"{job}: column {col} samples {got}, expected {want}"
+            hd = 0 if shortened[col] or counts[col] == 0 else sum(1 << i for i in range(m) if sums[col][i] > 0)
+            assert decisions.get(col) == hd, f"{job}: column {col} decision {decisions.get(col)}, expected {hd}"
+
+        # Write-back
+        if job.harq_en:
+            assert [(w.addr, w.length) for w in new_writes[job.ctx]] == [(job.base, n * rec_bytes)], \
+                f"{job}: write-back {new_writes[job.ctx]}"
+            want = process_bytes(q, pack_process(q, sums, counts))
+            got = bytes(new_writes[job.ctx][0].data[:n * rec_bytes])
+            if got != want:
+                diff = next(i for i in range(len(want)) if got[i] != want[i])
+                raise AssertionError(f"{job}: write-back byte {diff} (column {diff // rec_bytes}) is "
+                                     f"{got[diff]:02x}, expected {want[diff]:02x}")
+            assert new_writes[job.ctx][0].done_cycle <= result["cycle"], f"{job}: result before the write's done"
+        else:
+            assert not new_writes[job.ctx], f"{job}: write-back without HARQ_EN"
+        self.checked += 1
+        return sums, counts
+
+    def finish(self, quiet_reset=False):
+        assert not self.stream.violations, "; ".join(self.stream.violations[:5])
+        self.bench.finish(quiet_reset)
+
+
+async def harq_bench(dut, seed):
+    hb = HarqBench(dut, seed)
+    await hb.bench.start()
+    return hb
+
+
+def random_shape(rng, table):
+    s = rng.choice([0, 0, table.k - 1, rng.randrange(table.k)])
+    pn = rng.choice([0, table.m - 1, rng.randrange(table.m)])
+    ncb = len(circular_buffer(table, s, pn))
+    e = rng.choice([ncb, 1, rng.randint(1, ncb), rng.randint(ncb + 1, 3 * ncb)])
+    return s, pn, e
+
+
+# Tests
+
+@cocotb.test()
+async def memory_jobs(dut):
+    hb = await harq_bench(dut, 500)
+    names = TABLES[hb.lay.build]
+    for n in range(12):
+        name = names[n % len(names)]
+        table = load_table(CODES / f"{name}.json")
+        s, pn, e = random_shape(hb.rng, table)
+        await hb.run(hb.job(name, ctx=n % 2, s=s, pn=pn, rv=n % 4, e=e, harq_en=n % 3 == 0))
+    assert hb.checked == 12
+    hb.finish()
+
+
+@cocotb.test()
+async def stream_jobs(dut):
+    hb = await harq_bench(dut, 600)
+    names = TABLES[hb.lay.build]
+    for n in range(10):
+        name = names[n % len(names)]
+        table = load_table(CODES / f"{name}.json")
+        s, pn, e = random_shape(hb.rng, table)
+        await hb.run(hb.job(name, ctx=1, stream=True, s=s, pn=pn, rv=(n + 1) % 4, e=e, harq_en=n % 2 == 1))
+    assert hb.checked == 10
+    hb.finish()
+
+
+@cocotb.test()
+async def combining_chains(dut):
+    hb = await harq_bench(dut, 700)
+    names = TABLES[hb.lay.build]
+    for n, name in enumerate(names * (2 if len(names) == 1 else 1)):
+        table = load_table(CODES / f"{name}.json")
+        first = hb.job(name, ctx=n % 2, harq_en=True)
+        hb.store_process(first)
+        await hb.run(first)
+
+        # Retransmissions on the same process, from memory and from the stream
+        for rv in (1, 2, 3):
+            s, pn, e = random_shape(hb.rng, table)
+            stream = rv == 2
+            job = hb.job(name, ctx=1 if stream else n % 2, stream=stream, s=s, pn=pn, rv=rv, e=e,
+                         harq_en=True, combine=True, base=first.base)
+            await hb.run(job)
+
+        # A fresh random process
+        job = hb.job(name, ctx=1, harq_en=True, combine=True)
+        hb.store_process(job)
+        await hb.run(job)
+    hb.finish()
+
+
+@cocotb.test()
+async def saturation(dut):
+    hb = await harq_bench(dut, 800)
+    for name in TABLES[hb.lay.build][:2]:
+        table = load_table(CODES / f"{name}.json")
+        m = irb_unit.MBITS[table.q]
+        ncb = len(circular_buffer(table, 0, 0))
+        e = 5 * ncb + 7
+        loud = [hb.rng.choice([127, -128, 127, -128, hb.rng.randint(-128, 127)]) for _ in range(e * m)]
+        job = hb.job(name, ctx=0, e=e, samples=loud, harq_en=True, combine=True)
+        n = table.n
+        hb.store_process(job, sums=[[hb.rng.choice([SUM_MAX, SUM_MIN, 500, -500]) for _ in range(m)]
+                                    for _ in range(n)],
+                         counts=[hb.rng.choice([COUNT_MAX, 14, 12]) for _ in range(n)])
+        sums, counts = await hb.run(job)
+        assert any(c == COUNT_MAX for c in counts) and any(v in (SUM_MAX, SUM_MIN) for s in sums for v in s)
+
+        # Opposite signs pull saturated sums back inside the range
+        quiet = [min(-v, 127) for v in loud[:ncb * m]]
+        await hb.run(hb.job(name, ctx=1, stream=True, e=ncb, samples=quiet, harq_en=True, combine=True,
+                            base=job.base))
+    hb.finish()
+
+
+@cocotb.test()
+async def job_errors(dut):
+    hb = await harq_bench(dut, 900)
+    name = TABLES[hb.lay.build][0]
+    table = load_table(CODES / f"{name}.json")
+    k, m = table.k, table.m
+    cases = [
+        dict(s=k), dict(pn=m), dict(e=0, samples=[]), dict(max_iter=0), dict(combine=True),
+        dict(stream=True, ctx=0), dict(src_len=1), dict(s=k, e=0), dict(max_iter=0, combine=True),
+        dict(combine=True, stream=True, ctx=0, src_len=3), dict(stream=True, ctx=0, src_len=-1),
+    ]
+    for case in cases:
+        src_len = case.pop("src_len", None)
+        max_iter = case.pop("max_iter", 10)
+        job = hb.job(name, **{"ctx": 1, **case}, max_iter=max_iter)
+        if src_len is not None:
+            job.src_len = job.e * job.m + src_len
+        await hb.run(job)
+        await hb.run(hb.job(name, ctx=hb.rng.randrange(2), harq_en=True, rv=hb.rng.randrange(4)))
+
+    # Read errors on the stored records and on the samples
+    for kind, ctx, stream in (("records", 0, False), ("records", 1, True), ("samples", 0, False),
+                              ("samples", 1, False), ("records", 1, False)):
+        job = hb.job(name, ctx=ctx, stream=stream, harq_en=True, combine=True)
+        job.read_fault = (kind, hb.rng.randrange(4))
+        hb.store_process(job)
+        before = hb.memory.read(job.base, table.n * record_bits(table.q) // 8)
+        await hb.run(job)
+        assert hb.memory.read(job.base, len(before)) == before, f"{job}: process changed after a read error"
+        await hb.run(hb.job(name, ctx=ctx, stream=stream))
+
+    # Write-back errors
+    for ctx in (0, 1):
+        job = hb.job(name, ctx=ctx, harq_en=True)
+        job.write_fault = True
+        await hb.run(job)
+        await hb.run(hb.job(name, ctx=ctx, harq_en=True))
+
+    # Stream packets of the wrong length
+    for tlast in ("early", "missing"):
+        job = hb.job(name, ctx=1, stream=True, harq_en=True)
+        beats = -(-job.e * job.m // 8)
+        job.tlast_at = hb.rng.randrange(beats - 1) if tlast == "early" else beats + hb.rng.randrange(4)
+        before = hb.memory.read(job.base, table.n * record_bits(table.q) // 8)
+        await hb.run(job)
+        assert hb.memory.read(job.base, len(before)) == before, f"{job}: write-back after a stream error"
+        await hb.run(hb.job(name, ctx=1, stream=True, harq_en=True))
+    hb.finish()
+
+
+async def reset_scenario(dut, quiet_reset):
+    hb = await harq_bench(dut, 1000)
+    bench = hb.bench
+    name = TABLES[hb.lay.build][-1]
+    for stream in (False, True):
+        job = hb.job(name, ctx=1, stream=stream, harq_en=True, combine=True)
+        hb.store_process(job)
+        hb.tables[job.slot] = job.table
+        hb.job_now = job
+        hb.memory.write(job.src_addr, signed_bytes(job.samples))
+        if stream:
+            hb.stream.load(job)
+        hb.port.job = job
+        await bench.until(lambda: len(hb.core.samples[1]) > 20, 3000, "samples at the core")
+        await bench.cycles(hb.rng.randint(0, 5))
+        await bench.reset(hb.rng.randint(1, 3))
+
+        # A job offered in the first cycle after reset, on a fresh packet
+        await hb.run(hb.job(name, ctx=1, stream=stream, harq_en=True))
+    hb.finish(quiet_reset)
+
+
+@cocotb.test()
+async def reset_in_mid_job(dut):
+    await reset_scenario(dut, False)
+
+
+@cocotb.test()
+async def outputs_low_in_reset(dut):
+    await reset_scenario(dut, True)
+
+
+# An RTL assertion can stop the simulator here, so this test runs last
+@cocotb.test()
+async def empty_buffer_job_then_clean_job(dut):
+    hb = await harq_bench(dut, 1100)
+    name = TABLES[hb.lay.build][0]
+    table = load_table(CODES / f"{name}.json")
+    await hb.run(hb.job(name, ctx=1, s=table.k, pn=table.m))
+    await hb.run(hb.job(name, ctx=1, s=38, pn=34, e=70, harq_en=True))
+    hb.finish()
+
+
+@pytest.mark.parametrize("build", irb_unit.BUILDS)
+def test_irb_harq(build):
+    irb_unit.run("irb_harq", build, "test_harq")
