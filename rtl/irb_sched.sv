@@ -101,12 +101,6 @@ module irb_sched
     ISS_RUN
   } iss_state_e;
 
-  typedef enum logic [1:0] {
-    OWN_NONE,
-    OWN_ISSUER,
-    OWN_PLANNER
-  } owner_e;
-
   typedef struct packed {
     row_t              row;
     col_t [DC_MAX-1:0] cols;
@@ -176,9 +170,10 @@ module irb_sched
     end
   end
 
-  // Table port, issuer first
-  owner_e    [ TAB_LAT-1:0] own_r;
-  req_meta_t [ TAB_LAT-1:0] own_meta_r;
+  // Table port
+  logic      [ TAB_LAT-1:0] pf_read_r;
+  req_meta_t [ TAB_LAT-1:0] pf_meta_r;
+  logic                     pf_room;
   logic                     pf_req;
   row_idx_t                 pf_pos_r;
   iter_t                    pf_iter_r;
@@ -186,12 +181,11 @@ module irb_sched
   logic                     plan_req;
   row_idx_t                 plan_req_pos;
   logic                     plan_gnt;
-  logic                     plan_row_valid;
   logic                     pf_arrive;
   logic      [BODY_CNT_W:0] pf_pending;
 
   // Body queue and head
-  entry_t                   body_q         [BODY_DEPTH];
+  entry_t                   body_q       [BODY_DEPTH];
   body_ptr_t                body_rd_r;
   body_ptr_t                body_wr_r;
   body_cnt_t                body_cnt_r;
@@ -205,12 +199,15 @@ module irb_sched
   always_comb begin
     pf_pending = (BODY_CNT_W + 1)'(body_cnt_r) + (BODY_CNT_W + 1)'(head_valid_r);
     for (int s = 0; s < TAB_LAT; s++) begin
-      if (own_r[s] == OWN_ISSUER) pf_pending = pf_pending + 1'b1;
+      if (pf_read_r[s]) pf_pending = pf_pending + 1'b1;
     end
   end
 
-  assign pf_req = state_r != ISS_IDLE && !pf_done_r && !stop_now &&
+  // The issuer reads first, except that before the launch the planner goes first, because the
+  // launch waits for the plan of iteration 1 and the queue fills in the planner's drain time
+  assign pf_room = state_r != ISS_IDLE && !pf_done_r && !stop_now &&
       pf_pending - (BODY_CNT_W + 1)'(issue) < (BODY_CNT_W + 1)'(QUEUE_ROWS);
+  assign pf_req = pf_room && !(state_r == ISS_WAIT && plan_req);
   assign plan_gnt = !pf_req;
 
   assign o_tab_req = pf_req || plan_req;
@@ -219,34 +216,31 @@ module irb_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      own_r <= {TAB_LAT{OWN_NONE}};
+      pf_read_r <= '0;
     end else begin
-      own_r[0] <= pf_req ? OWN_ISSUER : (plan_req ? OWN_PLANNER : OWN_NONE);
-      for (int s = 1; s < TAB_LAT; s++) begin
-        own_r[s] <= (stop_now && own_r[s-1] == OWN_ISSUER) ? OWN_NONE : own_r[s-1];
-      end
+      pf_read_r[0] <= pf_req;
+      for (int s = 1; s < TAB_LAT; s++) pf_read_r[s] <= pf_read_r[s-1] && !stop_now;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    own_meta_r[0].pos  <= pf_pos_r;
-    own_meta_r[0].iter <= pf_iter_r;
+    pf_meta_r[0].pos  <= pf_pos_r;
+    pf_meta_r[0].iter <= pf_iter_r;
     for (int s = 1; s < TAB_LAT; s++) begin
-      own_meta_r[s] <= own_meta_r[s-1];
+      pf_meta_r[s] <= pf_meta_r[s-1];
     end
   end
 
-  assign pf_arrive = own_r[TAB_LAT-1] == OWN_ISSUER && state_r != ISS_IDLE;
-  assign plan_row_valid = own_r[TAB_LAT-1] == OWN_PLANNER;
+  assign pf_arrive = pf_read_r[TAB_LAT-1] && state_r != ISS_IDLE;
 
   always_comb begin
     arrive_entry.row = i_tab_row;
     arrive_entry.cols = i_tab_cols;
-    arrive_entry.pos = own_meta_r[TAB_LAT-1].pos;
-    arrive_entry.iter = own_meta_r[TAB_LAT-1].iter;
-    arrive_entry.pipe = pipe_t'((PIPE_W + 1)'(own_meta_r[TAB_LAT-1].pos[PIPE_W-1:0]) +
+    arrive_entry.pos = pf_meta_r[TAB_LAT-1].pos;
+    arrive_entry.iter = pf_meta_r[TAB_LAT-1].iter;
+    arrive_entry.pipe = pipe_t'((PIPE_W + 1)'(pf_meta_r[TAB_LAT-1].pos[PIPE_W-1:0]) +
                                 (PIPE_W + 1)'(job_offset_r));
-    arrive_entry.slot = prow_t'(own_meta_r[TAB_LAT-1].pos >> PIPE_W);
+    arrive_entry.slot = prow_t'(pf_meta_r[TAB_LAT-1].pos >> PIPE_W);
   end
 
   // Prefetch position
@@ -319,7 +313,6 @@ module irb_sched
       .o_req         (plan_req),
       .o_req_pos     (plan_req_pos),
       .i_gnt         (plan_gnt),
-      .i_row_valid   (plan_row_valid),
       .i_row         (i_tab_row),
       .o_plan_valid  (plan_valid),
       .o_plan_iter   (plan_iter),
@@ -495,9 +488,10 @@ module irb_sched
   assign stop_conv = i_conv_valid && i_conv_ctx == job_ctx_r && state_r != ISS_IDLE;
   assign stop_cut = (issue_basic && boundary && plan_ready && plan_iter_r == head_r.iter && !fits_r) ||
       (state_r == ISS_WAIT && launch_ok && !fits_r && job_max_iter_r != '0);
+  // A job with no iterations stops before planning, with nothing to launch
   assign stop_max = (issue && head_r.iter == job_max_iter_r &&
                      ROW_W'(head_r.pos) == ROW_W'(job_m_r - 1'b1)) ||
-      (state_r == ISS_WAIT && launch_ok && job_max_iter_r == '0);
+      (state_r == ISS_WAIT && job_max_iter_r == '0);
   assign stop_now = stop_conv || stop_cut || stop_max;
 
   // Issuer state
@@ -743,6 +737,10 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && head_r.pos == '0 && head_r.iter == iter_t'(1) |->
       cycle_q == launch_q + longint'(job_start_lat_r));
+
+  // A job with no iterations reads no row and issues nothing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ISS_IDLE && job_max_iter_r == '0 |-> !o_tab_req && !o_prep_valid && !issue);
 
   // Handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(done_take));
