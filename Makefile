@@ -5,7 +5,7 @@ PY := $(VENV)/bin/python
 BUILDS := small large
 JOBS ?= 2
 
-.PHONY: all venv check test model unit lint elab codes clean
+.PHONY: all venv check test model unit core lint elab codes clean $(TEST_GROUPS)
 
 all: check
 
@@ -19,14 +19,24 @@ $(VENV)/.stamp: dv/requirements.txt
 
 venv: $(VENV)/.stamp
 
-# Self-checking tests: model, then RTL units
-test: model unit
+# Self-checking tests. The groups are independent, so CI runs them in parallel (make -j).
+TEST_GROUPS := model unit-small unit-large core-small core-large
+
+test: $(TEST_GROUPS)
 
 model: venv
 	$(PY) -m pytest -q dv/model/tests
 
-unit: venv
-	$(PY) -m pytest -q dv/tests/unit
+unit: unit-small unit-large
+
+unit-%: venv
+	$(PY) -m pytest -q dv/tests/unit -k "[$*]"
+
+core: core-small core-large
+
+# Also measures T_row, L_row and the cycles per iteration into build/measure/
+core-%: venv
+	$(PY) -m pytest -q dv/tests/core -k "$*-"
 
 # Regenerate the committed code tables and print their iteration costs
 codes: venv
