@@ -236,8 +236,8 @@ module irb_code
     col_slot_r  <= {col_slot_r[0], i_col_slot};
   end
 
-  // No ack in reset, when the request input may be anything
-  assign o_pass_ack = live_r && i_pass_req && !pass_block;
+  // No ack in reset or in the first cycle after it, when the request input may be anything
+  assign o_pass_ack = i_rst_n && live_r && i_pass_req && !pass_block;
 
   assign tab_word = row_rd_data[tab_slot_r[1]];
   assign pass_word = row_rd_data[pass_slot_r[1]];
@@ -245,7 +245,7 @@ module irb_code
 
   assign o_tab_row = tab_word.row;
   assign o_tab_cols = tab_word.cols;
-  assign o_pass_rvalid = pass_ack_r[1];
+  assign o_pass_rvalid = i_rst_n && pass_ack_r[1];
   assign o_pass_row = pass_word.row;
   assign o_pass_cols = pass_word.cols;
   assign o_col_bank = col_word.bank;
@@ -268,7 +268,7 @@ module irb_code
     if (chan_wr) chan_r[load_slot][chan_count] <= chan_par;
   end
 
-  assign o_slot_valid = valid_r;
+  assign o_slot_valid = i_rst_n ? valid_r : '0;
   assign o_slot_par   = par_r;
 
   always_comb begin

@@ -158,7 +158,6 @@ module irb_code_load
   logic [BYTES_W-1:0] len_r;
   ts_t start_ts_r;
   ts_t stop_ts_r;
-  logic commit_r;
 
   logic load_ready_r;
   logic load_take;
@@ -319,7 +318,7 @@ module irb_code_load
 
   always_comb begin
     o_rd_rsp_ready = 1'b0;
-    if (!stream_done_r) begin
+    if (i_rst_n && !stream_done_r) begin
       case (state_r)
         LD_HDR, LD_DRAIN: o_rd_rsp_ready = 1'b1;
         LD_COLS, LD_ROW_HEAD, LD_ROW_EDGE, LD_PAD:
@@ -508,11 +507,9 @@ module irb_code_load
       read_err_r   <= 1'b0;
       table_err_r  <= 1'b0;
       sub_r        <= TAB_OK;
-      commit_r     <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       load_ready_r <= state_nxt == LD_IDLE;
-      commit_r     <= state_r == LD_FINISH && state_nxt == LD_DONE && !read_err_r && !table_err_r;
 
       if (load_take) begin
         read_err_r  <= 1'b0;
@@ -693,13 +690,13 @@ module irb_code_load
 
   // Outputs
 
-  // Registered so that it stays low in reset and in the first cycle after it
-  assign o_load_ready = load_ready_r;
+  // Registered so that it stays low in the first cycle after reset
+  assign o_load_ready = i_rst_n && load_ready_r;
   assign load_take = i_load_valid && load_ready_r;
   assign o_loading = !(state_r inside {LD_IDLE, LD_DONE});
   assign o_slot = slot_r;
 
-  assign o_rd_req_valid = state_r inside {LD_HDR_REQ, LD_BODY_REQ};
+  assign o_rd_req_valid = i_rst_n && state_r inside {LD_HDR_REQ, LD_BODY_REQ};
   assign o_rd_req.addr = (state_r == LD_BODY_REQ) ? addr_r + BYTES_W'(HDR_BYTES) : addr_r;
   assign o_rd_req.len = (state_r == LD_BODY_REQ) ? DMA_LEN_W'(len_r - BYTES_W'(HDR_BYTES)) :
       DMA_LEN_W'(len_r < BYTES_W'(HDR_BYTES) ? len_r : BYTES_W'(HDR_BYTES));
@@ -712,13 +709,14 @@ module irb_code_load
   assign o_par_wr = state_r == LD_HDR_CHECK && !read_err_r && hdr_sub == TAB_OK;
   assign o_par = par;
 
-  assign o_done_valid = state_r == LD_DONE;
+  assign o_done_valid = i_rst_n && state_r == LD_DONE;
   assign o_done_slot = slot_r;
   assign o_done_error = read_err_r ? ERR_READ : (table_err_r ? ERR_TABLE : ERR_NONE);
   assign o_done_detail = read_err_r ? READ_DETAIL_IMAGE : (table_err_r ? 8'(sub_r) : 8'h00);
   assign o_done_start_ts = start_ts_r;
   assign o_done_stop_ts = stop_ts_r;
-  assign o_commit = commit_r;
+  // Commit at the edge that raises o_done_valid, so the slot turns valid in the same cycle
+  assign o_commit = state_r == LD_FINISH && state_nxt == LD_DONE && !read_err_r && !table_err_r;
 
 `ifndef SYNTHESIS
   a_rd_held :
@@ -746,7 +744,7 @@ module irb_code_load
 
   a_commit_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_commit |-> o_done_valid && o_done_error == ERR_NONE && 32'(wr_pos_r) == 32'(hdr_m));
+      o_commit |=> o_done_valid && o_done_error == ERR_NONE && 32'(wr_pos_r) == 32'(hdr_m));
 
   a_divider_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !div_busy);

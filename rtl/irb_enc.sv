@@ -79,7 +79,6 @@ module irb_enc
   localparam int unsigned MAP_CNT_W = $clog2(MAP_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned MUL_LAT = 2;
   localparam int unsigned ACC_W = DMA_DATA_W + MBITS_GF256;
   localparam int unsigned FILL_W = $clog2(ACC_W + 1);
   localparam int unsigned E_BITS_W = 16 + 3;
@@ -172,11 +171,6 @@ module irb_enc
   logic unpack_write;
   sym_t unpack_sym;
 
-  // Banked information copy
-  logic [DC_MAX-1:0] bank_wr_en;
-  addr_t bank_rd_addr[DC_MAX];
-  sym_t bank_rd_data[DC_MAX];
-
   // Codeword array
   logic cw_wr_en;
   col_t cw_wr_addr;
@@ -186,35 +180,13 @@ module irb_enc
 
   // Syndrome pipeline
   rows_t row_req_idx_r;
-  logic row_in_valid_r;
-  row_t row_in_r;
-  col_t [DC_MAX-1:0] cols_in_r;
-  logic lane_valid_r;
-  row_idx_t lane_row_r;
-  sym_t lane_sym_r[DC_MAX];
-  sym_t lane_h_r[DC_MAX];
-  sym_t g_r;
-  sym_t finv_r;
-  sym_t lane_prod[DC_MAX];
-  logic [MUL_LAT-1:0] prod_valid_r;
-  row_idx_t prod_row_r[MUL_LAT];
-  sym_t prod_g_r[MUL_LAT];
-  sym_t prod_finv_r[MUL_LAT];
-  logic synd_valid_r;
-  row_idx_t synd_row_r;
-  sym_t synd_r;
-  sym_t synd_g_r;
-  sym_t synd_finv_r;
-  logic synd_next;
-  sym_t syndrome;
+  logic synd_valid;
+  row_idx_t synd_row;
   sym_t coef_a;
   sym_t coef_b;
-  logic [MUL_LAT-1:0] coef_valid_r;
-  row_idx_t coef_row_r[MUL_LAT];
   rows_t synd_done_r;
 
   // a and b per natural row
-  logic ab_wr_en;
   sym_t ab_rd_a;
   sym_t ab_rd_b;
 
@@ -253,7 +225,7 @@ module irb_enc
   assign mbits = (field_r == FIELD_GF256) ? 4'(MBITS_GF256) : 4'(MBITS_GF64);
 
   // Job intake
-  assign o_job_ready = state_r == ENC_IDLE;
+  assign o_job_ready = i_rst_n && state_r == ENC_IDLE;
   assign job_take = i_job_valid && o_job_ready;
 
   always_ff @(posedge i_clk) begin
@@ -306,13 +278,13 @@ module irb_enc
   end
 
   // Information read
-  assign o_rd_req_valid = rd_req_pending_r;
+  assign o_rd_req_valid = i_rst_n && rd_req_pending_r;
   assign o_rd_req.addr = src_addr_r;
   assign o_rd_req.len = dma_len_t'(src_len_r);
   assign o_rd_req.tag = '0;
 
   assign rd_beat = i_rd_rsp_valid && o_rd_rsp_ready;
-  assign o_rd_rsp_ready = state_r == ENC_UNPACK && (gear_in_ready || info_idx_r == info_r);
+  assign o_rd_rsp_ready = i_rst_n && state_r == ENC_UNPACK && (gear_in_ready || info_idx_r == info_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,7 +326,7 @@ module irb_enc
 
   // Column map of the information columns, in order
   assign col_credit = 32'(map_count) + 32'($countones(col_ack_r)) < MAP_DEPTH;
-  assign o_col_req  = state_r == ENC_UNPACK && col_req_idx_r != info_r && col_credit;
+  assign o_col_req  = i_rst_n && state_r == ENC_UNPACK && col_req_idx_r != info_r && col_credit;
   assign o_col_slot = slot_r;
   assign o_col_col  = col_t'(col_req_idx_r);
 
@@ -399,23 +371,8 @@ module irb_enc
     else if (unpack_write) info_idx_r <= info_idx_r + 1'b1;
   end
 
-  for (genvar b = 0; b < DC_MAX; b++) begin : g_bank
-    assign bank_wr_en[b] = unpack_write && map_head.bank == bank_t'(b);
-
-    irb_ram_ff #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(SYM_W)
-    ) u_info_bank (
-        .i_clk    (i_clk),
-        .i_wr_en  (bank_wr_en[b]),
-        .i_wr_addr(map_head.addr),
-        .i_wr_data(unpack_sym),
-        .i_rd_addr(bank_rd_addr[b]),
-        .o_rd_data(bank_rd_data[b])
-    );
-  end
-
-  assign cw_wr_en   = unpack_write || stair_valid;
+  // No writes in reset, whose first edge still sees the power-up state
+  assign cw_wr_en   = i_rst_n && (unpack_write || stair_valid);
   assign cw_wr_addr = unpack_write ? col_t'(info_idx_r) : col_t'(k_r + pos_t'(stair_row));
   assign cw_wr_data = unpack_write ? unpack_sym : stair_p;
 
@@ -432,7 +389,7 @@ module irb_enc
   );
 
   // Row records, in host order
-  assign o_row_req  = state_r == ENC_SYND && row_req_idx_r != m_r;
+  assign o_row_req  = i_rst_n && state_r == ENC_SYND && row_req_idx_r != m_r;
   assign o_row_slot = slot_r;
   assign o_row_pos  = row_idx_t'(row_req_idx_r);
 
@@ -441,133 +398,32 @@ module irb_enc
     else if (o_row_req && i_row_ack) row_req_idx_r <= row_req_idx_r + 1'b1;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) row_in_valid_r <= 1'b0;
-    else row_in_valid_r <= i_row_rvalid && state_r == ENC_SYND;
-  end
-
-  always_ff @(posedge i_clk) begin
-    row_in_r  <= i_row_row;
-    cols_in_r <= i_row_cols;
-  end
-
-  // Bank crossbar: each lane's column sits in its own bank
-  always_comb begin
-    for (int b = 0; b < DC_MAX; b++) begin
-      bank_rd_addr[b] = '0;
-      for (int l = 0; l < DC_MAX; l++) begin
-        if (dc_t'(l) < row_in_r.dc && row_in_r.edges[l].bank == bank_t'(b)) begin
-          bank_rd_addr[b] = row_in_r.edges[l].addr;
-        end
-      end
-    end
-  end
-
-  // Lane symbols, g and f^-1 of the row
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lane_valid_r <= 1'b0;
-    else lane_valid_r <= row_in_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    lane_row_r <= row_in_r.row;
-    g_r <= '0;
-    finv_r <= '0;
-    for (int l = 0; l < DC_MAX; l++) begin
-      lane_sym_r[l] <= '0;
-      lane_h_r[l]   <= row_in_r.edges[l].h;
-      if (dc_t'(l) < row_in_r.dc) begin
-        if (pos_t'(cols_in_r[l]) < info_r) lane_sym_r[l] <= bank_rd_data[row_in_r.edges[l].bank];
-        if (pos_t'(cols_in_r[l]) == k_r + pos_t'(row_in_r.row)) finv_r <= row_in_r.edges[l].hinv;
-        if (row_in_r.row != '0 && pos_t'(cols_in_r[l]) == k_r + pos_t'(row_in_r.row) - 1'b1) begin
-          g_r <= row_in_r.edges[l].h;
-        end
-      end
-    end
-  end
-
-  for (genvar l = 0; l < DC_MAX; l++) begin : g_lane
-    irb_gf_mul u_mul (
-        .i_clk  (i_clk),
-        .i_field(field_r),
-        .i_a    (lane_h_r[l]),
-        .i_b    (lane_sym_r[l]),
-        .o_p    (lane_prod[l])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) prod_valid_r <= '0;
-    else prod_valid_r <= {prod_valid_r[MUL_LAT-2:0], lane_valid_r};
-  end
-
-  always_ff @(posedge i_clk) begin
-    prod_row_r[0]  <= lane_row_r;
-    prod_g_r[0]    <= g_r;
-    prod_finv_r[0] <= finv_r;
-    for (int i = 1; i < MUL_LAT; i++) begin
-      prod_row_r[i]  <= prod_row_r[i-1];
-      prod_g_r[i]    <= prod_g_r[i-1];
-      prod_finv_r[i] <= prod_finv_r[i-1];
-    end
-  end
-
-  // Information syndrome s_r
-  always_comb begin
-    syndrome = '0;
-    for (int l = 0; l < DC_MAX; l++) syndrome ^= lane_prod[l];
-  end
-
-  assign synd_next = prod_valid_r[MUL_LAT-1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) synd_valid_r <= 1'b0;
-    else synd_valid_r <= synd_next;
-  end
-
-  always_ff @(posedge i_clk) begin
-    synd_row_r  <= prod_row_r[MUL_LAT-1];
-    synd_r      <= syndrome;
-    synd_g_r    <= prod_g_r[MUL_LAT-1];
-    synd_finv_r <= prod_finv_r[MUL_LAT-1];
-  end
-
-  // a_r = s_r f_r^-1 and b_r = g_r f_r^-1
-  irb_gf_mul u_mul_a (
-      .i_clk  (i_clk),
-      .i_field(field_r),
-      .i_a    (synd_r),
-      .i_b    (synd_finv_r),
-      .o_p    (coef_a)
+  irb_enc_synd u_synd (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_field    (field_r),
+      .i_k        (k_r),
+      .i_info     (info_r),
+      .i_wr_en    (unpack_write),
+      .i_wr_bank  (map_head.bank),
+      .i_wr_addr  (map_head.addr),
+      .i_wr_sym   (unpack_sym),
+      .i_row_valid(i_row_rvalid && state_r == ENC_SYND),
+      .i_row      (i_row_row),
+      .i_cols     (i_row_cols),
+      .o_valid    (synd_valid),
+      .o_row      (synd_row),
+      .o_a        (coef_a),
+      .o_b        (coef_b)
   );
-
-  irb_gf_mul u_mul_b (
-      .i_clk  (i_clk),
-      .i_field(field_r),
-      .i_a    (synd_g_r),
-      .i_b    (synd_finv_r),
-      .o_p    (coef_b)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) coef_valid_r <= '0;
-    else coef_valid_r <= {coef_valid_r[MUL_LAT-2:0], synd_valid_r};
-  end
-
-  always_ff @(posedge i_clk) begin
-    coef_row_r[0] <= synd_row_r;
-    for (int i = 1; i < MUL_LAT; i++) coef_row_r[i] <= coef_row_r[i-1];
-  end
-
-  assign ab_wr_en = coef_valid_r[MUL_LAT-1];
 
   irb_ram_ff #(
       .DEPTH(M_MAX),
       .WIDTH(2 * SYM_W)
   ) u_coef (
       .i_clk    (i_clk),
-      .i_wr_en  (ab_wr_en),
-      .i_wr_addr(coef_row_r[MUL_LAT-1]),
+      .i_wr_en  (i_rst_n && synd_valid),
+      .i_wr_addr(synd_row),
       .i_wr_data({coef_a, coef_b}),
       .i_rd_addr(row_idx_t'(walk_idx_r)),
       .o_rd_data({ab_rd_a, ab_rd_b})
@@ -575,7 +431,7 @@ module irb_enc
 
   always_ff @(posedge i_clk) begin
     if (state_r == ENC_CHECK) synd_done_r <= '0;
-    else if (ab_wr_en) synd_done_r <= synd_done_r + 1'b1;
+    else if (synd_valid) synd_done_r <= synd_done_r + 1'b1;
   end
 
   // Staircase walk in natural row order
@@ -620,8 +476,8 @@ module irb_enc
     else if (stair_valid) stair_done_r <= stair_done_r + 1'b1;
   end
 
-  // Rate matching
-  assign seq_init = state_r == ENC_CHECK;
+  // Rate matching, started only for a job that passed its checks, whose buffer is never empty
+  assign seq_init = state_r == ENC_CHECK && error_nxt == ERR_NONE;
   assign seq_step = state_r == ENC_RATE && seq_ready && sent_r != e_r &&
       32'(out_count) + 32'(sym_valid_r) + 1 < OUT_DEPTH;
 
@@ -705,13 +561,13 @@ module irb_enc
       .o_count(out_count)
   );
 
-  assign o_wr_data_valid = !out_empty;
+  assign o_wr_data_valid = i_rst_n && !out_empty;
   assign out_pop = o_wr_data_valid && i_wr_data_ready;
 
   // Output request
   assign out_bits = (field_r == FIELD_GF256) ? {e_r, 3'b000} :
       E_BITS_W'({e_r, 2'b00}) + E_BITS_W'({e_r, 1'b0});
-  assign o_wr_req_valid = wr_req_pending_r;
+  assign o_wr_req_valid = i_rst_n && wr_req_pending_r;
   assign o_wr_req.addr = dst_addr_r;
   assign o_wr_req.len = dma_len_t'((out_bits + E_BITS_W'(7)) >> 3);
   assign o_wr_req.tag = '0;
@@ -785,7 +641,7 @@ module irb_enc
     if (state_r == ENC_WAIT_DONE && i_wr_done) end_ts_r <= i_now;
   end
 
-  assign o_done_valid = state_r == ENC_RESULT;
+  assign o_done_valid = i_rst_n && state_r == ENC_RESULT;
   assign o_done_error = error_r;
   assign o_done_detail = detail_r;
   assign o_done_start_ts = start_ts_r;

@@ -103,7 +103,6 @@ module irb_harq
   localparam int unsigned WB_DEPTH = 4;
   localparam int unsigned WB_CNT_W = $clog2(WB_DEPTH + 1);
   localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W;
-  localparam int unsigned REC64_W = 64;
   localparam int unsigned COUNT_AT_GF64 = 60;
   localparam int unsigned COUNT_AT_GF256 = 80;
   localparam int unsigned SMP_BITS_W = 20;
@@ -255,6 +254,7 @@ module irb_harq
   logic strm_take;
 
   // Rate-matching walk
+  logic seq_init;
   logic seq_ready;
   col_t seq_col;
   logic [POS_W-1:0] seq_ncb;
@@ -274,22 +274,15 @@ module irb_harq
   logic op_credit;
 
   // Write-back
-  logic wb_req_pending_r;
-  logic [DMA_DATA_W/2-1:0] wb_low_r;
-  logic wb_push;
-  logic [DMA_DATA_W-1:0] wb_beat;
-  logic wb_empty;
-  logic wb_full;
+  logic wb_start;
   logic [WB_CNT_W-1:0] wb_count;
-  logic wb_pop;
-  logic [DMA_DATA_W-1:0] wb_head;
+  logic wb_idle;
   logic wb_credit;
-  logic [DMA_DATA_W-1:0] rec_word;
 
   assign mbits = (field_r == FIELD_GF256) ? 4'(MBITS_GF256) : 4'(MBITS_GF64);
 
   // Job intake
-  assign o_job_ready = state_r == HQ_IDLE;
+  assign o_job_ready = i_rst_n && state_r == HQ_IDLE;
   assign job_take = i_job_valid && o_job_ready;
 
   always_ff @(posedge i_clk) begin
@@ -356,11 +349,11 @@ module irb_harq
   // Read client: records first when combining, then samples from memory
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
-      o_rd_req_valid[c] = rd_req_pending_r && ctx_r == ctx_t'(c);
+      o_rd_req_valid[c] = i_rst_n && rd_req_pending_r && ctx_r == ctx_t'(c);
       o_rd_req[c].addr  = rd_samples_r ? src_addr_r : base_r;
       o_rd_req[c].len   = rd_samples_r ? dma_len_t'(smp_bytes) : dma_len_t'(rec_bytes);
       o_rd_req[c].tag   = '0;
-      o_rd_rsp_ready[c] = rd_ready && ctx_r == ctx_t'(c);
+      o_rd_rsp_ready[c] = i_rst_n && rd_ready && ctx_r == ctx_t'(c);
     end
   end
 
@@ -396,7 +389,7 @@ module irb_harq
 
   // Column map of every column, in order, kept for the sample pass
   assign col_credit = 32'(map_count) + 32'($countones(col_ack_r)) < MAP_DEPTH;
-  assign o_col_req  = state_r == HQ_INIT && col_req_idx_r != n_r && col_credit;
+  assign o_col_req  = i_rst_n && state_r == HQ_INIT && col_req_idx_r != n_r && col_credit;
   assign o_col_slot = slot_r;
   assign o_col_col  = col_t'(col_req_idx_r);
 
@@ -433,7 +426,7 @@ module irb_harq
       .WIDTH($bits(place_t))
   ) u_place (
       .i_clk    (i_clk),
-      .i_wr_en  (init_op),
+      .i_wr_en  (i_rst_n && init_op),
       .i_wr_addr(col_t'(init_idx_r)),
       .i_wr_data(map_head),
       .i_rd_addr(acc_col),
@@ -527,8 +520,9 @@ module irb_harq
   // Sample bytes from memory or from the stream
   assign strm_at_end = strm_idx_r == strm_beats - 1'b1;
   assign strm_is_last = strm_at_end || i_strm_last;
-  assign o_strm_ready = (state_r == HQ_SAMPLES && stream_r && !strm_done_r && gear_in_ready &&
-      !(i_strm_hold_last && strm_is_last)) || (state_r == HQ_SKIP_STREAM && !strm_last_seen_r);
+  assign o_strm_ready = i_rst_n && ((state_r == HQ_SAMPLES && stream_r && !strm_done_r &&
+      gear_in_ready && !(i_strm_hold_last && strm_is_last)) ||
+      (state_r == HQ_SKIP_STREAM && !strm_last_seen_r));
   assign strm_beat = i_strm_valid && o_strm_ready;
   assign strm_take = strm_beat && state_r == HQ_SAMPLES;
 
@@ -576,10 +570,13 @@ module irb_harq
       .o_out_data  (gear_out)
   );
 
+  // Only a job that passed its checks starts the walk, so its buffer is never empty
+  assign seq_init = state_r == HQ_CHECK && check_error == ERR_NONE;
+
   irb_rm_seq u_seq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_init (state_r == HQ_CHECK),
+      .i_init (seq_init),
       .i_k    (k_r),
       .i_m    (pos_t'(m_r)),
       .i_s    (pos_t'(s_r)),
@@ -626,13 +623,13 @@ module irb_harq
       .o_count(out_count)
   );
 
-  assign o_smp_valid = !out_empty && !smp_sent_r;
+  assign o_smp_valid = i_rst_n && !out_empty && !smp_sent_r;
   assign o_smp_ctx = ctx_r;
   assign o_smp_bank = out_head.bank;
   assign o_smp_addr = out_head.addr;
   assign o_smp_data = out_head.samples;
 
-  assign o_init_valid = !out_empty && !init_sent_r && i_init_ready[ctx_r];
+  assign o_init_valid = i_rst_n && !out_empty && !init_sent_r && i_init_ready[ctx_r];
   assign o_init_ctx = ctx_r;
   assign o_init_col = out_head.col;
   assign o_init_sym = out_head.hd;
@@ -651,70 +648,33 @@ module irb_harq
     end
   end
 
-  // Write-back records, little-endian, two per beat for GF(64)
-  always_comb begin
-    rec_word = '0;
-    if (field_r == FIELD_GF256) begin
-      for (int i = 0; i < SYM_W; i++) rec_word[SUM_W*i+:SUM_W] = acc_rec.sums[i];
-      rec_word[COUNT_AT_GF256+:COUNT_W] = acc_rec.count;
-    end else begin
-      for (int i = 0; i < MBITS_GF64; i++) rec_word[SUM_W*i+:SUM_W] = acc_rec.sums[i];
-      rec_word[COUNT_AT_GF64+:COUNT_W] = acc_rec.count;
-    end
-  end
+  // Write-back
+  assign wb_start = state_r != HQ_WB && state_nxt == HQ_WB;
 
-  always_comb begin
-    wb_push = 1'b0;
-    wb_beat = rec_word;
-    if (acc_valid && state_r == HQ_WB) begin
-      if (field_r == FIELD_GF256) begin
-        wb_push = 1'b1;
-      end else if (acc_col[0]) begin
-        wb_push = 1'b1;
-        wb_beat = {rec_word[REC64_W-1:0], wb_low_r};
-      end else if (pos_t'(acc_col) == n_r - 1'b1) begin
-        wb_push = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (acc_valid && !acc_col[0]) wb_low_r <= rec_word[REC64_W-1:0];
-  end
-
-  irb_dma_fifo #(
-      .DEPTH(WB_DEPTH),
-      .WIDTH(DMA_DATA_W)
-  ) u_wb_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (wb_push),
-      .i_data (wb_beat),
-      .i_pop  (wb_pop),
-      .o_data (wb_head),
-      .o_empty(wb_empty),
-      .o_full (wb_full),
-      .o_count(wb_count)
+  irb_harq_wb #(
+      .CTX_N(CTX_N),
+      .DEPTH(WB_DEPTH)
+  ) u_wb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_field        (field_r),
+      .i_ctx          (ctx_r),
+      .i_base         (base_r),
+      .i_len          (dma_len_t'(rec_bytes)),
+      .i_n            (n_r),
+      .i_start        (wb_start),
+      .i_valid        (acc_valid && state_r == HQ_WB),
+      .i_col          (acc_col),
+      .i_rec          (acc_rec_raw),
+      .o_count        (wb_count),
+      .o_idle         (wb_idle),
+      .o_wr_req_valid (o_wr_req_valid),
+      .i_wr_req_ready (i_wr_req_ready),
+      .o_wr_req       (o_wr_req),
+      .o_wr_data_valid(o_wr_data_valid),
+      .i_wr_data_ready(i_wr_data_ready),
+      .o_wr_data      (o_wr_data)
   );
-
-  assign wb_pop = !wb_empty && i_wr_data_ready[ctx_r];
-
-  always_comb begin
-    for (int c = 0; c < CTX_N; c++) begin
-      o_wr_req_valid[c] = wb_req_pending_r && ctx_r == ctx_t'(c);
-      o_wr_req[c].addr = base_r;
-      o_wr_req[c].len = dma_len_t'(rec_bytes);
-      o_wr_req[c].tag = '0;
-      o_wr_data_valid[c] = !wb_empty && ctx_r == ctx_t'(c);
-      o_wr_data[c] = wb_head;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wb_req_pending_r <= 1'b0;
-    else if (state_r != HQ_WB && state_nxt == HQ_WB) wb_req_pending_r <= 1'b1;
-    else if (i_wr_req_ready[ctx_r]) wb_req_pending_r <= 1'b0;
-  end
 
   // Job sequence
   logic pipe_empty;
@@ -750,8 +710,7 @@ module irb_harq
         end
       end
       HQ_SKIP_STREAM: if (strm_last_seen_r) state_nxt = HQ_RESULT;
-      HQ_WB:
-      if (wb_idx_r == n_r && pipe_empty && wb_empty && !wb_req_pending_r) state_nxt = HQ_WB_DONE;
+      HQ_WB: if (wb_idx_r == n_r && pipe_empty && wb_idle) state_nxt = HQ_WB_DONE;
       HQ_WB_DONE: if (i_wr_done[ctx_r]) state_nxt = HQ_RESULT;
       HQ_RESULT: if (i_done_ready) state_nxt = HQ_IDLE;
       default: state_nxt = HQ_IDLE;
@@ -791,10 +750,10 @@ module irb_harq
     end
   end
 
-  assign o_go_valid = state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err_r;
+  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err_r;
   assign o_go_ctx = ctx_r;
 
-  assign o_done_valid = state_r == HQ_RESULT;
+  assign o_done_valid = i_rst_n && state_r == HQ_RESULT;
   assign o_done_ctx = ctx_r;
   assign o_done_error = error_r;
   assign o_done_detail = detail_r;
@@ -802,7 +761,7 @@ module irb_harq
 
   // Table constants and status bits we do not need
   logic unused_ok;
-  assign unused_ok = ^{map_full, out_full, wb_full, seq_ncb, rd_beat.tag, rd_beat.bytes,
+  assign unused_ok = ^{map_full, out_full, seq_ncb, rd_beat.tag, rd_beat.bytes,
                        i_job_par.dc_max, i_job_par.offset, i_job_par.scale, gear_out};
 
 `ifndef SYNTHESIS
@@ -811,12 +770,6 @@ module irb_harq
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_rd_req_valid[c] && !i_rd_req_ready[c] |=> o_rd_req_valid[c] && $stable(
         o_rd_req[c]
-    ));
-
-    a_wr_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_wr_req_valid[c] && !i_wr_req_ready[c] |=> o_wr_req_valid[c] && $stable(
-        o_wr_req[c]
     ));
   end
 
@@ -839,9 +792,6 @@ module irb_harq
 
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_full);
-
-  a_wb_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |-> !wb_full);
 
   a_one_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({init_op, add_op, read_op}));

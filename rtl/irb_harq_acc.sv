@@ -68,7 +68,8 @@ module irb_harq_acc
     end
   end
 
-  assign write = i_op_valid && (i_op_add || i_op_write);
+  // No writes in reset, whose first edge still sees the power-up state
+  assign write = i_rst_n && i_op_valid && (i_op_add || i_op_write);
 
   irb_ram_ff #(
       .DEPTH(N_MAX),

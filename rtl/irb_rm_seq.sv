@@ -96,6 +96,10 @@ module irb_rm_seq
   a_step_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> o_ready);
 
+  a_init_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init |-> 32'(i_k) + 32'(i_m) > 32'(i_s) + 32'(i_pn));
+
   a_pos_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEQ_RUN |-> pos_r < ncb_r);
 `endif

@@ -36,8 +36,10 @@ rtl/irb_dma.sv
 rtl/irb_gearbox.sv
 rtl/irb_rm_seq.sv
 rtl/irb_enc_stair.sv
+rtl/irb_enc_synd.sv
 rtl/irb_enc.sv
 rtl/irb_harq_acc.sv
+rtl/irb_harq_wb.sv
 rtl/irb_harq.sv
 rtl/irb_recip_div.sv
 rtl/irb_code_load.sv
