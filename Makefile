@@ -5,7 +5,7 @@ PY := $(VENV)/bin/python
 BUILDS := small large
 JOBS ?= 2
 
-.PHONY: all venv check test model unit core lint elab codes clean $(TEST_GROUPS)
+.PHONY: all venv check test model unit core lint elab codes mutants clean $(TEST_GROUPS)
 
 all: check
 
@@ -42,6 +42,10 @@ core-%: venv
 codes: venv
 	$(PY) dv/codes/irb_codegen.py
 	$(PY) dv/codes/irb_codegen.py --report
+
+# Deliberate one-line RTL faults, each on its own copy of the tree, for the units in dv/mutants/eligible.txt
+mutants: venv
+	$(PY) dv/mutants/run.py --eligible
 
 lint:
 	syn/lint.sh $(BUILDS)

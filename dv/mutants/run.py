@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+"""Runs rows of the mutant table, each on its own copy of the tree.
+
+A row's copy gets its one-line change and then the row's test on one build. Each test also runs
+once on an unchanged copy first, because a kill means nothing when the test fails anyway. Results
+go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
+build, has lost its line or runs out of wall-clock time, or when a baseline fails.
+"""
+import argparse
+import csv
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+TABLE = HERE / "mutants.csv"
+ELIGIBLE = HERE / "eligible.txt"
+COPIED = ("rtl", "dv", "Makefile")
+WAIVERS_MAX = 2
+
+
+def read_table():
+    rows = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(rows))
+
+
+def unit_of(test):
+    """dv/tests/unit/test_dma.py is unit dma, dv/tests/core/test_core.py is core."""
+    return Path(test).stem.removeprefix("test_")
+
+
+def selection(test, build):
+    # Unit tests are named test_x[small], core and top tests test_x[small-case]
+    return f"[{build}]" if "/unit/" in test else f"{build}-"
+
+
+def read_eligible():
+    units = []
+    for line in ELIGIBLE.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            units.append(line)
+    return units
+
+
+def make_copy(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", ".pytest_cache", "sim_build", "results.xml", "*.pyc")
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, dest / name, ignore=ignore)
+        else:
+            shutil.copy2(source, dest / name)
+
+
+def apply(dest, row):
+    """Changes the row's line in the copy; False when the old text is not on that line."""
+    path = dest / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = text[len(text.rstrip("\r\n")):]
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True
+
+
+def built(dest):
+    """True when a simulator binary came out of the copy's build."""
+    sim = dest / "build" / "sim"
+    return sim.is_dir() and any(p.is_file() and os.access(p, os.X_OK) and p.name.startswith("irb_")
+                                for d in sim.iterdir() if d.is_dir() for p in d.iterdir())
+
+
+def run_test(dest, test, build, timeout):
+    """Returns (outcome, seconds) with outcome passed, failed, build error or timeout."""
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test,
+               "-k", selection(test, build)]
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    began = time.time()
+    with (dest / "run.log").open("w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        proc = subprocess.Popen(command, cwd=dest, stdout=log, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "timeout", time.time() - began
+    seconds = time.time() - began
+    if code == 0:
+        return "passed", seconds
+    if code == 5:
+        return "no tests", seconds
+    return ("failed" if built(dest) else "build error"), seconds
+
+
+def tidy(dest, keep):
+    if keep:
+        return
+    for item in dest.iterdir():
+        if item.name != "run.log":
+            shutil.rmtree(item) if item.is_dir() else item.unlink()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    picks = parser.add_mutually_exclusive_group()
+    picks.add_argument("--eligible", action="store_true", help=f"rows of the units in {ELIGIBLE.name}")
+    picks.add_argument("--units", help="comma-separated units, named as their tests (dma, core, host)")
+    picks.add_argument("--ids", help="comma-separated row ids")
+    parser.add_argument("--build", default="small", choices=("small", "large"))
+    parser.add_argument("--jobs", type=int, default=4, help="copies run at once (default 4)")
+    parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--out", default="build/mutants", help="copies and results (default build/mutants)")
+    parser.add_argument("--keep", action="store_true", help="keep the copies after their runs")
+    args = parser.parse_args()
+
+    rows = read_table()
+    waived = [row["id"] for row in rows if row["waiver"].strip()]
+    if args.eligible:
+        units = set(read_eligible())
+        rows = [row for row in rows if unit_of(row["test"]) in units]
+    elif args.units:
+        units = set(args.units.split(","))
+        rows = [row for row in rows if unit_of(row["test"]) in units]
+    elif args.ids:
+        ids = args.ids.split(",")
+        unknown = set(ids) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"mutants: no rows {sorted(unknown)}")
+        rows = [row for row in rows if row["id"] in ids]
+    if not rows:
+        sys.exit("mutants: no rows selected")
+
+    out = (ROOT / args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    tests = sorted({row["test"] for row in rows})
+    print(f"mutants: {len(rows)} rows, {len(tests)} baselines, {args.jobs} at a time, {args.build} build",
+          flush=True)
+
+    def baseline(test):
+        dest = out / f"base-{unit_of(test)}"
+        make_copy(dest)
+        outcome, seconds = run_test(dest, test, args.build, args.timeout)
+        tidy(dest, args.keep)
+        print(f"  baseline {unit_of(test):10} {outcome:12} {seconds:7.0f} s", flush=True)
+        return test, outcome, seconds
+
+    def mutant(row):
+        dest = out / row["id"]
+        make_copy(dest)
+        if not apply(dest, row):
+            tidy(dest, False)
+            result, seconds = "line gone", 0.0
+        else:
+            outcome, seconds = run_test(dest, row["test"], args.build, args.timeout)
+            result = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+            if result == "survived" and row["waiver"].strip():
+                result = "waived"
+            tidy(dest, args.keep)
+        print(f"  {row['id']:6} {unit_of(row['test']):10} {result:12} {seconds:7.0f} s  "
+              f"{row['file']}:{row['line']}", flush=True)
+        return row, result, seconds
+
+    began = time.time()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        base_jobs = [pool.submit(baseline, test) for test in tests]
+        row_jobs = [pool.submit(mutant, row) for row in rows]
+        bases = [job.result() for job in base_jobs]
+        results = [job.result() for job in row_jobs]
+    wall = time.time() - began
+
+    with (out / "results.csv").open("w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "unit", "file", "line", "operator", "kind", "result", "seconds"])
+        for row, result, seconds in results:
+            writer.writerow([row["id"], unit_of(row["test"]), row["file"], row["line"], row["operator"],
+                             row["kind"], result, f"{seconds:.0f}"])
+
+    counts = {}
+    for _, result, _ in results:
+        counts[result] = counts.get(result, 0) + 1
+    print("mutants: " + ", ".join(f"{n} {name}" for name, n in sorted(counts.items()))
+          + f" in {wall:.0f} s wall; results in {(out / 'results.csv').relative_to(ROOT)}")
+
+    problems = [f"{test}: baseline {outcome}" for test, outcome, _ in bases if outcome != "passed"]
+    problems += [f"{row['id']}: {result}" for row, result, _ in results if result not in ("killed", "waived")]
+    if len(waived) > WAIVERS_MAX:
+        problems.append(f"{len(waived)} rows waived, at most {WAIVERS_MAX} may be")
+    for problem in problems:
+        print(f"mutants: {problem}", file=sys.stderr)
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
