@@ -8,7 +8,8 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 import irb_unit
 from irb_unit import T_ROW
-from irbmodel.codes import load_table
+from irbmodel.codes import Row, Table, load_table
+from irbmodel.gf import inv
 from irbmodel.params import l_row
 from irbmodel.planner import plan
 
@@ -455,6 +456,60 @@ async def convergence_stop(dut):
         assert done["cycle"] > last_wb, f"{label}: done in cycle {done['cycle']}, last write-back {last_wb}"
         assert (done["converged"], done["cut"], done["iter"], done["rows"], done["discarded"]) == \
             (1, 0, 2, before - in_flight, in_flight), f"{label}: done record {done}"
+
+
+def hand_table(name, lay, q, dc_max, rows):
+    """A table from rows given as (bank, addr) lists; the scheduler reads only columns and weights."""
+    columns = sorted({edge for row in rows for edge in row})
+    index = {edge: n for n, edge in enumerate(columns)}
+    built = []
+    for i, row in enumerate(rows):
+        h = tuple(1 + (3 * i + k) % (q - 1) for k in range(len(row)))
+        built.append(Row(i, tuple(index[edge] for edge in row), h, tuple(inv(q, x) for x in h)))
+    return Table(name=name, build=lay.build, q=q, n=len(columns), k=len(columns) - len(rows), m=len(rows),
+                 p=8, dmax=40, offset=8, scale=29, dc_max=dc_max, dv_max=3, columns=tuple(columns),
+                 rows=tuple(built))
+
+
+def spaced_rows(m, lrow, t_row, link=None):
+    """Rows of four columns in banks 0-3, all distinct but for the shared columns below.
+
+    Written for two pipelines. Row `late` waits for row 0's write-back, after which each odd row
+    issues L_row mod T_row cycles after the even row before it: no two rows in adjacent cycles, and
+    every row waits for its pipeline, so its bound comes from two rows back while its predecessor
+    issued only a few cycles after that row. With link = k (odd): row k waits for a column exactly as
+    long as for its pipeline, row k + 1 waits for row k, a full L_row after its predecessor, and row
+    k + 1 + late waits for row k + 1 to restore the spacing.
+    """
+    rows = [[(bank, i) for bank in range(4)] for i in range(m)]
+    late = 2 * (lrow // t_row) + 1
+    rows[late][0] = (0, 0)
+    if link is not None:
+        rows[link][0] = (0, link - late)
+        rows[link + 1][1] = (1, link)
+        rows[link + 1 + late][2] = (2, link + 1)
+    return rows
+
+
+@cocotb.test()
+async def pipeline_spacing_bound(dut):
+    # Rows bound by their pipeline alone, each a few cycles after its predecessor, and linked pairs in
+    # which such a row also shares a column with its predecessor; the pair sweeps the positions at
+    # which the issuer's table reads fall between the planner's reads of later iterations. Four
+    # pipelines do not give that spacing; there the same tables are a plain check against the planner.
+    lay = irb_unit.current_layout()
+    bench = Bench(dut, lay, random.Random(12))
+    await reset(dut, bench)
+    m, dc_max, max_iter = 32, 4, 4
+    for q in lay.fields:
+        lrow, t_row = l_row(q, dc_max), T_ROW[q]
+        late = 2 * (lrow // t_row) + 1
+        for link in (None, *range(late, m - late - 1, 2)):
+            table = hand_table(f"spaced{q}", lay, q, dc_max, spaced_rows(m, lrow, t_row, link))
+            offset = (link or 0) % lay.pipes
+            label = f"GF({q}) spaced rows, link {link}, o={offset}"
+            issues, plans, done, _ = await bench.job(table, 0, offset, max_iter)
+            check_issues(table, lay, offset, max_iter, 0, issues, plans, done, label)
 
 
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
