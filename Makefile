@@ -10,7 +10,7 @@ JOBS ?= 2
 all: check
 
 # What CI runs
-check: lint elab test
+check: lint elab test mutants
 
 $(VENV)/.stamp: dv/requirements.txt
 	$(PYTHON_BASE) -m venv $(VENV)
