@@ -227,7 +227,9 @@ Rows issued after that row are discarded at their write-back: they write neither
 The decisions then satisfy every row.
 
 Without convergence the job stops after its maximum number of iterations, or at the deadline (see Scheduler).
-After the last write-back, a syndrome pass over all M rows gives the final syndrome weight (the number of unsatisfied rows).
+The job's decisions are final at its stop, which is the converging row's write-back, or the last write-back of a job that does not converge.
+From the stop, a syndrome pass over all M rows gives the final syndrome weight (the number of unsatisfied rows), and the information symbols are packed for output.
+A converged job does not wait for the discarded rows to drain, so its output can leave up to L_row earlier than its status, which needs the scheduler's count of kept rows.
 Converged is reported only with weight 0.
 Iterations used is the iteration in which the converging row wrote back, counting from 1, or the number of iterations run, where an iteration that a deadline cut part way through counts.
 

@@ -3,7 +3,7 @@
 // read the stored decisions in those two cycles, so satisfied, changed and the run counter are
 // known in the write-back cycle and the rows behind a converging row can be dropped. Decisions live
 // in flip-flops indexed by column, two halves per context, and the first K columns double as the
-// information-order copy that the packer reads one 128-bit beat at a time.
+// information-order copy that irb_dec_pack sends while irb_dec_pass computes the final syndrome.
 module irb_dec
   import irb_pkg::*;
 #(
@@ -74,18 +74,12 @@ module irb_dec
   localparam int unsigned HALVES = 2;
   localparam int unsigned RECS = CTX_N * HALVES;
   localparam int unsigned REC_W = $clog2(RECS);
-  localparam int unsigned STREAM_W = N_MAX * SYM_W;
-  localparam int unsigned BEATS_MAX = (STREAM_W + OUT_W - 1) / OUT_W;
-  localparam int unsigned BEAT_W = $clog2(BEATS_MAX + 1);
-  localparam int unsigned BITS_W = $clog2(STREAM_W + 1) + 1;
-  localparam int unsigned STREAM_PAD = BEATS_MAX * OUT_W;
-  localparam int unsigned GF_LAT = 2;
 
   typedef sym_t [N_MAX-1:0] store_t;
   typedef logic [REC_W-1:0] rec_t;
   typedef logic [ROW_W:0] rows_t;
 
-  // A finished job waiting for its packet and its syndrome pass
+  // A finished job, from its stop until its status is taken
   typedef struct packed {
     field_e         field;
     rows_t          m;
@@ -101,37 +95,28 @@ module irb_dec
     return rec_t'({ctx, half});
   endfunction
 
-  store_t [RECS-1:0] store_r;
-  fin_t [RECS-1:0] fin_r;
-  logic [RECS-1:0] pack_pend_r;
-  logic [RECS-1:0] pass_pend_r;
-  logic [RECS-1:0] stat_pend_r;
+  store_t [  RECS-1:0]          store_r;
+  fin_t   [  RECS-1:0]          fin_r;
 
   // Per context job state
-  logic [CTX_N-1:0] act_half_r;
-  field_e [CTX_N-1:0] act_field_r;
-  rows_t [CTX_N-1:0] act_m_r;
-  logic [CTX_N-1:0][COL_W:0] act_info_r;
-  slot_t [CTX_N-1:0] act_slot_r;
-  rows_t [CTX_N-1:0] run_r;
-  rows_t [CTX_N-1:0] row_pos_r;
-  iter_t [CTX_N-1:0] row_iter_r;
-  logic [CTX_N-1:0] stopped_r;
-  iter_t [CTX_N-1:0] conv_iter_r;
-
-  always_comb begin
-    for (int c = 0; c < CTX_N; c++) begin
-      o_init_ready[c] = !stat_pend_r[rec_of(ctx_t'(c), !act_half_r[c])];
-    end
-  end
+  logic   [ CTX_N-1:0]          act_half_r;
+  field_e [ CTX_N-1:0]          act_field_r;
+  rows_t  [ CTX_N-1:0]          act_m_r;
+  logic   [ CTX_N-1:0][COL_W:0] act_info_r;
+  slot_t  [ CTX_N-1:0]          act_slot_r;
+  rows_t  [ CTX_N-1:0]          run_r;
+  rows_t  [ CTX_N-1:0]          row_pos_r;
+  iter_t  [ CTX_N-1:0]          row_iter_r;
+  logic   [ CTX_N-1:0]          stopped_r;
+  iter_t  [ CTX_N-1:0]          conv_iter_r;
 
   // Row check: select the row
-  logic              chk_valid;
-  ctx_t              chk_ctx;
-  row_t              chk_row;
-  col_t [DC_MAX-1:0] chk_cols;
-  sym_t [DC_MAX-1:0] chk_dec;
-  sym_t [DC_MAX-1:0] chk_prod;
+  logic                         chk_valid;
+  ctx_t                         chk_ctx;
+  row_t                         chk_row;
+  col_t   [DC_MAX-1:0]          chk_cols;
+  sym_t   [DC_MAX-1:0]          chk_dec;
+  sym_t   [DC_MAX-1:0]          chk_prod;
 
   always_comb begin
     chk_valid = 1'b0;
@@ -292,13 +277,30 @@ module irb_dec
     end
   end
 
-  // Finished jobs: urgent context first, and the older half first within a context
+  // Finished jobs
+  // A converged job does not wait for the scheduler's drain. The rows behind its converging row are
+  // dropped, so its decisions are final one cycle after that write-back, and the packet and the pass
+  // start there. A job that stops at max iterations or at the deadline finishes at the scheduler's
+  // done. The status always waits for done, because the kept row count comes with it.
+  logic [ RECS-1:0] held_r;
+  logic [ RECS-1:0] pack_pend_r;
+  logic [ RECS-1:0] pass_pend_r;
+  logic [ RECS-1:0] done_r;
   logic [CTX_N-1:0] older_half_r;
-  rec_t pack_pick;
-  logic pack_pick_valid;
-  rec_t pass_pick;
-  logic pass_pick_valid;
+  logic [CTX_N-1:0] fin_conv;
+  logic [CTX_N-1:0] fin_stop;
+  logic [CTX_N-1:0] job_done;
 
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      fin_conv[c] = o_conv_valid && o_conv_ctx == ctx_t'(c);
+      job_done[c] = i_done_valid && i_done_ctx == ctx_t'(c);
+      fin_stop[c] = job_done[c] && !stopped_r[c];
+      o_init_ready[c] = !held_r[rec_of(ctx_t'(c), !act_half_r[c])];
+    end
+  end
+
+  // Urgent context first, and the older half first within a context
   function automatic logic pick(input logic [RECS-1:0] pend, input logic [CTX_N-1:0] older,
                                 output rec_t rec);
     pick = 1'b0;
@@ -316,192 +318,82 @@ module irb_dec
   endfunction
 
   // Syndrome pass
-  typedef enum logic [1:0] {
-    PASS_IDLE,
-    PASS_RUN,
-    PASS_DRAIN
-  } pass_state_e;
-
-  pass_state_e              pass_state_r;
-  rec_t                     pass_rec_r;
-  row_idx_t                 pass_req_pos_r;
-  rows_t                    pass_resp_r;
-  rows_t                    pass_weight_r;
-  logic        [GF_LAT-1:0] pass_pipe_r;
-  dc_t         [GF_LAT-1:0] pass_dc_r;
-  sym_t        [DC_MAX-1:0] pass_dec;
-  sym_t        [DC_MAX-1:0] pass_prod;
-  sym_t                     pass_syndrome;
-  logic                     pass_done;
-
-  always_comb begin
-    for (int l = 0; l < DC_MAX; l++) begin
-      pass_dec[l] = store_r[pass_rec_r][i_tab_cols[l]];
-    end
-  end
-
-  for (genvar l = 0; l < DC_MAX; l++) begin : g_pass_mul
-    irb_gf_mul u_mul (
-        .i_clk  (i_clk),
-        .i_field(fin_r[pass_rec_r].field),
-        .i_a    (i_tab_row.edges[l].h),
-        .i_b    (pass_dec[l]),
-        .o_p    (pass_prod[l])
-    );
-  end
-
-  always_comb begin
-    pass_syndrome = '0;
-    for (int l = 0; l < DC_MAX; l++) begin
-      if (dc_t'(l) < pass_dc_r[GF_LAT-1]) pass_syndrome ^= pass_prod[l];
-    end
-  end
-
-  assign o_tab_req = pass_state_r == PASS_RUN;
-  assign o_tab_slot = fin_r[pass_rec_r].slot;
-  assign o_tab_pos = pass_req_pos_r;
-  assign pass_done  = pass_state_r == PASS_DRAIN && pass_resp_r == fin_r[pass_rec_r].m &&
-      pass_pipe_r == '0;
+  rec_t  pass_rec_r;
+  rec_t  pass_pick;
+  logic  pass_pick_valid;
+  logic  pass_idle;
+  logic  pass_done;
+  rows_t pass_weight;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pass_state_r   <= PASS_IDLE;
-      pass_rec_r     <= '0;
-      pass_req_pos_r <= '0;
-      pass_resp_r    <= '0;
-      pass_weight_r  <= '0;
-      pass_pipe_r    <= '0;
-    end else begin
-      pass_pipe_r <= {pass_pipe_r[GF_LAT-2:0], i_tab_rvalid && pass_state_r != PASS_IDLE};
-      if (i_tab_rvalid && pass_state_r != PASS_IDLE) pass_resp_r <= pass_resp_r + 1'b1;
-      if (pass_pipe_r[GF_LAT-1] && pass_syndrome != '0) pass_weight_r <= pass_weight_r + 1'b1;
-      case (pass_state_r)
-        PASS_IDLE: begin
-          if (pass_pick_valid) begin
-            pass_state_r   <= PASS_RUN;
-            pass_rec_r     <= pass_pick;
-            pass_req_pos_r <= '0;
-            pass_resp_r    <= '0;
-            pass_weight_r  <= '0;
-          end
-        end
-        PASS_RUN: begin
-          if (i_tab_ack) begin
-            pass_req_pos_r <= pass_req_pos_r + 1'b1;
-            if (rows_t'(pass_req_pos_r) == fin_r[pass_rec_r].m - 1'b1) pass_state_r <= PASS_DRAIN;
-          end
-        end
-        PASS_DRAIN: if (pass_done) pass_state_r <= PASS_IDLE;
-        default: pass_state_r <= PASS_IDLE;
-      endcase
-    end
+    if (!i_rst_n) pass_rec_r <= '0;
+    else if (pass_pick_valid) pass_rec_r <= pass_pick;
   end
+
+  irb_dec_pass u_pass (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start_valid(pass_pick_valid),
+      .o_idle       (pass_idle),
+      .i_start_slot (fin_r[pass_pick].slot),
+      .i_start_field(fin_r[pass_pick].field),
+      .i_start_m    (fin_r[pass_pick].m),
+      .i_dec        (store_r[pass_rec_r]),
+      .o_tab_req    (o_tab_req),
+      .i_tab_ack    (i_tab_ack),
+      .o_tab_slot   (o_tab_slot),
+      .o_tab_pos    (o_tab_pos),
+      .i_tab_rvalid (i_tab_rvalid),
+      .i_tab_row    (i_tab_row),
+      .i_tab_cols   (i_tab_cols),
+      .o_done_valid (pass_done),
+      .o_done_weight(pass_weight)
+  );
+
+  // Packer
+  rec_t pack_rec_r;
+  rec_t pack_pick;
+  logic pack_pick_valid;
+  logic pack_idle;
+  logic pack_done;
 
   always_ff @(posedge i_clk) begin
-    pass_dc_r[0] <= i_tab_row.dc;
-    for (int s = 1; s < GF_LAT; s++) pass_dc_r[s] <= pass_dc_r[s-1];
+    if (!i_rst_n) pack_rec_r <= '0;
+    else if (pack_pick_valid) pack_rec_r <= pack_pick;
   end
 
-  // Packer: the stream is every symbol's m bits back to back, so a beat is a fixed slice
-  typedef enum logic {
-    PACK_IDLE,
-    PACK_RUN
-  } pack_state_e;
+  irb_dec_pack #(
+      .OUT_W(OUT_W)
+  ) u_pack (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start_valid(pack_pick_valid),
+      .o_idle       (pack_idle),
+      .i_start_ctx  (ctx_t'(pack_pick >> 1)),
+      .i_start_field(fin_r[pack_pick].field),
+      .i_start_info (fin_r[pack_pick].info),
+      .i_dec        (store_r[pack_rec_r]),
+      .o_out_valid  (o_out_valid),
+      .i_out_ready  (i_out_ready),
+      .o_out_data   (o_out_data),
+      .o_out_last   (o_out_last),
+      .o_out_ctx    (o_out_ctx),
+      .o_done_valid (pack_done)
+  );
 
-  pack_state_e                  pack_state_r;
-  rec_t                         pack_rec_r;
-  logic        [    BEAT_W-1:0] pack_beat_r;
-  logic        [    BITS_W-1:0] pack_left_r;
-  logic        [STREAM_PAD-1:0] pack_stream;
-  logic        [     OUT_W-1:0] pack_data;
-  logic                         pack_last;
-  logic                         pack_fire;
-  logic                         out_free;
-  logic        [    BITS_W-1:0] pack_bits;
+  // Status
+  rec_t            stat_rec_r;
+  rec_t            stat_rec;
+  logic            stat_found;
+  logic            stat_load;
+  logic            stat_take;
+  logic [RECS-1:0] stat_ready;
 
   always_comb begin
-    pack_stream = '0;
-    for (int j = 0; j < N_MAX; j++) begin
-      if (fin_r[pack_rec_r].field == FIELD_GF256) begin
-        pack_stream[j*MBITS_GF256+:MBITS_GF256] = MBITS_GF256'(store_r[pack_rec_r][j]);
-      end else begin
-        pack_stream[j*MBITS_GF64+:MBITS_GF64] = store_r[pack_rec_r][j][MBITS_GF64-1:0];
-      end
-    end
-    pack_data = pack_stream[pack_beat_r*OUT_W+:OUT_W];
-    for (int b = 0; b < OUT_W; b++) begin
-      if (BITS_W'(b) >= pack_left_r) pack_data[b] = 1'b0;
-    end
-    pack_last = pack_left_r <= BITS_W'(OUT_W);
-  end
-
-  // Information bits of a job: info * m, by shifts
-  always_comb begin
-    logic [BITS_W-1:0] info;
-    info = BITS_W'(fin_r[pack_pick].info);
-    if (fin_r[pack_pick].field == FIELD_GF256) pack_bits = info << 3;
-    else pack_bits = (info << 2) + (info << 1);
-  end
-
-  assign out_free  = !o_out_valid || i_out_ready;
-  assign pack_fire = pack_state_r == PACK_RUN && out_free;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pack_state_r <= PACK_IDLE;
-      pack_rec_r   <= '0;
-      pack_beat_r  <= '0;
-      pack_left_r  <= '0;
-      o_out_valid  <= 1'b0;
-    end else begin
-      if (out_free) o_out_valid <= pack_fire;
-      case (pack_state_r)
-        PACK_IDLE: begin
-          if (pack_pick_valid) begin
-            pack_state_r <= PACK_RUN;
-            pack_rec_r   <= pack_pick;
-            pack_beat_r  <= '0;
-            pack_left_r  <= pack_bits;
-          end
-        end
-        PACK_RUN: begin
-          if (pack_fire) begin
-            pack_beat_r <= pack_beat_r + 1'b1;
-            pack_left_r <= pack_left_r - BITS_W'(OUT_W);
-            if (pack_last) pack_state_r <= PACK_IDLE;
-          end
-        end
-        default: pack_state_r <= PACK_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pack_fire) begin
-      o_out_data <= pack_data;
-      o_out_last <= pack_last;
-      o_out_ctx  <= ctx_t'(pack_rec_r >> 1);
-    end
-  end
-
-  // Finish records
-  rec_t stat_rec_r;
-  logic stat_load;
-  logic stat_take;
-  rec_t stat_rec;
-  logic stat_found;
-
-  always_comb begin
-    pack_pick_valid = pick(pack_pend_r, older_half_r, pack_pick) && pack_state_r == PACK_IDLE;
-    pass_pick_valid = pick(pass_pend_r, older_half_r, pass_pick) && pass_state_r == PASS_IDLE;
-    stat_found = 1'b0;
-    stat_rec = '0;
-    for (int r = RECS - 1; r >= 0; r--) begin
-      if (stat_pend_r[r] && !pack_pend_r[r] && !pass_pend_r[r]) begin
-        stat_found = 1'b1;
-        stat_rec   = rec_t'(r);
-      end
-    end
+    pack_pick_valid = pick(pack_pend_r, older_half_r, pack_pick) && pack_idle;
+    pass_pick_valid = pick(pass_pend_r, older_half_r, pass_pick) && pass_idle;
+    stat_ready = done_r & ~pack_pend_r & ~pass_pend_r;
+    stat_found = pick(stat_ready, older_half_r, stat_rec);
   end
 
   assign stat_take = o_stat_valid && i_stat_ready;
@@ -509,24 +401,27 @@ module irb_dec
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      held_r       <= '0;
       pack_pend_r  <= '0;
       pass_pend_r  <= '0;
-      stat_pend_r  <= '0;
+      done_r       <= '0;
       older_half_r <= '0;
       o_stat_valid <= 1'b0;
     end else begin
-      if (i_done_valid) begin
-        pack_pend_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])] <= 1'b1;
-        pass_pend_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])] <= 1'b1;
-        stat_pend_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])] <= 1'b1;
-        if (!stat_pend_r[rec_of(i_done_ctx, !act_half_r[i_done_ctx])]) begin
-          older_half_r[i_done_ctx] <= act_half_r[i_done_ctx];
+      for (int c = 0; c < CTX_N; c++) begin
+        if (fin_conv[c] || fin_stop[c]) begin
+          held_r[rec_of(ctx_t'(c), act_half_r[c])]      <= 1'b1;
+          pack_pend_r[rec_of(ctx_t'(c), act_half_r[c])] <= 1'b1;
+          pass_pend_r[rec_of(ctx_t'(c), act_half_r[c])] <= 1'b1;
+          if (!held_r[rec_of(ctx_t'(c), !act_half_r[c])]) older_half_r[c] <= act_half_r[c];
         end
+        if (job_done[c]) done_r[rec_of(ctx_t'(c), act_half_r[c])] <= 1'b1;
       end
-      if (pack_fire && pack_last) pack_pend_r[pack_rec_r] <= 1'b0;
+      if (pack_done) pack_pend_r[pack_rec_r] <= 1'b0;
       if (pass_done) pass_pend_r[pass_rec_r] <= 1'b0;
       if (stat_take) begin
-        stat_pend_r[stat_rec_r]  <= 1'b0;
+        held_r[stat_rec_r]       <= 1'b0;
+        done_r[stat_rec_r]       <= 1'b0;
         older_half_r[o_stat_ctx] <= !older_half_r[o_stat_ctx];
       end
       if (stat_load) begin
@@ -538,20 +433,18 @@ module irb_dec
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_done_valid) begin
-      fin_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])].field <= act_field_r[i_done_ctx];
-      fin_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])].m <= act_m_r[i_done_ctx];
-      fin_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])].info <= act_info_r[i_done_ctx];
-      fin_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])].slot <= act_slot_r[i_done_ctx];
-      fin_r[rec_of(i_done_ctx, act_half_r[i_done_ctx])].converged <= stopped_r[i_done_ctx];
-      fin_r[rec_of(
-          i_done_ctx, act_half_r[i_done_ctx]
-      )].iter <= stopped_r[i_done_ctx] ? conv_iter_r[i_done_ctx] : i_done_iter;
-      fin_r[rec_of(
-          i_done_ctx, act_half_r[i_done_ctx]
-      )].cut <= i_done_deadline_cut && !stopped_r[i_done_ctx];
+    for (int c = 0; c < CTX_N; c++) begin
+      if (fin_conv[c] || fin_stop[c]) begin
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].field <= act_field_r[c];
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].m <= act_m_r[c];
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].info <= act_info_r[c];
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].slot <= act_slot_r[c];
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].converged <= fin_conv[c];
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].iter <= fin_conv[c] ? conv_iter_r[c] : i_done_iter;
+        fin_r[rec_of(ctx_t'(c), act_half_r[c])].cut <= fin_stop[c] && i_done_deadline_cut;
+      end
     end
-    if (pass_done) fin_r[pass_rec_r].weight <= pass_weight_r;
+    if (pass_done) fin_r[pass_rec_r].weight <= pass_weight;
     if (stat_load) begin
       stat_rec_r          <= stat_rec;
       o_stat_ctx          <= ctx_t'(stat_rec >> 1);
@@ -565,7 +458,7 @@ module irb_dec
   // Sizes, list parameters and row indices belong to other units
   logic unused_inputs;
   assign unused_inputs = ^{i_start_par.n, i_start_par.k, i_start_par.dc_max, i_start_par.offset,
-                           i_start_par.scale, i_tab_row.row, chk_row.row};
+                           i_start_par.scale, chk_row.row};
 
 `ifndef SYNTHESIS
   // One row per cycle
@@ -593,20 +486,37 @@ module irb_dec
       i_start_valid |-> !job_open_q[i_start_ctx] || (i_done_valid && i_done_ctx == i_start_ctx));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> job_open_q[i_done_ctx]);
 
-  // Table responses only for requests
+  // A job stops once, and never in a converging row's write-back
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> !done_r[rec_of(
+      i_done_ctx, act_half_r[i_done_ctx]
+  )]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tab_rvalid |-> pass_state_r != PASS_IDLE);
+      chk_converged |-> !(i_done_valid && i_done_ctx == chk2_ctx_r));
 
-  // Output handshake
+  // A finished job's decisions never change, and a half is reused only after its status left
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_keep |-> !held_r[rec_of(
+      chk2_ctx_r, act_half_r[chk2_ctx_r]
+  )]);
+  for (genvar c = 0; c < CTX_N; c++) begin : g_fin_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fin_conv[c] || fin_stop[c] |-> !held_r[rec_of(
+        ctx_t'(c), act_half_r[c]
+    )]);
+  end
+
+  // Packing and the pass work only on finished jobs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_out_valid && !i_out_ready |=> o_out_valid && $stable(
-      o_out_data
-  ) && $stable(
-      o_out_last
-  ));
+      !pack_idle |-> held_r[pack_rec_r] && pack_pend_r[pack_rec_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pass_idle |-> held_r[pass_rec_r] && pass_pend_r[pass_rec_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_valid |-> done_r[stat_rec_r]);
+
+  // Status handshake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stat_valid && !i_stat_ready |=> o_stat_valid && $stable(
       o_stat_weight
+  ) && $stable(
+      o_stat_ctx
   ));
 `endif
 
