@@ -1,0 +1,558 @@
+// Decoder core: scheduler, channel list preparation, the row pipelines, the shared stores and irb_dec.
+// irb_sched issues rows to the pipelines and announces first-iteration rows ahead of their issue, so
+// irb_prep can start the channel list generators from the sample buffer in time for the fetch. Each
+// pipeline reads its posteriors from the posterior store, hands its decisions to irb_dec two cycles
+// before its write-back, and writes back unless irb_dec has stopped the context at convergence.
+module irb_core
+  import irb_pkg::*;
+#(
+    localparam int unsigned CTX_N = 2,
+    localparam int unsigned OUT_W = 128,
+    localparam int unsigned ROWS_W = 16,
+    localparam int unsigned VT_W = 16,
+    localparam int unsigned WEIGHT_W = ROW_W + 1,
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input ts_t  i_now,
+
+    // Job start
+    input  logic                      i_start_valid,
+    output logic      [    CTX_N-1:0] o_start_ready,
+    input  ctx_t                      i_start_ctx,
+    input  slot_t                     i_start_slot,
+    input  code_par_t                 i_start_par,
+    input  iter_t                     i_start_max_iter,
+    input  ts_t                       i_start_deadline,
+    input  logic      [      COL_W:0] i_start_info,
+    input  chan_par_t [CHAN_PARS-1:0] i_start_chan_par,
+
+    // Samples and hard decisions of the started job are in
+    input logic i_go_valid,
+    input ctx_t i_go_ctx,
+
+    // Sample load
+    input  logic         i_smp_valid,
+    output logic         o_smp_ready,
+    input  ctx_t         i_smp_ctx,
+    input  bank_t        i_smp_bank,
+    input  addr_t        i_smp_addr,
+    input  sym_samples_t i_smp_data,
+
+    // Channel hard decisions
+    input  logic             i_init_valid,
+    output logic [CTX_N-1:0] o_init_ready,
+    input  ctx_t             i_init_ctx,
+    input  col_t             i_init_col,
+    input  sym_t             i_init_sym,
+
+    // Code table rows for the scheduler
+    output logic                  o_tab_req,
+    output slot_t                 o_tab_slot,
+    output row_idx_t              o_tab_pos,
+    input  row_t                  i_tab_row,
+    input  col_t     [DC_MAX-1:0] i_tab_cols,
+
+    // Code table rows for the syndrome pass
+    output logic                  o_pass_req,
+    input  logic                  i_pass_ack,
+    output slot_t                 o_pass_slot,
+    output row_idx_t              o_pass_pos,
+    input  logic                  i_pass_rvalid,
+    input  row_t                  i_pass_row,
+    input  col_t     [DC_MAX-1:0] i_pass_cols,
+
+    // Packed information symbols
+    output logic             o_out_valid,
+    input  logic             i_out_ready,
+    output logic [OUT_W-1:0] o_out_data,
+    output logic             o_out_last,
+    output ctx_t             o_out_ctx,
+
+    // Completion status
+    output logic                 o_stat_valid,
+    input  logic                 i_stat_ready,
+    output ctx_t                 o_stat_ctx,
+    output logic                 o_stat_converged,
+    output iter_t                o_stat_iter,
+    output logic                 o_stat_deadline_cut,
+    output logic  [WEIGHT_W-1:0] o_stat_weight,
+    output logic  [  ROWS_W-1:0] o_stat_rows,
+    output ts_t                  o_stat_start_ts,
+    output ts_t                  o_stat_stop_ts,
+
+    // Measurement
+    output logic                 o_plan_valid,
+    output iter_t                o_plan_iter,
+    output logic     [ VT_W-1:0] o_plan_start,
+    output logic     [ VT_W-1:0] o_plan_last_wb,
+    output logic                 o_iss_valid,
+    output pipe_t                o_iss_pipe,
+    output row_idx_t             o_iss_pos,
+    output iter_t                o_iss_iter,
+    output logic     [CTX_N-1:0] o_busy
+);
+
+  // Ports stay closed in the cycle reset ends
+  logic alive_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alive_r <= 1'b0;
+    else alive_r <= 1'b1;
+  end
+
+  // Job start
+  logic [CTX_N-1:0] sched_start_ready;
+  logic             start_fire;
+
+  assign o_start_ready = alive_r ? sched_start_ready : '0;
+  assign start_fire = i_start_valid && o_start_ready[i_start_ctx];
+
+  // Go: the loaded halves become the job's own, and the scheduler may launch it
+  logic                           go_fire;
+  logic      [CTX_N-1:0]          go_r;
+  slot_t     [CTX_N-1:0]          job_slot_r;
+  code_par_t [CTX_N-1:0]          job_par_r;
+  logic      [CTX_N-1:0][COL_W:0] job_info_r;
+  slot_t                          go_slot;
+  code_par_t                      go_par;
+  logic      [  COL_W:0]          go_info;
+
+  assign go_fire = i_go_valid && alive_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      go_r <= '0;
+    end else begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (go_fire && i_go_ctx == ctx_t'(c)) go_r[c] <= 1'b1;
+        else if (start_fire && i_start_ctx == ctx_t'(c)) go_r[c] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_fire) begin
+      job_slot_r[i_start_ctx] <= i_start_slot;
+      job_par_r[i_start_ctx]  <= i_start_par;
+      job_info_r[i_start_ctx] <= i_start_info;
+    end
+  end
+
+  // Go may come in the cycle of its start
+  always_comb begin
+    if (start_fire && i_start_ctx == i_go_ctx) begin
+      go_slot = i_start_slot;
+      go_par  = i_start_par;
+      go_info = i_start_info;
+    end else begin
+      go_slot = job_slot_r[i_go_ctx];
+      go_par  = job_par_r[i_go_ctx];
+      go_info = job_info_r[i_go_ctx];
+    end
+  end
+
+  // Pipeline constants of the running job
+  field_e  job_field_r;
+  dc_t     job_dc_max_r;
+  offset_t job_offset_r;
+  scale_t  job_scale_r;
+
+  // Field and largest row weight set the pipelines' stage timing, so they are reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_field_r  <= FIELD_GF64;
+      job_dc_max_r <= dc_t'(DC_MIN);
+    end else if (start_fire) begin
+      job_field_r  <= i_start_par.field;
+      job_dc_max_r <= i_start_par.dc_max;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_fire) begin
+      job_offset_r <= i_start_par.offset;
+      job_scale_r  <= i_start_par.scale;
+    end
+  end
+
+  // Scheduler
+  logic                  prep_valid;
+  pipe_t                 prep_pipe;
+  ctx_t                  prep_ctx;
+  row_t                  prep_row;
+  col_t     [DC_MAX-1:0] prep_cols;
+  row_idx_t              prep_pos;
+  logic                  iss_valid;
+  pipe_t                 iss_pipe;
+  ctx_t                  iss_ctx;
+  row_t                  iss_row;
+  col_t     [DC_MAX-1:0] iss_cols;
+  row_idx_t              iss_pos;
+  prow_t                 iss_slot;
+  iter_t                 iss_iter;
+  logic                  iss_first_iter;
+  logic     [DC_MAX-1:0] iss_first_touch;
+  logic     [ PIPES-1:0] wb_valid;
+  ctx_t     [ PIPES-1:0] wb_ctx;
+  row_t     [ PIPES-1:0] wb_row;
+  logic                  conv_valid;
+  ctx_t                  conv_ctx;
+  logic                  done_valid;
+  ctx_t                  done_ctx;
+  iter_t                 done_iter;
+  logic                  done_converged;
+  logic                  done_deadline_cut;
+  logic     [ROWS_W-1:0] done_rows;
+  logic     [ROWS_W-1:0] done_discarded;
+  logic     [ CTX_N-1:0] busy;
+
+  irb_sched #(
+      .CTX_N (CTX_N),
+      .ROWS_W(ROWS_W),
+      .VT_W  (VT_W)
+  ) u_sched (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_now              (i_now),
+      .i_start_valid      (start_fire),
+      .o_start_ready      (sched_start_ready),
+      .i_start_ctx        (i_start_ctx),
+      .i_start_slot       (i_start_slot),
+      .i_start_par        (i_start_par),
+      .i_start_max_iter   (i_start_max_iter),
+      .i_start_deadline   (i_start_deadline),
+      .i_start_offset     ('0),
+      .i_go               (go_r),
+      .o_tab_req          (o_tab_req),
+      .o_tab_slot         (o_tab_slot),
+      .o_tab_pos          (o_tab_pos),
+      .i_tab_row          (i_tab_row),
+      .i_tab_cols         (i_tab_cols),
+      .o_prep_valid       (prep_valid),
+      .o_prep_pipe        (prep_pipe),
+      .o_prep_ctx         (prep_ctx),
+      .o_prep_row         (prep_row),
+      .o_prep_cols        (prep_cols),
+      .o_prep_pos         (prep_pos),
+      .o_iss_valid        (iss_valid),
+      .o_iss_pipe         (iss_pipe),
+      .o_iss_ctx          (iss_ctx),
+      .o_iss_row          (iss_row),
+      .o_iss_cols         (iss_cols),
+      .o_iss_pos          (iss_pos),
+      .o_iss_slot         (iss_slot),
+      .o_iss_iter         (iss_iter),
+      .o_iss_first_iter   (iss_first_iter),
+      .o_iss_first_touch  (iss_first_touch),
+      .i_wb_valid         (wb_valid),
+      .i_wb_ctx           (wb_ctx),
+      .i_wb_row           (wb_row),
+      .i_conv_valid       (conv_valid),
+      .i_conv_ctx         (conv_ctx),
+      .o_done_valid       (done_valid),
+      .o_done_ctx         (done_ctx),
+      .o_done_iter        (done_iter),
+      .o_done_converged   (done_converged),
+      .o_done_deadline_cut(done_deadline_cut),
+      .o_done_rows        (done_rows),
+      .o_done_discarded   (done_discarded),
+      .o_busy             (busy),
+      .o_plan_valid       (o_plan_valid),
+      .o_plan_iter        (o_plan_iter),
+      .o_plan_start       (o_plan_start),
+      .o_plan_last_wb     (o_plan_last_wb)
+  );
+
+  assign o_iss_valid = iss_valid;
+  assign o_iss_pipe  = iss_pipe;
+  assign o_iss_pos   = iss_pos;
+  assign o_iss_iter  = iss_iter;
+  assign o_busy      = busy;
+
+  // Sample buffer and channel list preparation
+  logic                                  smp_rd_valid;
+  ctx_t                                  smp_rd_ctx;
+  row_t                                  smp_rd_row;
+  logic                                  smp_out_valid;
+  sym_samples_t [DC_MAX-1:0]             smp_out_samples;
+  logic                                  smp_load_ready;
+  logic         [ PIPES-1:0]             chan_start;
+  sym_samples_t [ PIPES-1:0][DC_MAX-1:0] chan_samples;
+  chan_par_t    [ PIPES-1:0][DC_MAX-1:0] chan_par;
+
+  irb_smp_store u_smp_store (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_swap_valid(go_fire),
+      .i_swap_ctx  (i_go_ctx),
+      .i_load_valid(i_smp_valid && alive_r),
+      .o_load_ready(smp_load_ready),
+      .i_load_ctx  (i_smp_ctx),
+      .i_load_bank (i_smp_bank),
+      .i_load_addr (i_smp_addr),
+      .i_load_data (i_smp_data),
+      .i_rd_valid  (smp_rd_valid),
+      .i_rd_ctx    (smp_rd_ctx),
+      .i_rd_row    (smp_rd_row),
+      .o_rd_valid  (smp_out_valid),
+      .o_rd_samples(smp_out_samples)
+  );
+
+  assign o_smp_ready = alive_r && smp_load_ready;
+
+  irb_prep u_prep (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start_valid   (start_fire),
+      .i_start_ctx     (i_start_ctx),
+      .i_start_field   (i_start_par.field),
+      .i_start_chan_par(i_start_chan_par),
+      .i_prep_valid    (prep_valid),
+      .i_prep_pipe     (prep_pipe),
+      .i_prep_ctx      (prep_ctx),
+      .i_prep_row      (prep_row),
+      .o_smp_rd_valid  (smp_rd_valid),
+      .o_smp_rd_ctx    (smp_rd_ctx),
+      .o_smp_rd_row    (smp_rd_row),
+      .i_smp_rd_valid  (smp_out_valid),
+      .i_smp_rd_samples(smp_out_samples),
+      .o_pipe_valid    (chan_start),
+      .o_samples       (chan_samples),
+      .o_par           (chan_par)
+  );
+
+  // Row pipelines
+  list_t [DC_MAX-1:0]             fetch_post;
+  logic  [ CTX_N-1:0]             discard;
+
+  logic  [ PIPES-1:0]             dec_valid;
+  ctx_t  [ PIPES-1:0]             dec_ctx;
+  row_t  [ PIPES-1:0]             dec_row;
+  col_t  [ PIPES-1:0][DC_MAX-1:0] dec_cols;
+  sym_t  [ PIPES-1:0][DC_MAX-1:0] dec_sym;
+  list_t [ PIPES-1:0][DC_MAX-1:0] wb_post;
+  logic  [ PIPES-1:0]             wb_drop;
+  logic  [ PIPES-1:0]             wb_keep;
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+    assign wb_drop[p] = discard[wb_ctx[p]];
+    assign wb_keep[p] = wb_valid[p] && !wb_drop[p];
+
+    irb_pipe u_pipe (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_field            (job_field_r),
+        .i_dc_max           (job_dc_max_r),
+        .i_offset           (job_offset_r),
+        .i_scale            (job_scale_r),
+        .i_issue_valid      (iss_valid && iss_pipe == pipe_t'(p)),
+        .i_issue_ctx        (iss_ctx),
+        .i_issue_row        (iss_row),
+        .i_issue_cols       (iss_cols),
+        .i_issue_slot       (iss_slot),
+        .i_issue_first_iter (iss_first_iter),
+        .i_issue_first_touch(iss_first_touch),
+        .i_prep_valid       (chan_start[p]),
+        .i_prep_samples     (chan_samples[p]),
+        .i_prep_par         (chan_par[p]),
+        .i_post             (fetch_post),
+        .o_dec_valid        (dec_valid[p]),
+        .o_dec_ctx          (dec_ctx[p]),
+        .o_dec_row          (dec_row[p]),
+        .o_dec_cols         (dec_cols[p]),
+        .o_dec_sym          (dec_sym[p]),
+        .o_wb_valid         (wb_valid[p]),
+        .o_wb_ctx           (wb_ctx[p]),
+        .o_wb_row           (wb_row[p]),
+        .o_wb_post          (wb_post[p]),
+        .i_wb_drop          (wb_drop[p])
+    );
+  end
+
+  // Posterior store
+  irb_post_store u_post_store (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_iss_valid(iss_valid),
+      .i_iss_ctx  (iss_ctx),
+      .i_iss_row  (iss_row),
+      .o_post     (fetch_post),
+      .i_wb_valid (wb_keep),
+      .i_wb_ctx   (wb_ctx),
+      .i_wb_row   (wb_row),
+      .i_wb_post  (wb_post)
+  );
+
+  // Decisions, stop rule and output
+  logic             init_write;
+  logic [CTX_N-1:0] dec_init_ready;
+  logic             out_valid;
+  logic             stat_valid;
+
+  assign init_write = i_init_valid && o_init_ready[i_init_ctx];
+
+  irb_dec u_dec (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_init_ready       (dec_init_ready),
+      .i_init_valid       (init_write),
+      .i_init_ctx         (i_init_ctx),
+      .i_init_col         (i_init_col),
+      .i_init_dec         (i_init_sym),
+      .i_start_valid      (go_fire),
+      .i_start_ctx        (i_go_ctx),
+      .i_start_slot       (go_slot),
+      .i_start_par        (go_par),
+      .i_start_info       (go_info),
+      .i_row_valid        (dec_valid),
+      .i_row_ctx          (dec_ctx),
+      .i_row_row          (dec_row),
+      .i_row_cols         (dec_cols),
+      .i_row_dec          (dec_sym),
+      .o_discard          (discard),
+      .o_conv_valid       (conv_valid),
+      .o_conv_ctx         (conv_ctx),
+      .i_done_valid       (done_valid),
+      .i_done_ctx         (done_ctx),
+      .i_done_iter        (done_iter),
+      .i_done_deadline_cut(done_deadline_cut),
+      .o_tab_req          (o_pass_req),
+      .i_tab_ack          (i_pass_ack),
+      .o_tab_slot         (o_pass_slot),
+      .o_tab_pos          (o_pass_pos),
+      .i_tab_rvalid       (i_pass_rvalid),
+      .i_tab_row          (i_pass_row),
+      .i_tab_cols         (i_pass_cols),
+      .o_out_valid        (out_valid),
+      .i_out_ready        (i_out_ready),
+      .o_out_data         (o_out_data),
+      .o_out_last         (o_out_last),
+      .o_out_ctx          (o_out_ctx),
+      .o_stat_valid       (stat_valid),
+      .i_stat_ready       (i_stat_ready),
+      .o_stat_ctx         (o_stat_ctx),
+      .o_stat_converged   (o_stat_converged),
+      .o_stat_iter        (o_stat_iter),
+      .o_stat_deadline_cut(o_stat_deadline_cut),
+      .o_stat_weight      (o_stat_weight)
+  );
+
+  // A hard decision in the cycle of its context's go would land in the half that go hands to the job,
+  // so it waits a cycle and then goes to the next job's half
+  logic [CTX_N-1:0] init_block;
+
+  always_comb begin
+    init_block = '0;
+    if (go_fire) init_block[i_go_ctx] = 1'b1;
+  end
+
+  assign o_init_ready = alive_r ? dec_init_ready & ~init_block : '0;
+  assign o_out_valid  = out_valid;
+  assign o_stat_valid = stat_valid;
+
+  // Rows kept, held per context until the status leaves
+  logic [CTX_N-1:0][ROWS_W-1:0] rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid) rows_r[done_ctx] <= done_rows;
+  end
+
+  assign o_stat_rows = rows_r[o_stat_ctx];
+
+  // Record timestamps: the first issue and the last kept write-back of each context's job
+  localparam int unsigned CUT_TO_DONE = 3;
+
+  logic             first_issue;
+  logic [CTX_N-1:0] wb_keep_ctx;
+  ts_t  [CTX_N-1:0] first_issue_ts_r;
+  ts_t  [CTX_N-1:0] last_keep_ts_r;
+  ts_t  [CTX_N-1:0] start_ts_r;
+  ts_t  [CTX_N-1:0] stop_ts_r;
+
+  assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0;
+
+  always_comb begin
+    wb_keep_ctx = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      if (wb_keep[p]) wb_keep_ctx[wb_ctx[p]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_issue) first_issue_ts_r[iss_ctx] <= i_now;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (wb_keep_ctx[c]) last_keep_ts_r[c] <= i_now;
+    end
+  end
+
+  // A job that issued nothing was stopped CUT_TO_DONE cycles before irb_sched reports it done
+  always_ff @(posedge i_clk) begin
+    if (done_valid) begin
+      if (done_iter == '0) begin
+        start_ts_r[done_ctx] <= i_now - ts_t'(CUT_TO_DONE);
+        stop_ts_r[done_ctx]  <= i_now - ts_t'(CUT_TO_DONE);
+      end else begin
+        start_ts_r[done_ctx] <= first_issue_ts_r[done_ctx];
+        stop_ts_r[done_ctx]  <= last_keep_ts_r[done_ctx];
+      end
+    end
+  end
+
+  assign o_stat_start_ts = start_ts_r[o_stat_ctx];
+  assign o_stat_stop_ts  = stop_ts_r[o_stat_ctx];
+
+  // The converged flag and the discarded count are irb_dec's and the testbench's business
+  logic unused_sched;
+  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos};
+
+`ifndef SYNTHESIS
+  logic [CTX_N-1:0] stat_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_owed_r <= '0;
+    end else begin
+      if (done_valid) stat_owed_r[done_ctx] <= 1'b1;
+      if (stat_valid && i_stat_ready) stat_owed_r[o_stat_ctx] <= 1'b0;
+    end
+  end
+
+  // Handshakes hold until taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stat_valid && !i_stat_ready |=> o_stat_valid && $stable(
+      o_stat_ctx
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid && !i_out_ready |=> o_out_valid && $stable(
+      o_out_data
+  ) && $stable(
+      o_out_last
+  ));
+
+  // A context's status leaves before its next job is done
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !stat_owed_r[done_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stat_valid |-> stat_owed_r[o_stat_ctx]);
+
+  // Decisions come two cycles ahead of the write-back, one pipeline at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_valid));
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dec_valid[p] |-> ##WRITE_LAT wb_valid[p]);
+  end
+
+  // No hard decision is taken in the cycle of its context's go
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      go_fire |-> !(init_write && i_init_ctx == i_go_ctx));
+
+  // Go follows its own start, once
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      go_fire |-> (start_fire && i_start_ctx == i_go_ctx) || (busy[i_go_ctx] && !go_r[i_go_ctx]));
+
+  // Nothing leaves while reset is low or in its first cycle after
+  assert property (@(posedge i_clk) !alive_r |-> o_start_ready == '0 && !o_smp_ready);
+`endif
+
+endmodule

@@ -1,0 +1,468 @@
+// One row pipeline: fetch, VNU front, check node, VNU back and write-back.
+// A row enters when the scheduler issues it and writes back exactly L_row cycles later, and a new row
+// can enter every T_row cycles. The row's table entry waits in a small ring that every stage indexes
+// with its own pointer, because all stage latencies are fixed. Old check messages live in one edge
+// RAM per lane, and the full extrinsic of each lane waits for the check node in a small RAM ring.
+module irb_pipe
+  import irb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job constants
+    input field_e  i_field,
+    input dc_t     i_dc_max,
+    input offset_t i_offset,
+    input scale_t  i_scale,
+
+    // Issue
+    input logic               i_issue_valid,
+    input ctx_t               i_issue_ctx,
+    input row_t               i_issue_row,
+    input col_t  [DC_MAX-1:0] i_issue_cols,
+    input prow_t              i_issue_slot,
+    input logic               i_issue_first_iter,
+    input logic  [DC_MAX-1:0] i_issue_first_touch,
+
+    // Channel list preparation
+    input logic                      i_prep_valid,
+    input sym_samples_t [DC_MAX-1:0] i_prep_samples,
+    input chan_par_t    [DC_MAX-1:0] i_prep_par,
+
+    // Posteriors, FETCH_LAT - 1 cycles after issue
+    input list_t [DC_MAX-1:0] i_post,
+
+    // Decisions, WRITE_LAT cycles ahead of the write-back
+    output logic              o_dec_valid,
+    output ctx_t              o_dec_ctx,
+    output row_t              o_dec_row,
+    output col_t [DC_MAX-1:0] o_dec_cols,
+    output sym_t [DC_MAX-1:0] o_dec_sym,
+
+    // Write-back, L_row cycles after issue; a dropped row writes no message
+    output logic               o_wb_valid,
+    output ctx_t               o_wb_ctx,
+    output row_t               o_wb_row,
+    output list_t [DC_MAX-1:0] o_wb_post,
+    input  logic               i_wb_drop
+);
+
+  localparam int unsigned META_DEPTH = 16;
+  localparam int unsigned META_W = $clog2(META_DEPTH);
+  localparam int unsigned EXT_DEPTH = 8;
+  localparam int unsigned EXT_W = $clog2(EXT_DEPTH);
+  localparam int unsigned EDGE_DEPTH = 2 * PIPE_ROWS;
+  localparam int unsigned EDGE_AW = $clog2(EDGE_DEPTH);
+  localparam int unsigned CNU_LAT_MAX = ECN_LAG * (DC_MAX - DC_MIN) + NM_MAX + CNU_EXTRA;
+  localparam int unsigned CNU_TAP_W = $clog2(CNU_LAT_MAX);
+  localparam int unsigned CHAN_QUEUE = 2;
+  localparam int unsigned INFLIGHT_W = $clog2(META_DEPTH + 1);
+
+  typedef logic [META_W-1:0] meta_ptr_t;
+  typedef logic [EXT_W-1:0] ext_ptr_t;
+  typedef logic [EDGE_AW-1:0] edge_addr_t;
+
+  typedef struct packed {
+    ctx_t              ctx;
+    row_t              row;
+    col_t [DC_MAX-1:0] cols;
+    prow_t             slot;
+    logic              first_iter;
+    logic [DC_MAX-1:0] first_touch;
+  } meta_t;
+
+  typedef struct packed {
+    ctx_t  ctx;
+    row_t  row;
+    prow_t slot;
+  } wb_meta_t;
+
+  // Both contexts share the RAM, context 1 above context 0
+  function automatic edge_addr_t edge_addr(ctx_t ctx, prow_t slot);
+    return ctx == ctx_t'(1) ? edge_addr_t'(slot) + edge_addr_t'(PIPE_ROWS) : edge_addr_t'(slot);
+  endfunction
+
+  localparam list_t EMPTY_LIST = '0;
+
+  // Row ring
+  meta_t                      meta_q        [META_DEPTH];
+  meta_ptr_t                  meta_wr_r;
+  meta_ptr_t                  meta_read_r;
+  meta_ptr_t                  meta_select_r;
+  meta_ptr_t                  meta_cnu_r;
+  meta_ptr_t                  meta_back_r;
+  meta_ptr_t                  meta_wb_r;
+  logic      [INFLIGHT_W-1:0] inflight_r;
+
+  // Issue delay line
+  logic      [ FETCH_LAT-1:0] issue_sr_r;
+  logic                       read_fire;
+  logic                       select_fire;
+
+  assign read_fire   = issue_sr_r[FETCH_READ_OFS-1];
+  assign select_fire = issue_sr_r[FETCH_LAT-2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_sr_r <= '0;
+    end else begin
+      issue_sr_r <= {issue_sr_r[FETCH_LAT-2:0], i_issue_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue_valid) begin
+      meta_q[meta_wr_r] <= '{
+          ctx: i_issue_ctx,
+          row: i_issue_row,
+          cols: i_issue_cols,
+          slot: i_issue_slot,
+          first_iter: i_issue_first_iter,
+          first_touch: i_issue_first_touch
+      };
+    end
+  end
+
+  // Stage events
+  logic front_out_valid;
+  logic cnu_out_valid;
+  logic back_out_valid;
+  logic [DC_MAX-1:0] front_out_valid_lane;
+  logic [DC_MAX-1:0] back_out_valid_lane;
+
+  assign front_out_valid = front_out_valid_lane[0];
+  assign back_out_valid  = back_out_valid_lane[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_wr_r     <= '0;
+      meta_read_r   <= '0;
+      meta_select_r <= '0;
+      meta_cnu_r    <= '0;
+      meta_back_r   <= '0;
+      meta_wb_r     <= '0;
+      inflight_r    <= '0;
+    end else begin
+      if (i_issue_valid) meta_wr_r <= meta_wr_r + 1'b1;
+      if (read_fire) meta_read_r <= meta_read_r + 1'b1;
+      if (select_fire) meta_select_r <= meta_select_r + 1'b1;
+      if (front_out_valid) meta_cnu_r <= meta_cnu_r + 1'b1;
+      if (cnu_out_valid) meta_back_r <= meta_back_r + 1'b1;
+      if (back_out_valid) meta_wb_r <= meta_wb_r + 1'b1;
+      inflight_r <= inflight_r + INFLIGHT_W'(i_issue_valid) - INFLIGHT_W'(back_out_valid);
+    end
+  end
+
+  // Each stage reads only its own fields of the row record
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t meta_read;
+  meta_t meta_select;
+  meta_t meta_cnu;
+  meta_t meta_back;
+  meta_t meta_wb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign meta_read   = meta_q[meta_read_r];
+  assign meta_select = meta_q[meta_select_r];
+  assign meta_cnu    = meta_q[meta_cnu_r];
+  assign meta_back   = meta_q[meta_back_r];
+  assign meta_wb     = meta_q[meta_wb_r];
+
+  // Write-back registers
+  logic                      wb1_valid_r;
+  wb_meta_t                  wb1_meta_r;
+  list_t    [    DC_MAX-1:0] wb1_post_r;
+  list_t    [    DC_MAX-1:0] wb1_msg_r;
+  logic                      wb2_valid_r;
+  wb_meta_t                  wb2_meta_r;
+  list_t    [    DC_MAX-1:0] wb2_post_r;
+  list_t    [    DC_MAX-1:0] wb2_msg_r;
+
+  // Per-lane datapath
+  list_t    [    DC_MAX-1:0] edge_rd_data;
+  list_t    [    DC_MAX-1:0] edge_q_r;
+  list_t    [    DC_MAX-1:0] chan_list;
+  sym_t     [    DC_MAX-1:0] chan_hd;
+  logic     [    DC_MAX-1:0] chan_valid;
+  list_t    [    DC_MAX-1:0] front_post_r;
+  list_t    [    DC_MAX-1:0] front_old_r;
+  sym_t     [    DC_MAX-1:0] front_h_r;
+  list_t    [    DC_MAX-1:0] front_trunc;
+  list_t    [    DC_MAX-1:0] front_ext;
+  list_t    [    DC_MAX-1:0] ext_rd_data;
+  list_t    [    DC_MAX-1:0] cnu_lists;
+  list_t    [    DC_MAX-1:0] back_post;
+  list_t    [    DC_MAX-1:0] back_msg;
+  sym_t     [    DC_MAX-1:0] back_dec;
+
+  // Channel list queue, two rows deep per lane
+  list_t    [    DC_MAX-1:0] chan_queue_r       [CHAN_QUEUE];
+  logic     [CHAN_QUEUE-1:0] chan_queue_valid_r;
+  logic                      chan_push;
+  logic                      chan_pop;
+
+  assign chan_push = chan_valid[0];
+  assign chan_pop  = select_fire && meta_select.first_iter;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_queue_valid_r <= '0;
+    end else begin
+      unique case ({
+        chan_push, chan_pop
+      })
+        2'b10: begin
+          if (chan_queue_valid_r[0]) chan_queue_valid_r[1] <= 1'b1;
+          else chan_queue_valid_r[0] <= 1'b1;
+        end
+        2'b01:   chan_queue_valid_r <= {1'b0, chan_queue_valid_r[1]};
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    unique case ({
+      chan_push, chan_pop
+    })
+      2'b10: begin
+        if (chan_queue_valid_r[0]) chan_queue_r[1] <= chan_list;
+        else chan_queue_r[0] <= chan_list;
+      end
+      2'b01:   chan_queue_r[0] <= chan_queue_r[1];
+      2'b11: begin
+        if (chan_queue_valid_r[1]) begin
+          chan_queue_r[0] <= chan_queue_r[1];
+          chan_queue_r[1] <= chan_list;
+        end else begin
+          chan_queue_r[0] <= chan_list;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Early read of the extrinsic ring, two cycles ahead of the check node output
+  logic     [CNU_LAT_MAX-1:0] cnu_sr_r;
+  logic     [  CNU_TAP_W-1:0] ext_tap_r;
+  logic                       ext_read_fire;
+  ext_ptr_t                   ext_wr_r;
+  ext_ptr_t                   ext_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    ext_tap_r <= CNU_TAP_W'(cnu_lat_of(i_field, int'(i_dc_max)) - 3);
+  end
+
+  assign ext_read_fire = cnu_sr_r[ext_tap_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnu_sr_r <= '0;
+      ext_wr_r <= '0;
+      ext_rd_r <= '0;
+    end else begin
+      cnu_sr_r <= {cnu_sr_r[CNU_LAT_MAX-2:0], front_out_valid};
+      if (front_out_valid) ext_wr_r <= ext_wr_r + 1'b1;
+      if (ext_read_fire) ext_rd_r <= ext_rd_r + 1'b1;
+    end
+  end
+
+  // Fetch select
+  logic select_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_valid_r <= 1'b0;
+    end else begin
+      select_valid_r <= select_fire;
+    end
+  end
+
+  for (genvar lane = 0; lane < DC_MAX; lane++) begin : g_lane
+    logic edge_write;
+
+    // Old messages
+    irb_ram_sp #(
+        .DEPTH(EDGE_DEPTH),
+        .WIDTH(LIST_W)
+    ) u_edge_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (read_fire),
+        .i_rd_addr(edge_addr(meta_read.ctx, meta_read.slot)),
+        .o_rd_data(edge_rd_data[lane]),
+        .i_wr_en  (edge_write),
+        .i_wr_addr(edge_addr(wb2_meta_r.ctx, wb2_meta_r.slot)),
+        .i_wr_data(wb2_msg_r[lane])
+    );
+
+    assign edge_write = wb2_valid_r && !i_wb_drop && (DC_W'(lane) < wb2_meta_r.row.dc);
+
+    always_ff @(posedge i_clk) begin
+      edge_q_r[lane] <= edge_rd_data[lane];
+    end
+
+    // Channel list generator
+    irb_chan u_chan (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (i_prep_valid),
+        .i_field  (i_field),
+        .i_samples(i_prep_samples[lane]),
+        .i_par    (i_prep_par[lane]),
+        .o_valid  (chan_valid[lane]),
+        .o_list   (chan_list[lane]),
+        .o_hd     (chan_hd[lane])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (select_fire) begin
+        front_post_r[lane] <= meta_select.first_touch[lane] ? chan_queue_r[0][lane] : i_post[lane];
+        front_old_r[lane] <= meta_select.first_iter ? EMPTY_LIST : edge_q_r[lane];
+        front_h_r[lane] <= meta_select.row.edges[lane].h;
+      end
+    end
+
+    irb_vnu_front u_front (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_valid (select_valid_r),
+        .i_field (i_field),
+        .i_post  (front_post_r[lane]),
+        .i_old   (front_old_r[lane]),
+        .i_h     (front_h_r[lane]),
+        .i_offset(i_offset),
+        .o_valid (front_out_valid_lane[lane]),
+        .o_trunc (front_trunc[lane]),
+        .o_ext   (front_ext[lane])
+    );
+
+    // Full extrinsic ring
+    irb_ram_sp #(
+        .DEPTH(EXT_DEPTH),
+        .WIDTH(LIST_W)
+    ) u_ext_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (ext_read_fire),
+        .i_rd_addr(ext_rd_r),
+        .o_rd_data(ext_rd_data[lane]),
+        .i_wr_en  (front_out_valid),
+        .i_wr_addr(ext_wr_r),
+        .i_wr_data(front_ext[lane])
+    );
+
+    irb_vnu_back u_back (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(cnu_out_valid),
+        .i_field(i_field),
+        .i_ext  (ext_rd_data[lane]),
+        .i_msg  (cnu_lists[lane]),
+        .i_hinv (meta_back.row.edges[lane].hinv),
+        .o_valid(back_out_valid_lane[lane]),
+        .o_post (back_post[lane]),
+        .o_msg  (back_msg[lane]),
+        .o_dec  (back_dec[lane])
+    );
+  end
+
+  // Check node
+  irb_cnu u_cnu (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (front_out_valid),
+      .i_field (i_field),
+      .i_dc    (meta_cnu.row.dc),
+      .i_dc_max(i_dc_max),
+      .i_scale (i_scale),
+      .i_lists (front_trunc),
+      .o_valid (cnu_out_valid),
+      .o_lists (cnu_lists)
+  );
+
+  // Write-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb1_valid_r <= 1'b0;
+      wb2_valid_r <= 1'b0;
+    end else begin
+      wb1_valid_r <= back_out_valid;
+      wb2_valid_r <= wb1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (back_out_valid) begin
+      wb1_meta_r <= '{ctx: meta_wb.ctx, row: meta_wb.row, slot: meta_wb.slot};
+      wb1_post_r <= back_post;
+      wb1_msg_r  <= back_msg;
+    end
+    if (wb1_valid_r) begin
+      wb2_meta_r <= wb1_meta_r;
+      wb2_post_r <= wb1_post_r;
+      wb2_msg_r  <= wb1_msg_r;
+    end
+  end
+
+  assign o_dec_valid = back_out_valid;
+  assign o_dec_ctx = meta_wb.ctx;
+  assign o_dec_row = meta_wb.row;
+  assign o_dec_cols = meta_wb.cols;
+  assign o_dec_sym = back_dec;
+
+  assign o_wb_valid = wb2_valid_r;
+  assign o_wb_ctx = wb2_meta_r.ctx;
+  assign o_wb_row = wb2_meta_r.row;
+  assign o_wb_post = wb2_post_r;
+
+  // The hard decisions reach the decision store through the sample loader, not from here
+  sym_t [DC_MAX-1:0] unused_chan_hd;
+  assign unused_chan_hd = chan_hd;
+
+  // Occupancy of the extrinsic ring and issue spacing, for the checks below
+  logic [EXT_W:0] ext_count_r;
+  logic [LROW_W-1:0] since_issue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ext_count_r   <= '0;
+      since_issue_r <= '1;
+    end else begin
+      ext_count_r <= ext_count_r + (EXT_W + 1)'(front_out_valid) - (EXT_W + 1)'(ext_read_fire);
+      if (i_issue_valid) since_issue_r <= '0;
+      else if (since_issue_r != '1) since_issue_r <= since_issue_r + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Rows in flight never exceed the ring
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inflight_r < INFLIGHT_W'(META_DEPTH) || !i_issue_valid);
+
+  // Lanes move in lockstep
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      front_out_valid_lane == {DC_MAX{front_out_valid}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      back_out_valid_lane == {DC_MAX{back_out_valid}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid == {DC_MAX{chan_push}});
+
+  // Every first-iteration fetch finds its channel lists ready
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_pop |-> chan_queue_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chan_push && !chan_pop |-> !chan_queue_valid_r[1]);
+
+  // The extrinsic read leads the check node output by the RAM latency
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ext_tap_r) < CNU_LAT_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_read_fire |-> ##2 cnu_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ext_count_r < (EXT_W + 1)'(EXT_DEPTH) || !front_out_valid);
+
+  // Issue spacing of at least T_row
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue_valid |-> 32'(since_issue_r) >= t_row_of(
+      i_field
+  ) - 1);
+`endif
+
+endmodule

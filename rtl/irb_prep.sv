@@ -1,0 +1,143 @@
+// Channel list preparation: turns the scheduler's prepare events into lane generator starts.
+// For each announced row we read its samples from the sample buffer, look up the channel constants of
+// each lane's receive count in the job's table, and start the generators of the row's pipeline. The
+// lists come out CHAN_LAT later and wait in the pipeline's queue until the row is fetched.
+module irb_prep
+  import irb_pkg::*;
+#(
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job start
+    input logic                      i_start_valid,
+    input ctx_t                      i_start_ctx,
+    input field_e                    i_start_field,
+    input chan_par_t [CHAN_PARS-1:0] i_start_chan_par,
+
+    // Prepare events
+    input logic  i_prep_valid,
+    input pipe_t i_prep_pipe,
+    input ctx_t  i_prep_ctx,
+    input row_t  i_prep_row,
+
+    // Sample buffer
+    output logic                      o_smp_rd_valid,
+    output ctx_t                      o_smp_rd_ctx,
+    output row_t                      o_smp_rd_row,
+    input  logic                      i_smp_rd_valid,
+    input  sym_samples_t [DC_MAX-1:0] i_smp_rd_samples,
+
+    // Lane generators
+    output logic         [PIPES-1:0]             o_pipe_valid,
+    output sym_samples_t [PIPES-1:0][DC_MAX-1:0] o_samples,
+    output chan_par_t    [PIPES-1:0][DC_MAX-1:0] o_par
+);
+
+  localparam int unsigned CTX_N = 2;
+  localparam int unsigned SMP_LAT = 3;
+  localparam int unsigned TROW_CNT_W = 5;
+
+  // Channel constants per context
+  chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_par_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid) chan_par_r[i_start_ctx] <= i_start_chan_par;
+  end
+
+  // Event register
+  logic  req_valid_r;
+  pipe_t req_pipe_r;
+  ctx_t  req_ctx_r;
+  row_t  req_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) req_valid_r <= 1'b0;
+    else req_valid_r <= i_prep_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_prep_valid) begin
+      req_pipe_r <= i_prep_pipe;
+      req_ctx_r  <= i_prep_ctx;
+      req_row_r  <= i_prep_row;
+    end
+  end
+
+  assign o_smp_rd_valid = req_valid_r;
+  assign o_smp_rd_ctx   = req_ctx_r;
+  assign o_smp_rd_row   = req_row_r;
+
+  // Pipeline and context wait for the samples
+  pipe_t [SMP_LAT-1:0] wait_pipe_r;
+  ctx_t  [SMP_LAT-1:0] wait_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    wait_pipe_r <= {wait_pipe_r[SMP_LAT-2:0], req_pipe_r};
+    wait_ctx_r  <= {wait_ctx_r[SMP_LAT-2:0], req_ctx_r};
+  end
+
+  // Constants of each lane's count, held per pipeline until its generators are free.
+  // The announce times let a pipeline's third row come fewer than T_row cycles after its second
+  // (2 T_row - START_LAT, so 4 cycles for GF(64) and 12 for GF(256)), and a generator takes a symbol
+  // only every T_row. We start it late by that much, and the list still reaches the fetch in time.
+  logic         [PIPES-1:0]                 hold_valid_r;
+  sym_samples_t [PIPES-1:0][    DC_MAX-1:0] hold_samples_r;
+  chan_par_t    [PIPES-1:0][    DC_MAX-1:0] hold_par_r;
+  logic         [PIPES-1:0][TROW_CNT_W-1:0] gap_r;
+  logic         [PIPES-1:0]                 start;
+  pipe_t                                    arrive_pipe;
+  lrow_t                                    t_row_r;
+
+  assign arrive_pipe = wait_pipe_r[SMP_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) t_row_r <= lrow_t'(t_row_of(FIELD_GF64));
+    else if (i_start_valid) t_row_r <= lrow_t'(t_row_of(i_start_field));
+  end
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) start[p] = hold_valid_r[p] && gap_r[p] == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+      gap_r        <= '0;
+    end else begin
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_smp_rd_valid && arrive_pipe == pipe_t'(p)) hold_valid_r[p] <= 1'b1;
+        else if (start[p]) hold_valid_r[p] <= 1'b0;
+        if (start[p]) gap_r[p] <= TROW_CNT_W'(t_row_r - 1'b1);
+        else if (gap_r[p] != '0) gap_r[p] <= gap_r[p] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_smp_rd_valid) begin
+      hold_samples_r[arrive_pipe] <= i_smp_rd_samples;
+      for (int l = 0; l < DC_MAX; l++) begin
+        hold_par_r[arrive_pipe][l] <= chan_par_r[wait_ctx_r[SMP_LAT-1]][i_smp_rd_samples[l].count];
+      end
+    end
+  end
+
+  assign o_pipe_valid = start;
+  assign o_samples    = hold_samples_r;
+  assign o_par        = hold_par_r;
+
+`ifndef SYNTHESIS
+  // Samples return at their fixed latency
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid_r |-> ##SMP_LAT i_smp_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prep_valid |-> 32'(i_prep_pipe) < PIPES);
+
+  // A pipeline's next row never arrives while its previous one still waits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_smp_rd_valid |-> !hold_valid_r[arrive_pipe] || start[arrive_pipe]);
+`endif
+
+endmodule
