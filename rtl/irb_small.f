@@ -19,7 +19,14 @@ rtl/irb_ecn.sv
 rtl/irb_cnu.sv
 rtl/irb_planner.sv
 rtl/irb_sched.sv
+rtl/irb_dec_pass.sv
+rtl/irb_dec_pack.sv
 rtl/irb_dec.sv
+rtl/irb_smp_store.sv
+rtl/irb_post_store.sv
+rtl/irb_prep.sv
+rtl/irb_pipe.sv
+rtl/irb_core.sv
 rtl/irb_ram_ff.sv
 rtl/irb_dma_pkg.sv
 rtl/irb_host_pkg.sv
@@ -44,3 +51,6 @@ rtl/irb_harq.sv
 rtl/irb_recip_div.sv
 rtl/irb_code_load.sv
 rtl/irb_code.sv
+rtl/irb_code_arb.sv
+rtl/irb_out.sv
+rtl/irb_top.sv

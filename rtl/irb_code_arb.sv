@@ -1,0 +1,106 @@
+// Sharing of irb_code's column map and pass-row ports between their clients
+module irb_code_arb
+  import irb_pkg::*;
+#(
+    localparam int unsigned CLIENTS  = 2,
+    localparam int unsigned CODE_LAT = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Column map clients: 0 irb_harq, 1 irb_enc
+    input  logic  [CLIENTS-1:0] i_col_req,
+    output logic  [CLIENTS-1:0] o_col_ack,
+    input  slot_t [CLIENTS-1:0] i_col_slot,
+    input  col_t  [CLIENTS-1:0] i_col_col,
+
+    // Column map port of irb_code
+    output logic  o_col_req,
+    output slot_t o_col_slot,
+    output col_t  o_col_col,
+
+    // Row clients: 0 syndrome pass, 1 irb_enc
+    input  logic     [CLIENTS-1:0] i_row_req,
+    output logic     [CLIENTS-1:0] o_row_ack,
+    input  slot_t    [CLIENTS-1:0] i_row_slot,
+    input  row_idx_t [CLIENTS-1:0] i_row_pos,
+    output logic     [CLIENTS-1:0] o_row_rvalid,
+
+    // Pass-row port of irb_code
+    output logic     o_pass_req,
+    input  logic     i_pass_ack,
+    output slot_t    o_pass_slot,
+    output row_idx_t o_pass_pos,
+    input  logic     i_pass_rvalid
+);
+
+  localparam int unsigned CLIENT_W = $clog2(CLIENTS);
+
+  // Column map: HARQ first
+  logic [CLIENT_W-1:0] col_pick;
+
+  always_comb begin
+    col_pick = '0;
+    for (int c = CLIENTS - 1; c >= 0; c--) begin
+      if (i_col_req[c]) col_pick = CLIENT_W'(c);
+    end
+  end
+
+  assign o_col_req  = i_rst_n && |i_col_req;
+  assign o_col_slot = i_col_slot[col_pick];
+  assign o_col_col  = i_col_col[col_pick];
+
+  always_comb begin
+    o_col_ack = '0;
+    if (o_col_req) o_col_ack[col_pick] = 1'b1;
+  end
+
+  // Pass rows: the syndrome pass first, since it holds back a decode job's status
+  logic [CLIENT_W-1:0] row_pick;
+
+  always_comb begin
+    row_pick = '0;
+    for (int c = CLIENTS - 1; c >= 0; c--) begin
+      if (i_row_req[c]) row_pick = CLIENT_W'(c);
+    end
+  end
+
+  assign o_pass_req  = i_rst_n && |i_row_req;
+  assign o_pass_slot = i_row_slot[row_pick];
+  assign o_pass_pos  = i_row_pos[row_pick];
+
+  always_comb begin
+    o_row_ack = '0;
+    if (o_pass_req && i_pass_ack) o_row_ack[row_pick] = 1'b1;
+  end
+
+  // Response owners, in flight for the port's fixed latency
+  logic [CODE_LAT-1:0]               owner_valid_r;
+  logic [CODE_LAT-1:0][CLIENT_W-1:0] owner_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_valid_r <= '0;
+    end else begin
+      owner_valid_r <= {owner_valid_r[CODE_LAT-2:0], o_pass_req && i_pass_ack};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    owner_r <= {owner_r[CODE_LAT-2:0], row_pick};
+  end
+
+  always_comb begin
+    o_row_rvalid = '0;
+    if (i_pass_rvalid) o_row_rvalid[owner_r[CODE_LAT-1]] = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  // Every response belongs to an ack two cycles earlier
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pass_rvalid == owner_valid_r[CODE_LAT-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_col_ack));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_row_ack));
+`endif
+
+endmodule
