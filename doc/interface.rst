@@ -414,11 +414,12 @@ Word   Bits     Field           Meaning
 2      [31:16]  SYND_WEIGHT     final syndrome weight, the number of unsatisfied rows
 3      [31:0]   START_TS        first row issue (decode), first read request (encode, load)
 4      [31:0]   STOP_TS         last kept row write-back (decode), last engine cycle (encode, load)
-5      [31:0]   END_TS          last output beat accepted, or the end of a job without output
+5      [31:0]   END_TS          end of the output (see below), or the end of a job without output
 6      [15:0]   SEQ             sequence number of the doorbell that posted the job
 =====  =======  ==============  ================================================================================
 
 TYPE, SLOT and TAG are zero when the descriptor read failed.
+END_TS is the cycle in which the last output beat is accepted on the output stream, or, for output to memory, the cycle after the handshake of the last B response of the output's writes, when the data is known to be in memory.
 A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
 A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
 Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.

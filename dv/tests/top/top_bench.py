@@ -1,0 +1,923 @@
+# irb_top testbench: software driver, port monitor, jobs and runner
+import json
+import os
+import random
+import sys
+from collections import deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+TOP_DIR = Path(__file__).resolve().parent
+ROOT = TOP_DIR.parents[2]
+MODEL = ROOT / "dv" / "model"
+CODES = ROOT / "dv" / "codes"
+CASES = ROOT / "dv" / "tests" / "cases"
+
+for path in (str(TOP_DIR), str(MODEL)):
+    if path not in sys.path:
+        sys.path.insert(0, path)
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+
+import irb_image  # noqa: E402
+import irb_regs as regs  # noqa: E402
+from irbmodel.codes import load_table  # noqa: E402
+from irbmodel.decoder import decode  # noqa: E402
+from irbmodel.encoder import encode  # noqa: E402
+from irbmodel.params import MBITS  # noqa: E402
+from irbmodel.ratematch import awgn_samples, derate, pack_bits, rate_match, sym_samples  # noqa: E402
+
+BUILDS = ("small", "large")
+CLOCK_NS = 2
+BEAT = 16
+MEM_SIZE = 1 << 24
+BULK_BASE = 0x0001_0000
+CPL_BASE = 0x0002_0000
+HEAP_BASE = 0x0010_0000
+GUARD = 48
+
+# Codes each build takes, by the build's limits
+BUILD_CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_large", "c256_106_large"]}
+
+ARID_NAMES = {0: "descriptor", 1: "table", 2: "samples", 3: "encoder", 4: "urgent"}
+
+
+def cases(name):
+    return json.loads((CASES / name).read_text())
+
+
+def code_table(name):
+    return load_table(CODES / f"{name}.json")
+
+
+def align_down(addr):
+    return addr & ~(BEAT - 1)
+
+
+def ts_later(a, b):
+    return 0 < (a - b) % 2**32 < 2**31
+
+
+def ts_diff(a, b):
+    return (a - b) % 2**32
+
+
+# Packing
+
+def pack_symbols(symbols, m):
+    bits = []
+    for sym in symbols:
+        bits.extend((sym >> i) & 1 for i in range(m))
+    return pack_bits(bits)
+
+
+def unpack_symbols(data, count, m):
+    value = int.from_bytes(data, "little")
+    return [(value >> (j * m)) & ((1 << m) - 1) for j in range(count)]
+
+
+def signed_bytes(samples):
+    return bytes(s & 0xFF for s in samples)
+
+
+# Completion records
+
+@dataclass
+class Record:
+    words: list
+
+    def __post_init__(self):
+        w = self.words
+        self.type = regs.get("CPL_TYPE", w[0])
+        self.slot = regs.get("CPL_SLOT", w[0])
+        self.queue = regs.get("CPL_QUEUE", w[0])
+        self.tag = regs.get("CPL_TAG", w[0])
+        self.index = regs.get("CPL_INDEX", w[0])
+        self.converged = regs.get("CPL_CONVERGED", w[1])
+        self.cut = regs.get("CPL_DEADLINE_CUT", w[1])
+        self.iterations = regs.get("CPL_ITERATIONS", w[1])
+        self.error = regs.get("CPL_ERROR", w[1])
+        self.detail = regs.get("CPL_DETAIL", w[1])
+        self.rows = regs.get("CPL_ROWS", w[2])
+        self.weight = regs.get("CPL_SYND_WEIGHT", w[2])
+        self.start, self.stop, self.end = w[3], w[4], w[5]
+        self.seq = regs.get("CPL_SEQ", w[6])
+
+    def __str__(self):
+        name = regs.ERROR_NAMES.get(self.error, hex(self.error))
+        return (f"type {self.type} slot {self.slot} tag {self.tag} index {self.index} seq {self.seq} "
+                f"error {name}/{self.detail} iter {self.iterations} conv {self.converged} cut {self.cut} "
+                f"rows {self.rows} weight {self.weight} ts {self.start}/{self.stop}/{self.end}")
+
+    def unused_bits(self):
+        w = self.words
+        used0 = sum(regs.const(f"CPL_{f}_MASK") for f in ("TYPE", "SLOT", "QUEUE", "TAG", "INDEX"))
+        used1 = sum(regs.const(f"CPL_{f}_MASK") for f in ("CONVERGED", "DEADLINE_CUT", "ITERATIONS", "ERROR",
+                                                          "DETAIL"))
+        return (w[0] & ~used0 & 0xFFFFFFFF, w[1] & ~used1 & 0xFFFFFFFF, w[6] & ~0xFFFF, w[7])
+
+
+# Jobs
+
+@dataclass
+class Job:
+    kind: str
+    label: str
+    slot: int
+    tag: int
+    words: list
+    expect_error: tuple = (0, 0)
+    table: object = None
+    checks: list = field(default_factory=list)
+    dst: tuple = None
+    out_bytes: bytes = None
+    to_stream: bool = False
+    model: object = None
+    rows: int = None
+    index: int = None
+    seq: int = None
+    record: Record = None
+    frame: object = None
+    last_out_cycle: int = None
+
+    def __str__(self):
+        return self.label
+
+
+def descriptor(kind, slot, tag, **fields):
+    types = {"decode": regs.const("JOB_DECODE"), "encode": regs.const("JOB_ENCODE"),
+             "load": regs.const("JOB_LOAD")}
+    words = [0] * regs.const("DESC_WORDS")
+    words[0] = (regs.prep("DESC_TYPE", fields.pop("type", types.get(kind, 0)))
+                | regs.prep("DESC_SLOT", slot) | regs.prep("DESC_TAG", tag)
+                | regs.prep("DESC_DST_STREAM", fields.pop("dst_stream", 0))
+                | regs.prep("DESC_SRC_STREAM", fields.pop("src_stream", 0))
+                | regs.prep("DESC_MAX_ITER", fields.pop("max_iter", 0))
+                | regs.prep("DESC_RV", fields.pop("rv", 0)))
+    words[1] = regs.prep("DESC_S", fields.pop("S", 0)) | regs.prep("DESC_PN", fields.pop("Pn", 0))
+    words[2] = regs.prep("DESC_E", fields.pop("E", 0))
+    words[3] = fields.pop("deadline", 0)
+    words[4] = fields.pop("src", 0)
+    words[5] = fields.pop("src_len", 0)
+    words[6] = fields.pop("dst", 0)
+    assert not fields, f"unknown descriptor fields {sorted(fields)}"
+    return words
+
+
+def frame_samples(table, rng, ebn0, S, Pn, rv, E, info=None):
+    """Information symbols, codeword and the E m signed samples of one AWGN frame."""
+    if info is None:
+        info = [int(x) for x in rng.integers(0, table.q, table.k - S)]
+    codeword = encode(table, list(info) + [0] * S)
+    bits = rate_match(table, codeword, S, Pn, rv, E)
+    esn0 = ebn0 + 10.0 * np.log10((table.k - S) / E)
+    return info, codeword, awgn_samples(bits, rng, esn0)
+
+
+def model_decode(table, samples, S, Pn, rv, E, max_iter):
+    """The model's result and its ROWS field."""
+    positions = []
+
+    def trace(iteration, position, run, **_):
+        if run == table.m:
+            positions.append(position)
+
+    result = decode(table, sym_samples(*derate(table, samples, S, Pn, rv, E)), max_iter, trace=trace)
+    if result.converged:
+        rows = (result.iterations - 1) * table.m + positions[0] + 1
+    else:
+        rows = result.iterations * table.m
+    return result, rows
+
+
+# Port monitor
+
+RESET_LOW = ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
+             "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready",
+             "s_axis_tready", "m_axis_tvalid", "o_irq")
+
+
+class Monitor:
+    """Samples every port at the falling edge; cycle 0 is the first cycle with i_rst_n high."""
+
+    def __init__(self, dut, bench):
+        self.dut = dut
+        self.bench = bench
+        self.cycle = -1
+        self.errors = []
+        self.h = {name: getattr(dut, name) for name in RESET_LOW + (
+            "i_rst_n", "m_axi_rvalid", "m_axi_rlast", "m_axi_bvalid", "m_axi_wready", "m_axi_awready",
+            "m_axi_arready", "m_axi_wlast", "m_axis_tready", "m_axis_tlast", "s_axis_tvalid")}
+        self.reset_state()
+
+    def reset_state(self):
+        self.outstanding = {}
+        self.peak = 0
+        self.peak_bulk = 0
+        self.aw_fifo = deque()
+        self.w_fifo = deque()
+        self.b_pending = deque()
+        self.w_beats = []
+        self.b_cycles = []
+        self.tlast_cycles = []
+        self.ar_log = []
+        self.aw_log = []
+        self.tready_seen = 0
+        self.write_bursts = 0
+
+    def error(self, text):
+        if len(self.errors) < 50:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+        self.dut._log.error("monitor, cycle %d: %s", self.cycle, text)
+
+    def bit(self, name):
+        return int(self.h[name].value)
+
+    async def run(self):
+        from cocotb.triggers import FallingEdge, ReadOnly
+
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            if not self.bit("i_rst_n"):
+                if self.cycle != -1:
+                    self.reset_state()
+                self.cycle = -1
+                high = [name for name in RESET_LOW if self.bit(name)]
+                if high:
+                    self.error(f"{', '.join(high)} high during reset")
+                continue
+            self.cycle += 1
+            self.sample()
+
+    def sample(self):
+        dut = self.dut
+        if self.bit("s_axis_tready"):
+            self.tready_seen += 1
+            self.error("s_axis_tready high with no stream job queued")
+
+        # Reads
+        if self.bit("m_axi_arvalid") and self.bit("m_axi_arready"):
+            self.check_ar(int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
+                          int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value), int(dut.m_axi_arlock.value),
+                          int(dut.m_axi_arcache.value), int(dut.m_axi_arprot.value))
+        if self.bit("m_axi_rvalid") and self.bit("m_axi_rready") and self.bit("m_axi_rlast"):
+            rid = int(dut.m_axi_rid.value)
+            if self.outstanding.get(rid, 0) == 0:
+                self.error(f"read response for ID {rid} with nothing outstanding")
+            else:
+                self.outstanding[rid] -= 1
+
+        # Writes
+        if self.bit("m_axi_awvalid") and self.bit("m_axi_awready"):
+            self.check_aw(int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value),
+                          int(dut.m_axi_awsize.value), int(dut.m_axi_awburst.value), int(dut.m_axi_awlock.value),
+                          int(dut.m_axi_awcache.value), int(dut.m_axi_awprot.value))
+        if self.bit("m_axi_wvalid") and self.bit("m_axi_wready"):
+            self.w_fifo.append((self.cycle, int(dut.m_axi_wstrb.value), self.bit("m_axi_wlast")))
+        self.match_writes()
+        if self.bit("m_axi_bvalid") and self.bit("m_axi_bready"):
+            if not self.b_pending:
+                self.error("B response with no write burst complete")
+            else:
+                addr, beats = self.b_pending.popleft()
+                self.b_cycles.append((self.cycle, addr, beats, int(dut.m_axi_bresp.value)))
+
+        # Output stream
+        if self.bit("m_axis_tvalid") and self.bit("m_axis_tready") and self.bit("m_axis_tlast"):
+            self.tlast_cycles.append(self.cycle)
+
+    def check_ar(self, rid, addr, length, size, burst, lock, cache, prot):
+        self.ar_log.append((self.cycle, rid, addr, length + 1))
+        self.check_burst("AR", addr, length, size, burst, lock, cache, prot)
+        if rid not in ARID_NAMES:
+            self.error(f"ARID {rid} names no read client")
+        client = self.bench.read_client(addr, addr + BEAT * (length + 1))
+        if client is not None and client != rid:
+            self.error(f"read at 0x{addr:08x} with ARID {rid}, the buffer belongs to ARID {client}")
+        self.outstanding[rid] = self.outstanding.get(rid, 0) + 1
+        total = sum(self.outstanding.values())
+        bulk = total - self.outstanding.get(4, 0)
+        self.peak = max(self.peak, total)
+        self.peak_bulk = max(self.peak_bulk, bulk)
+        if total > 8 or bulk > 7:
+            self.error(f"{total} reads outstanding, {bulk} of them not urgent")
+
+    def check_aw(self, wid, addr, length, size, burst, lock, cache, prot):
+        self.check_burst("AW", addr, length, size, burst, lock, cache, prot)
+        if wid != 0:
+            self.error(f"AWID {wid}")
+        self.aw_fifo.append([addr, length + 1, 0])
+        self.aw_log.append((self.cycle, addr, length + 1))
+        self.write_bursts += 1
+
+    def check_burst(self, channel, addr, length, size, burst, lock, cache, prot):
+        if addr % BEAT:
+            self.error(f"{channel} address 0x{addr:08x} not aligned to 16 bytes")
+        if length > 15:
+            self.error(f"{channel} length {length + 1} beats")
+        if (addr & 0xFFF) + BEAT * (length + 1) > 0x1000:
+            self.error(f"{channel} burst at 0x{addr:08x} of {length + 1} beats crosses 4 KB")
+        if (size, burst, lock, cache, prot) != (4, 1, 0, 3, 0):
+            self.error(f"{channel} size {size} burst {burst} lock {lock} cache {cache} prot {prot}")
+
+    def match_writes(self):
+        while self.aw_fifo and self.w_fifo:
+            burst = self.aw_fifo[0]
+            cycle, strb, last = self.w_fifo.popleft()
+            addr = burst[0] + BEAT * burst[2]
+            burst[2] += 1
+            if last != (burst[2] == burst[1]):
+                self.error(f"WLAST {last} on beat {burst[2]} of {burst[1]} at 0x{burst[0]:08x}")
+            lanes = [addr + i for i in range(BEAT) if strb >> i & 1]
+            if lanes and not self.bench.writable(lanes[0], lanes[-1] + 1):
+                self.error(f"write of bytes 0x{lanes[0]:08x} to 0x{lanes[-1]:08x} outside every output buffer")
+            self.w_beats.append((cycle, addr, strb))
+            if burst[2] == burst[1]:
+                self.aw_fifo.popleft()
+                self.b_pending.append((burst[0], burst[1]))
+
+    def last_b_cycle(self, start, end):
+        cycles = [c for c, addr, beats, _ in self.b_cycles if addr < end and start < addr + BEAT * beats]
+        return max(cycles) if cycles else None
+
+    def last_aw_cycle(self, addr):
+        cycles = [c for c, a, _ in self.aw_log if a == addr]
+        return max(cycles) if cycles else None
+
+    def error_responses(self):
+        return sum(1 for *_, resp in self.b_cycles if resp)
+
+    def last_write_cycle(self, start, end):
+        cycles = [c for c, addr, strb in self.w_beats if strb and addr < end and start < addr + BEAT]
+        return max(cycles) if cycles else None
+
+
+# Driver
+
+class Bench:
+    def __init__(self, dut, seed):
+        from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiStreamSource
+
+        from top_memory import SystemMemory
+
+        self.dut = dut
+        self.build = os.environ["IRB_BUILD"]
+        self.rng = random.Random(seed)
+        self.np_rng = np.random.default_rng(seed)
+        self.log = dut._log
+        self.mem = SystemMemory(dut, MEM_SIZE, self.rng)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.i_clk, dut.i_rst_n,
+                                  reset_active_level=False)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.i_clk, dut.i_rst_n,
+                                  reset_active_level=False)
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.i_clk, dut.i_rst_n,
+                                      reset_active_level=False)
+        for port in (self.axil.write_if, self.axil.read_if, self.sink, self.source):
+            port.log.setLevel("WARNING")
+        self.monitor = Monitor(dut, self)
+        self.failures = []
+        self.check_end_ts = False
+        self.heap = HEAP_BASE
+        self.clients = []
+        self.outputs = []
+        self.seq = 0
+        self.bulk_size = 0
+        self.cpl_size = 0
+        self.bulk_tail = 0
+        self.cpl_head = 0
+        self.inflight = deque()
+        self.done = []
+
+    # Clock and reset
+
+    async def start(self, busy=0.2):
+        from cocotb.clock import Clock
+        from cocotb.triggers import Timer
+
+        # Reset is driven before the first edge, because the initial register state is random
+        self.dut.i_rst_n.value = 0
+        self.dut.i_clk.value = 0
+        await Timer(CLOCK_NS, unit="ns")
+        Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(self.monitor.run())
+        self.set_traffic(busy)
+        await self.reset()
+
+    def set_traffic(self, busy, latency=(2, 30)):
+        """Random back-pressure on every channel the environment drives, and read latency."""
+        from top_memory import pauses
+
+        self.mem.set_pauses(ar=busy, r=busy, aw=busy, w=busy, b=busy)
+        self.mem.set_latency(*latency)
+        self.sink.set_pause_generator(pauses(self.rng, busy) if busy else None)
+
+    async def reset(self, cycles=5, before_release=None):
+        """Holds i_rst_n low for `cycles` rising edges and releases it at a falling edge."""
+        from cocotb.triggers import FallingEdge
+
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
+        if before_release is not None:
+            before_release()
+            await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.seq = 0
+        self.bulk_size = self.cpl_size = 0
+        self.bulk_tail = self.cpl_head = 0
+        self.inflight.clear()
+
+    async def cycles(self, count):
+        from cocotb.triggers import ClockCycles
+
+        await ClockCycles(self.dut.i_clk, count)
+
+    # Registers
+
+    async def read(self, name):
+        from cocotbext.axi import AxiResp
+
+        addr = name if isinstance(name, int) else regs.reg(name)
+        resp = await self.axil.read(addr, 4)
+        assert resp.resp == AxiResp.OKAY, f"read of {name} answered {resp.resp}"
+        return int.from_bytes(resp.data, "little")
+
+    async def write(self, name, value, refused=False):
+        from cocotbext.axi import AxiResp
+
+        addr = name if isinstance(name, int) else regs.reg(name)
+        resp = await self.axil.write(addr, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        want = AxiResp.SLVERR if refused else AxiResp.OKAY
+        if resp.resp != want:
+            self.fail(f"write of 0x{value:x} to {name} answered {resp.resp.name}, expected {want.name}")
+
+    async def check_identity(self):
+        lim = self.build.upper()
+        expected = {
+            "ID": regs.const("ID_VALUE"),
+            "VERSION": regs.const("VERSION_VALUE"),
+            "BUILD": regs.const(f"BUILD_VALUE_{lim}"),
+            "SIZES": regs.const(f"SIZES_VALUE_{lim}"),
+            "LIMITS": regs.const(f"LIMITS_VALUE_{lim}"),
+        }
+        for name, value in expected.items():
+            seen = await self.read(name)
+            assert seen == value, f"{name} reads 0x{seen:08x}, expected 0x{value:08x}"
+
+    async def configure(self, bulk_log2=6, cpl_log2=6, irq_thresh=1, irq_timer=0, enable=True):
+        await self.write("BULK_BASE", BULK_BASE)
+        await self.write("BULK_SIZE", bulk_log2)
+        await self.write("CPL_BASE", CPL_BASE)
+        await self.write("CPL_SIZE", cpl_log2)
+        await self.write("IRQ_THRESH", irq_thresh)
+        await self.write("IRQ_TIMER", irq_timer)
+        self.bulk_size = 1 << bulk_log2
+        self.cpl_size = 1 << cpl_log2
+        self.bulk_tail = 0
+        self.cpl_head = 0
+        self.clients.append((BULK_BASE, BULK_BASE + 64 * self.bulk_size, 0))
+        self.outputs.append((CPL_BASE, CPL_BASE + 32 * self.cpl_size))
+        for name, value in (("BULK_BASE", BULK_BASE), ("BULK_SIZE", bulk_log2), ("CPL_BASE", CPL_BASE),
+                            ("CPL_SIZE", cpl_log2), ("BULK_HEAD", 0), ("BULK_TAIL", 0), ("CPL_TAIL", 0)):
+            seen = await self.read(name)
+            assert seen == value, f"{name} reads 0x{seen:x} after configuration, expected 0x{value:x}"
+        if enable:
+            await self.write("CTRL", 1)
+
+    # Buffers
+
+    def alloc(self, length, offset=None, client=None, output=False):
+        """A buffer at a random byte offset (or the given one) inside a fresh 64-byte aligned area."""
+        if offset is None:
+            offset = self.rng.choice([0, 0, self.rng.randrange(1, BEAT), self.rng.randrange(1, 64)])
+        base = (self.heap + GUARD + 63) & ~63
+        addr = base + offset
+        self.heap = addr + length + GUARD
+        if client is not None:
+            self.clients.append((addr, addr + length, client))
+        if output:
+            self.outputs.append((addr, addr + length))
+            self.mem.write(addr - GUARD, self.rng.randbytes(length + 2 * GUARD))
+        return addr
+
+    def read_client(self, start, end):
+        for low, high, client in self.clients:
+            if start < high and low < end:
+                return client
+        return None
+
+    def writable(self, start, end):
+        return any(low <= start and end <= high for low, high in self.outputs)
+
+    # Posting jobs
+
+    def ring_entry(self, index):
+        return BULK_BASE + 64 * index
+
+    def place(self, job):
+        index = self.bulk_tail
+        self.mem.write(self.ring_entry(index), b"".join(w.to_bytes(4, "little") for w in job.words))
+        job.index = index
+        self.bulk_tail = (index + 1) % self.bulk_size
+        assert len(self.inflight) < self.bulk_size - 1, "bulk ring over-committed by the test"
+        self.inflight.append(job)
+
+    async def post(self, jobs):
+        """Writes the descriptors at BULK_TAIL and rings the doorbell once for all of them."""
+        for job in jobs:
+            self.place(job)
+        await self.write("BULK_TAIL", self.bulk_tail)
+        self.seq = (self.seq + 1) & 0xFFFF
+        for job in jobs:
+            job.seq = self.seq
+
+    async def post_load(self, job, slot=None):
+        """Posts one entry through the load doorbell, which names the slot.
+
+        With four loads pending the doorbell is refused, so we take records until one retires and ring it again.
+        """
+        from cocotbext.axi import AxiResp
+
+        self.place(job)
+        value = job.slot if slot is None else slot
+        for _ in range(8):
+            resp = await self.axil.write(regs.reg("BULK_LOAD"), value.to_bytes(4, "little"))
+            if resp.resp == AxiResp.OKAY:
+                break
+            err = await self.read("ERR")
+            if err != regs.const("ERR_LOAD_REFUSED_MASK"):
+                self.fail(f"{job}: BULK_LOAD refused with ERR {err:#x}")
+                return
+            await self.write("ERR", err)
+            await self.collect(1)
+        else:
+            self.fail(f"{job}: BULK_LOAD refused every time")
+            return
+        self.seq = (self.seq + 1) & 0xFFFF
+        job.seq = self.seq
+
+    # Completions
+
+    async def wait_irq(self, limit):
+        from cocotb.triggers import FallingEdge
+
+        for _ in range(limit):
+            if int(self.dut.o_irq.value):
+                return True
+            await FallingEdge(self.dut.i_clk)
+        return False
+
+    async def read_records(self):
+        tail = await self.read("CPL_TAIL")
+        records = []
+        while self.cpl_head != tail:
+            at = CPL_BASE + 32 * self.cpl_head
+            data = self.mem.read(at, 32)
+            records.append(Record([int.from_bytes(data[i:i + 4], "little") for i in range(0, 32, 4)]))
+            records[-1].at = at
+            self.cpl_head = (self.cpl_head + 1) % self.cpl_size
+        if records:
+            await self.write("CPL_HEAD", self.cpl_head)
+            await self.write("IRQ_ACK", len(records))
+        return records
+
+    async def collect(self, count=None, limit=200_000):
+        """Takes records by interrupt until `count` jobs (default: every posted one) have retired."""
+        count = len(self.inflight) if count is None else count
+        taken = []
+        waited = 0
+        while len(taken) < count:
+            if not await self.wait_irq(2000):
+                waited += 2000
+                if waited >= limit:
+                    raise AssertionError(f"{count - len(taken)} of {count} records missing after {limit} "
+                                         f"cycles, next job {self.inflight[0] if self.inflight else None}")
+                continue
+            for record in await self.read_records():
+                self.retire(record)
+                taken.append(record)
+        return taken
+
+    def retire(self, record):
+        if not self.inflight:
+            self.fail(f"record with no job outstanding: {record}")
+            return
+        job = self.inflight.popleft()
+        job.record = record
+        self.done.append(job)
+        self.log.info("%s: %s", job.label, record)
+        if record.queue != regs.const("QUEUE_BULK") or record.index != job.index:
+            self.fail(f"{job}: record out of ring order, queue {record.queue} index {record.index}, "
+                      f"expected index {job.index}")
+
+    def fail(self, text):
+        self.failures.append(text)
+        self.log.error("%s", text)
+
+    # Checks
+
+    def expect(self, job, condition, text):
+        if not condition:
+            self.fail(f"{job}: {text}")
+        return condition
+
+    def check_common(self, job):
+        record = job.record
+        error, detail = job.expect_error
+        if detail is not None:
+            self.expect(job, (record.error, record.detail) == (error, detail),
+                        f"error {record.error:#x}/{record.detail:#x}, expected {error:#x}/{detail:#x}")
+        self.expect(job, record.seq == job.seq, f"SEQ {record.seq}, expected {job.seq}")
+        self.expect(job, record.unused_bits() == (0, 0, 0, 0), f"unused record bits set {record.unused_bits()}")
+        descriptor_failed = (error, detail) == (regs.const("ERROR_READ"), regs.const("READ_DESCRIPTOR"))
+        ident = (0, 0, 0) if descriptor_failed else (job.words[0] & 0xF, job.slot, job.tag)
+        self.expect(job, (record.type, record.slot, record.tag) == ident,
+                    f"type, slot, tag {(record.type, record.slot, record.tag)}, expected {ident}")
+        self.expect(job, not ts_later(record.start, record.stop) and not ts_later(record.stop, record.end),
+                    f"timestamps out of order {record.start} {record.stop} {record.end}")
+        if error or job.kind != "decode":
+            self.expect(job, record.words[1] & 0xFFFF == 0 and record.words[2] == 0,
+                        f"status words 0x{record.words[1]:08x} 0x{record.words[2]:08x}")
+
+    def check_output(self, job):
+        """Output bytes, bytes around them untouched, END_TS at the last output beat."""
+        if job.to_stream:
+            frame = job.frame
+            if not self.expect(job, frame is not None, "no output packet"):
+                return
+            padded = job.out_bytes + bytes(-len(job.out_bytes) % 8)
+            tids = set(frame.tid) if isinstance(frame.tid, list) else {frame.tid}
+            self.expect(job, tids == {job.tag}, f"packet TID {sorted(tids)}, expected {job.tag}")
+            self.expect(job, bytes(frame.tdata) == padded, self.diff("packet", bytes(frame.tdata), padded))
+        else:
+            addr, length = job.dst
+            seen = self.mem.read(addr, length)
+            self.expect(job, seen == job.out_bytes, self.diff("output", seen, job.out_bytes))
+            for low, high in ((addr - GUARD, addr), (addr + length, addr + length + GUARD)):
+                self.expect(job, self.mem.read(low, high - low) == job.guards[low],
+                            f"bytes 0x{low:08x} to 0x{high:08x} next to the output were written")
+        if self.check_end_ts and job.last_out_cycle is not None:
+            # Stream output ends with its last beat, memory output one cycle after its last B response
+            end = job.last_out_cycle if job.to_stream else self.last_b_of(job)
+            end = end if job.to_stream or end is None else end + 1
+            self.expect(job, job.record.end == end,
+                        f"END_TS {job.record.end}, expected {end} (last output beat accepted in cycle "
+                        f"{job.last_out_cycle}" + ("" if job.to_stream else f", its B response in cycle {self.last_b_of(job)}") + ")")
+        if not job.to_stream:
+            addr, length = job.dst
+            data_b = self.monitor.last_b_cycle(addr, addr + length)
+            record_aw = self.monitor.last_aw_cycle(job.record.at)
+            self.expect(job, data_b is not None and record_aw is not None and data_b < record_aw,
+                        f"record address issued in cycle {record_aw}, last output B response in cycle {data_b}")
+
+    def last_b_of(self, job):
+        addr, length = job.dst
+        return self.monitor.last_b_cycle(addr, addr + length)
+
+    @staticmethod
+    def diff(what, seen, expected):
+        if len(seen) != len(expected):
+            return f"{what} has {len(seen)} bytes, expected {len(expected)}"
+        wrong = [i for i in range(len(seen)) if seen[i] != expected[i]]
+        if not wrong:
+            return ""
+        i = wrong[0]
+        return (f"{what} differs in {len(wrong)} of {len(seen)} bytes, first at byte {i}: "
+                f"seen {seen[i:i + 8].hex()} expected {expected[i:i + 8].hex()}")
+
+    def check_decode(self, job):
+        record = job.record
+        result = job.model
+        seen = (record.iterations, record.converged, record.cut, record.weight, record.rows)
+        want = (result.iterations, int(result.converged), 0, result.syndrome_weight, job.rows)
+        self.expect(job, seen == want, f"(iterations, converged, cut, weight, rows) {seen}, model {want}")
+        self.expect(job, not record.converged or record.weight == 0, "converged with a nonzero syndrome")
+
+    def check_job(self, job):
+        if job.record is None:
+            self.fail(f"{job}: no record")
+            return
+        self.check_common(job)
+        if job.expect_error == (0, 0):
+            if job.kind == "decode":
+                self.check_decode(job)
+            if job.kind in ("decode", "encode"):
+                self.check_output(job)
+        for check in job.checks:
+            check(self, job)
+
+    def settle_outputs(self, jobs):
+        """Matches stream packets to jobs in ring order and finds each output's last beat."""
+        stream_jobs = [job for job in jobs if job.to_stream and job.expect_error == (0, 0)]
+        frames = []
+        while not self.sink.empty():
+            frames.append(self.sink.recv_nowait())
+        for job, frame in zip(stream_jobs, frames):
+            job.frame = frame
+        if len(frames) != len(stream_jobs):
+            self.fail(f"{len(frames)} output packets for {len(stream_jobs)} stream jobs")
+        last = self.monitor.tlast_cycles[-len(frames):] if frames else []
+        for job, cycle in zip(stream_jobs, last):
+            job.last_out_cycle = cycle
+        for job in jobs:
+            if job.dst is not None and not job.to_stream:
+                addr, length = job.dst
+                job.last_out_cycle = self.monitor.last_write_cycle(addr, addr + length)
+
+    async def run_jobs(self, jobs, batch=None):
+        """Posts the jobs in batches (loads through their doorbell), collects and checks every record."""
+        batch = batch or max(1, self.bulk_size // 2)
+        pending = list(jobs)
+        while pending:
+            group = []
+            while pending and len(group) < batch:
+                job = pending.pop(0)
+                if job.kind == "load" and job.expect_error[0] != regs.const("ERROR_LOAD_DOORBELL"):
+                    if group:
+                        await self.post(group)
+                        group = []
+                    await self.post_load(job)
+                else:
+                    group.append(job)
+            if group:
+                await self.post(group)
+            await self.collect()
+        await self.cycles(20)
+        self.settle_outputs(jobs)
+        for job in jobs:
+            self.check_job(job)
+
+    async def expect_register(self, name, value):
+        seen = await self.read(name)
+        if seen != value:
+            self.fail(f"{name} reads {seen:#x}, expected {value:#x}")
+
+    def finish(self):
+        self.log.info("reads outstanding at most %d, %d of them not urgent", self.monitor.peak,
+                      self.monitor.peak_bulk)
+        failures = self.failures + self.monitor.errors
+        assert not failures, f"{len(failures)} checks failed:\n" + "\n".join(failures)
+
+    # Job builders
+
+    def load_job(self, label, slot, words, src_len=None, offset=None, tag=None, expect_error=None):
+        """A load of the image `words`; its outcome comes from the image rules unless given."""
+        data = irb_image.image_bytes(words)
+        src_len = len(data) if src_len is None else src_len
+        addr = self.alloc(len(data), offset=offset, client=1)
+        self.mem.write(addr, data)
+        tag = self.rng.randrange(256) if tag is None else tag
+        job = Job("load", label, slot, tag, descriptor("load", slot, tag, src=addr, src_len=src_len))
+        if expect_error is not None:
+            job.expect_error = expect_error
+            return job
+        code, errors = irb_image.expected_result(words, src_len, self.build)
+        if code is not None:
+            job.expect_error = (regs.const("ERROR_TABLE"), code)
+        elif errors:
+            job.expect_error = (regs.const("ERROR_TABLE"), None)
+            job.checks.append(lambda bench, j, allowed=frozenset(errors): bench.check_table_error(j, allowed))
+        return job
+
+    def check_table_error(self, job, allowed):
+        record = job.record
+        self.expect(job, record.error == regs.const("ERROR_TABLE") and record.detail in allowed,
+                    f"error {record.error:#x}/{record.detail:#x}, expected TABLE with one of "
+                    f"{sorted(hex(a) for a in allowed)}")
+
+    def decode_job(self, label, table, slot, ebn0, max_iter, S=0, Pn=0, rv=0, E=None, to_stream=False,
+                   offsets=(None, None), tag=None):
+        m = MBITS[table.q]
+        ncb = table.k - S + table.m - Pn
+        E = ncb if E is None else E
+        info, codeword, samples = frame_samples(table, self.np_rng, ebn0, S, Pn, rv, E)
+        src = self.alloc(E * m, offset=offsets[0], client=2)
+        self.mem.write(src, signed_bytes(samples))
+        out_len = -(-(table.k - S) * m // 8)
+        tag = self.rng.randrange(256) if tag is None else tag
+        dst = 0
+        if not to_stream:
+            dst = self.alloc(out_len, offset=offsets[1], output=True)
+        words = descriptor("decode", slot, tag, dst_stream=int(to_stream), max_iter=max_iter, rv=rv, S=S, Pn=Pn,
+                           E=E, src=src, src_len=E * m, dst=dst)
+        job = Job("decode", label, slot, tag, words, table=table, to_stream=to_stream)
+        job.model, job.rows = model_decode(table, samples, S, Pn, rv, E, max_iter)
+        job.out_bytes = pack_symbols(job.model.decisions[:table.k - S], m)
+        job.info = info
+        if not to_stream:
+            job.dst = (dst, out_len)
+            job.guards = self.guards(dst, out_len)
+        return job
+
+    def encode_job(self, label, table, slot, S=0, Pn=0, rv=0, E=None, info=None, offsets=(None, None), tag=None):
+        m = MBITS[table.q]
+        ncb = table.k - S + table.m - Pn
+        E = ncb if E is None else E
+        if info is None:
+            info = [self.rng.randrange(table.q) for _ in range(table.k - S)]
+        packed = pack_symbols(info, m)
+        src = self.alloc(len(packed), offset=offsets[0], client=3)
+        self.mem.write(src, packed)
+        out_len = -(-E * m // 8)
+        dst = self.alloc(out_len, offset=offsets[1], output=True)
+        tag = self.rng.randrange(256) if tag is None else tag
+        words = descriptor("encode", slot, tag, rv=rv, S=S, Pn=Pn, E=E, src=src, src_len=len(packed), dst=dst)
+        job = Job("encode", label, slot, tag, words, table=table)
+        job.out_bytes = pack_bits(rate_match(table, encode(table, info + [0] * S), S, Pn, rv, E))
+        job.dst = (dst, out_len)
+        job.guards = self.guards(dst, out_len)
+        job.info = info
+        job.params = (S, Pn, rv, E)
+        return job
+
+    def guards(self, addr, length):
+        return {addr - GUARD: self.mem.read(addr - GUARD, GUARD), addr + length: self.mem.read(addr + length, GUARD)}
+
+
+# Runner
+
+_built = {}
+
+
+def sources(build):
+    files = []
+    for line in (ROOT / "rtl" / f"irb_{build}.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith(("+", "-")):
+            files.append((ROOT / line).resolve())
+    top = (ROOT / "rtl" / "irb_top.sv").resolve()
+    if not top.is_file():
+        raise FileNotFoundError("rtl/irb_top.sv does not exist")
+    if top not in files:
+        files.append(top)
+
+    # Modules are found by file name, but packages must come before their users
+    packages = [i for i, path in enumerate(files) if path.name.endswith("_pkg.sv")]
+    missing = [p.resolve() for p in sorted((ROOT / "rtl").glob("*_pkg.sv")) if p.resolve() not in files]
+    at = packages[-1] + 1 if packages else 0
+    return files[:at] + missing + files[at:]
+
+
+def build_top(build):
+    """Builds irb_top once per build and session."""
+    import cocotb_tools.runner as runner_module
+
+    runner_module.MAX_PARALLEL_BUILD_JOBS = 2
+    build_dir = ROOT / "build" / "sim" / f"top_{build}"
+    if build not in _built:
+        search = sorted({str(p.parent) for p in (ROOT / "rtl").rglob("*.sv") if p.parent.name != "cfg"})
+        sim = runner_module.get_runner("verilator")
+        sim.build(
+            sources=[str(path) for path in sources(build)],
+            hdl_toplevel="irb_top",
+            build_dir=build_dir,
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "+libext+.sv",
+                        *[arg for d in search for arg in ("-y", d)]],
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+        _built[build] = sim
+    return _built[build], build_dir
+
+
+def run_top(build, module, test, seed=1):
+    from cocotb_tools.check_results import get_results
+
+    sim, build_dir = build_top(build)
+    results = sim.test(
+        test_module=module,
+        hdl_toplevel="irb_top",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=test,
+        results_xml=str(build_dir / f"results_{module}_{test}.xml"),
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        # Assertion rewriting stays on our own modules, because galois's numba kernels cannot take it
+        extra_env={"IRB_BUILD": build, "PYTHONWARNINGS": "ignore::DeprecationWarning",
+                   "COCOTB_REWRITE_ASSERTION_FILES": "test_*.py top_*.py"},
+    )
+    tests, failed = get_results(Path(results))
+    assert tests == 1, f"{module}::{test} did not run on the {build} build"
+    assert failed == 0, f"{module}::{test} failed on the {build} build"
+
+
+# Code slots
+
+def shape_of(name):
+    return name.rsplit("_", 1)[0]
+
+
+async def load_codes(bench):
+    """Loads every code the build takes into slots 0 up and returns {shape: (table, slot)}."""
+    jobs = []
+    slots = {}
+    for slot, name in enumerate(BUILD_CODES[bench.build]):
+        jobs.append(bench.load_job(f"load {name} into slot {slot}", slot, irb_image.read_hex(name)))
+        slots[shape_of(name)] = (code_table(name), slot)
+    await bench.run_jobs(jobs)
+    assert not bench.failures, "code tables did not load:\n" + "\n".join(bench.failures)
+    return slots
