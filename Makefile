@@ -5,7 +5,7 @@ PY := $(VENV)/bin/python
 BUILDS := small large
 JOBS ?= 2
 
-.PHONY: all venv check test model unit core lint elab codes mutants clean $(TEST_GROUPS)
+.PHONY: all venv check test model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
 
 all: check
 
@@ -20,7 +20,7 @@ $(VENV)/.stamp: dv/requirements.txt
 venv: $(VENV)/.stamp
 
 # Self-checking tests. The groups are independent, so CI runs them in parallel (make -j).
-TEST_GROUPS := model unit-small unit-large core-small core-large
+TEST_GROUPS := model unit-small unit-large core-small core-large top-small top-large
 
 test: $(TEST_GROUPS)
 
@@ -38,6 +38,12 @@ core: core-small core-large
 core-%: venv
 	$(PY) -m pytest -q dv/tests/core -k "$*-"
 
+top: top-small top-large
+
+# Also measures the output latency after the stop into build/measure/
+top-%: venv
+	$(PY) -m pytest -q dv/tests/top -k "$*-"
+
 # Regenerate the committed code tables and print their iteration costs
 codes: venv
 	$(PY) dv/codes/irb_codegen.py
@@ -52,6 +58,22 @@ lint:
 
 elab:
 	syn/elab.sh $(BUILDS)
+
+# ASAP7 at 450 MHz through the OpenROAD flow, unit by unit (the decoder is far past 40,000 cells)
+SYNTH_UNITS ?= irb_ecn irb_vnu_front irb_vnu_back irb_chan irb_planner
+PNR_UNITS ?= irb_ecn
+
+synth:
+	for unit in $(SYNTH_UNITS); do \
+	  syn/flow.sh $$unit large floorplan && \
+	  python3 syn/check_flow.py build/flow/$${unit}_large $${unit}_large floorplan || exit 1; \
+	done
+
+pnr:
+	for unit in $(PNR_UNITS); do \
+	  syn/flow.sh $$unit large finish && \
+	  python3 syn/check_flow.py build/flow/$${unit}_large $${unit}_large finish || exit 1; \
+	done
 
 clean:
 	rm -rf build
