@@ -5,8 +5,7 @@ Before design work began, the plan was checked by working concrete cases through
 Each row below is a case that failed against the plan as first written, with the fix that the plan or the specification now carries.
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 
-No covering test exists yet and nothing has been run, so every test below is marked as not built yet.
-The test names are the planned ones.
+A covering test that exists is named with the make target that runs it, and the rest are marked as not built yet with their planned names.
 
 .. list-table::
    :header-rows: 1
@@ -21,12 +20,12 @@ The test names are the planned ones.
      - Rows went to pipeline (global row count mod P), while a row's old check messages stay in one pipeline's edge memory. All three codes have M mod P = 1 (71 on 2, 53 on 4, 181 on 4), so row 0 moves to another pipeline in iteration 2 and reads another row's messages.
      - high
      - Row i of a job is bound to pipeline (i + o) mod P for the whole job, with o fixed at the job's start. The issue bound becomes ceil(M/P) T_row, that is 648, 364 and 828 cycles.
-     - ``dv/tests/top/test_decode.py::three_codes_three_iterations`` on both builds, matched to the model (not built yet)
+     - ``dv/tests/top/test_decode.py::three_codes_three_iterations`` and ``dv/tests/core/test_core.py::frames`` on both builds, matched to the model (``make top``, ``make core``)
    * - 2
      - A bulk job stops at max iterations and the next one starts on its drain, writing its channel hard decisions into the decision store that the first job's syndrome pass and packing still read. The first job reports the second's decisions and a wrong weight. Two urgent jobs fail the same way.
      - high
      - The decision store and its information copy are double-buffered in each context.
-     - ``dv/tests/top/test_decode.py::back_to_back_max_iter`` in each context, the first job ending with a nonzero syndrome (not built yet)
+     - ``dv/tests/top/test_decode.py::back_to_back_max_iter`` and ``dv/tests/core/test_core.py::back_to_back`` in context 0, the first job ending with a nonzero syndrome (``make top``, ``make core``); context 1 not built yet
    * - 3
      - An urgent frame's last sample arrives just after a bulk iteration starts. Waiting for the bulk iteration boundary (648 to 1,000 cycles) breaks the 64-cycle start and the ten-iteration bound.
      - high
@@ -66,17 +65,17 @@ The test names are the planned ones.
      - The posterior merge sees up to 2 n_m candidates (32 or 48), more than T_row (18 or 26) at one insert per cycle, so iterations would cost 1,152, 672 and 1,472 cycles.
      - high
      - The VNU back sorter inserts two candidates per cycle.
-     - ``dv/tests/top/test_iteration_cost.py``, the three iteration-cost targets with every list at its cap (not built yet)
+     - ``dv/tests/core/test_core.py::measure``, the three iteration-cost targets with every list at its cap (``make core``)
    * - 11
      - A bubble sorter with 6 or 7 live candidates needs three compare levels, about 2.45 ns, and the fallback of interleaving two rows per ECN doubles the check node latency. L_row then reaches 209 to 257, and w L_row alone exceeds the 450 and 1,000 cycle targets.
      - high
      - Four bubbles with a one-cycle pop, ECN levels that stream at a fixed lag, channel lists prepared one row ahead, L_row budgets per field and row weight, and no interleaving.
-     - ``make synth`` timing of the ECN at 450 MHz, ``dv/tests/top/test_iteration_cost.py::row_latency`` against the budgets (not built yet)
+     - ``make pnr`` and ``make synth`` timing of the ECN and the VNU at 450 MHz, ``dv/tests/core/test_core.py::measure`` for L_row against the budgets (``make core``)
    * - 12
      - Reading 197 information symbols one per cycle takes 197 cycles, past the 64-cycle output target, and a large table writes the copy more than once per cycle.
      - high
      - The information copy is held in flip-flops with a write enable per symbol and read as one 128-bit beat per cycle.
-     - ``dv/tests/top/test_latency.py::output_after_stop_c64_378``, to memory and to the stream (not built yet)
+     - ``dv/tests/top/test_latency.py::output_after_stop``, C64[142,71] and C64[378,197], to memory and to the stream (``make top``)
    * - 13
      - An urgent job that combines with a stored HARQ process reads up to 142 beats after dispatch, so it starts about 200 cycles after its last sample.
      - medium
