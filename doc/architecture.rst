@@ -281,6 +281,7 @@ Channel list preparation
   The scheduler therefore announces every row of a job's first iteration ahead of its issue (a *prepare* event, at most one per cycle, in row order).
   Row i (i of 2P or more) is announced in the cycle in which row i - 2P issues.
   At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators, and the lists wait in a two-row queue per lane until the row is fetched.
+  A pipeline's generators start at most every T_row, so a start that would come sooner (row 2P + p, announced when row p issues) waits, which still leaves the list ready when its row is fetched.
   Row j below 2P is announced ``(j div P) * T_row + (j mod P)`` cycles after the job starts, so the first row of a job issues ``START_LAT = n_m + 16`` cycles after the job starts (the table read, the sample read and the generator take n_m + 27 cycles, and the fetch needs the list 11 cycles after issue).
   The planner's cycle 0 is that first issue.
 
