@@ -67,4 +67,36 @@ It needs Verilator 5.052, slang, Yosys with read_slang, g++ and Python 3.11 on P
 
 ## Measured results
 
+Figures from the tests and flows named beside them, on this repository as committed.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Cycles per iteration, C64[142,71], small build, every list at its cap | 648 | 720 | `make core` |
+| Cycles per iteration, C256[106,53], large build | 386 | 450 | `make core` |
+| Cycles per iteration, C64[378,197], large build | 828 | 1,000 | `make core` |
+| T_row, GF(64) / GF(256) | 18 / 26 | | `make core` |
+| L_row, GF(64) row weight 4 | 104 | 110 | `make core` |
+| L_row, GF(64) row weight 5 (C64[378,197]) | 112 | 150 (weight 8) | `make core` |
+| L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
+| END_TS - STOP_TS of the top-level latency test's decodes, small build | 9 to 18 | 64 | `make top` |
+| The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
+| irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +804 ps, hold slack +13.6 ps, 0 DRC, 14,329 cells | no negative slack | `make pnr` |
+| irb_vnu_front, irb_vnu_back, irb_chan, irb_planner synthesized, before placement | setup slack +662, +1,224, +968, +646 ps | no negative slack | `make synth` |
+
+The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
+The costs are exact: every issue cycle of the decoder-core test equals the model's planner.
+The layout figure was taken on the check node's ECN before its last change (the bound carried between ECNs); the layout of the current ECN is not in this table.
+The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
+
 ## Known issues
+
+* Not built: the urgent ring, input-stream jobs, context 1 (urgent decoding), preemption at the next row slot and the row latency rule at a job switch. The input stream stays not ready, which is its specified behaviour while no stream job waits. The rules for the five cases of the second design review (doc/design_review.rst, rows 14 to 18) are in the specifications and their tests are planned, not built.
+* Decoding accuracy against the floating-point QSPA reference (`dv/model/irbmodel/qspa.py`) has not been measured to 50 frame errors per point. Screening runs of a few dozen frames put the bit-accurate model about 0.5 dB behind QSPA on C64[142,71] and about 1 dB behind on C256[106,53] at a frame error rate near 3e-2, so the 0.3 dB target is probably missed.
+* The urgent start latency (64 cycles) is not measured, because urgent jobs are not built. A bulk job's first row issues 118 cycles after its start on C64[142,71] (planning M + 11 cycles, then START_LAT), so an urgent job must be started at dispatch for its planning to overlap the stream.
+* Size: the check node of one large-build pipeline synthesizes to about 475,000 cells (58,000 um2 before placement), and every lane has its own channel generator, so the whole decoder is far past what the flow lays out here. Layout is run unit by unit, and only irb_ecn has been laid out. The full design has not been synthesized.
+* Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
+* Mutants: the rows of irb_enc (d1-05, d1-08) survive their test. Both look equivalent by reasoning (a state that only waits on a later done, and a history register that is multiplied by zero), which is not proved, so irb_enc is not yet in `dv/mutants/eligible.txt`. The rows of the decoder core and the top level wait for those tests to join.
+* irb_harq runs one job at a time, so a bulk job with a long transmission delays an urgent job's samples, and GF(64) stream input is taken at 0.75 beats per cycle.
+* irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
+* Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
+* irb_enc.sv and irb_harq.sv are 702 and 809 lines including ports and assertions, past the 600-line guide.
