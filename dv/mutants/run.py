@@ -21,7 +21,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
 ELIGIBLE = HERE / "eligible.txt"
-COPIED = ("rtl", "dv", "Makefile")
+COPIED = ("rtl", "dv", "sw", "Makefile")
 WAIVERS_MAX = 2
 
 

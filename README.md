@@ -80,12 +80,11 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | END_TS - STOP_TS of the top-level latency test's decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
-| irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +804 ps, hold slack +13.6 ps, 0 DRC, 14,329 cells | no negative slack | `make pnr` |
+| irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
 | irb_vnu_front, irb_vnu_back, irb_chan, irb_planner synthesized, before placement | setup slack +662, +1,224, +968, +646 ps | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core test equals the model's planner.
-The layout figure was taken on the check node's ECN before its last change (the bound carried between ECNs); the layout of the current ECN is not in this table.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
 ## Known issues
