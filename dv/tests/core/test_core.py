@@ -19,7 +19,7 @@ COST_TARGETS = {"c64_142_small": 720, "c256_106_large": 450, "c64_378_large": 10
 # L_row budgets by field and row weight; a weight between two listed ones takes the larger one's budget
 L_ROW_BUDGETS = {64: {4: 110, 8: 150}, 256: {4: 150, 8: 200}}
 
-TESTS = ("frames", "back_to_back", "measure")
+TESTS = ("frames", "back_to_back", "measure", "held_back")
 
 
 def shape(name):
@@ -185,6 +185,70 @@ async def measure(dut):
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(report)
     dut._log.info("\n%s", report)
+    assert not failures, f"{len(failures)} checks failed:\n" + "\n".join(failures)
+
+
+@cocotb.test()
+async def held_back(dut):
+    bench = Bench(dut, 14)
+    lay = bench.lay
+    first_case, second_case = core_bench.frame_plan()["back_to_back"]
+    table = code_table(CODES[lay.build][0])
+    urgent = job_from(table, f"{table.name} held urgent", core_bench.frame_plan()["frames"][0], 0)
+    first = job_from(table, f"{table.name} held first", first_case, 0)
+    second = job_from(table, f"{table.name} held second", second_case, 0)
+    assert not first.expected.converged and second.expected.converged, f"{describe(first)}; {describe(second)}"
+    jobs = ((urgent, 1), (first, 0), (second, 0))
+    lrow = l_row(table.q, table.dc_max)
+
+    await bench.reset()
+    # An idle packer takes a stopped half at once, so two halves of context 0 only wait together behind
+    # another context's packet: the urgent job's packet holds the packer while both stop
+    bench.out_ready_rate = 0.0
+    bench.stat_ready_rate = 0.0
+    mark = bench.mark()
+    bench.load(urgent, 1)
+    await bench.run_until(bench.loaded, 8 * table.n + 200, f"{urgent.label} load")
+    bench.start(urgent, 1)
+    await bench.run_until(lambda: bench.is_started(urgent), 2000, f"{urgent.label} start")
+    bench.go(urgent, 1)
+    await bench.step()
+    await bench.run_until(lambda: not dut.o_busy.value.to_unsigned() >> 1 & 1, bench.limit_for(urgent),
+                          f"{urgent.label} decode")
+
+    bench.load(first, 0)
+    await bench.run_until(bench.loaded, 8 * table.n + 200, f"{first.label} load")
+    bench.start(first, 0)
+    await bench.run_until(lambda: bench.is_started(first), 2000, f"{first.label} start")
+    bench.go(first, 0)
+    bench.load(second, 0)
+    await bench.run_until(bench.loaded, bench.limit_for(first), f"{second.label} load")
+    bench.start(second, 0)
+    await bench.run_until(lambda: bench.is_started(second), bench.limit_for(first), f"{second.label} start")
+    bench.go(second, 0)
+
+    # Release after the second job converges and before its discarded rows drain: the first job's status
+    # must be taken before the second job's done
+    first_issue = len(bench.issue_log)
+    await bench.run_until(lambda: len(bench.issue_log) >= first_issue + second.kept_rows, bench.limit_for(second),
+                          f"{second.label} converging row")
+    converged_at = bench.issue_log[first_issue + second.kept_rows - 1][0] + lrow + 1
+    await bench.run_until(lambda: bench.cycle > converged_at, 2 * lrow, f"{second.label} convergence")
+    assert dut.o_busy.value.to_unsigned() & 1, f"{second.label}: drained before the release"
+    assert not dut.o_init_ready.value.to_unsigned() & 1, "o_init_ready[0] high with both halves finished"
+    assert len(bench.packets) == mark["packets"] and len(bench.statuses) == mark["statuses"]
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    await bench.run_until(lambda: len(bench.statuses) >= mark["statuses"] + 3, bench.limit_for(second), "statuses")
+    for _ in range(8):
+        await bench.step()
+
+    failures = []
+    seen = bench.collect(mark)
+    assert [own.packet_ctx for own in seen] == [1, 0, 0], f"packets on contexts {[own.packet_ctx for own in seen]}"
+    for (job, ctx), own in zip(jobs, seen):
+        checked(failures, job.label, lambda: check_result(job, own, ctx))
+        checked(failures, job.label, lambda: check_issues(job, own, lay.pipes))
     assert not failures, f"{len(failures)} checks failed:\n" + "\n".join(failures)
 
 

@@ -26,6 +26,13 @@ async def register_rules(dut):
     await bench.check_identity()
     bad_index = regs.const("ERR_BAD_INDEX_MASK")
 
+    # HARQ process bases: reset value, then the used bits written back
+    for process in range(16):
+        await bench.expect_register(0x100 + 4 * process, 0)
+    await bench.write(0x100 + 4 * 5, 0x12345678)
+    await bench.expect_register(0x100 + 4 * 5, 0x12345678 & regs.const("HARQ_BASE_MASK"))
+    await bench.write(0x100 + 4 * 5, 0)
+
     # Read-only, unmapped and partial writes
     await bench.write("ID", 0)
     await bench.expect_register("ID", regs.const("ID_VALUE"))

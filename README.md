@@ -94,7 +94,9 @@ The synthesis figures come from the flow's timing report after synthesis, with n
 * The urgent start latency (64 cycles) is not measured, because urgent jobs are not built. A bulk job's first row issues 118 cycles after its start on C64[142,71] (planning M + 11 cycles, then START_LAT), so an urgent job must be started at dispatch for its planning to overlap the stream.
 * Size: the check node of one large-build pipeline synthesizes to about 475,000 cells (58,000 um2 before placement), and every lane has its own channel generator, so the whole decoder is far past what the flow lays out here. Layout is run unit by unit, and only irb_ecn has been laid out. The full design has not been synthesized.
 * Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
-* Mutants: the rows of irb_enc (d1-05, d1-08) survive their test. Both look equivalent by reasoning (a state that only waits on a later done, and a history register that is multiplied by zero), which is not proved, so irb_enc is not yet in `dv/mutants/eligible.txt`. The rows of the decoder core and the top level wait for those tests to join.
+* Mutants: two rows of irb_enc (d1-05, d1-08) survive their test. Both look equivalent by reasoning (a state that only waits on a later done, and a history register that is multiplied by zero), which is not proved, so irb_enc is not yet in `dv/mutants/eligible.txt`. Every other row of the table is eligible and killed.
+* irb_core keeps one owed status per context, so a context's status must be taken before its next job finishes. An assertion checks this, and irb_host takes statuses as they come, but the core's start port does not enforce it.
+* The HARQ process lock of irb_host has no directed test yet (a retransmission queued behind the job that writes its process, design review row 14).
 * irb_harq runs one job at a time, so a bulk job with a long transmission delays an urgent job's samples, and GF(64) stream input is taken at 0.75 beats per cycle.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
