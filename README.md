@@ -45,7 +45,7 @@ Built and tested:
 * Argmax decisions, per-row syndrome with the run-counter stop rule, max iterations, deadline check before every iteration, final syndrome weight.
 * Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition.
 * De-rate-matching with saturating HARQ combining and process write-back.
-* The bulk descriptor ring with doorbell sequence numbers, the load doorbell and its bank rules, in-order completion records, the coalesced interrupt.
+* The bulk descriptor ring with doorbell sequence numbers, the load doorbell, in-order completion records, the coalesced interrupt.
 * A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes and AXI errors turned into job errors.
 
 Not built yet (see Known issues): the urgent ring, input-stream jobs and urgent preemption.
@@ -96,6 +96,7 @@ The synthesis figures come from the flow's timing report after synthesis, with n
 * Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
 * Mutants: two rows of irb_enc (d1-05, d1-08) survive their test. Both look equivalent by reasoning (a state that only waits on a later done, and a history register that is multiplied by zero), which is not proved, so irb_enc is not yet in `dv/mutants/eligible.txt`. Every other row of the table is eligible and killed.
 * irb_core keeps one owed status per context, so a context's status must be taken before its next job finishes. An assertion checks this, and irb_host takes statuses as they come, but the core's start port does not enforce it.
+* The bank rules of table loads (a load waits for the earlier jobs on its bank, later jobs on the other bank pass it) are built in irb_host, but no committed test reloads a table while jobs for both banks are queued, a corner case that the requirements name.
 * The HARQ process lock of irb_host has no directed test yet (a retransmission queued behind the job that writes its process, design review row 14).
 * irb_harq runs one job at a time, so a bulk job with a long transmission delays an urgent job's samples, and GF(64) stream input is taken at 0.75 beats per cycle.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
