@@ -73,6 +73,7 @@ Each covers a row of ``doc/design_review.rst``.
 * A suspended bulk job whose deadline passes during a long urgent job.
 * A retransmission queued behind the job that writes its HARQ process, in both rings.
 * A table load posted behind 30 bulk decodes with an urgent job on the same bank.
+* A table reloaded while bulk jobs for both banks are queued, each job checked against the table its sequence number gives (this one needs no urgent ring).
 * Preemption of a bulk job a few rows short of converging.
 * A GF(64) urgent job started behind GF(256) bulk rows of larger L_row.
 
