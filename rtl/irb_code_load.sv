@@ -6,6 +6,9 @@
 // written to the slot's row memory when the record ends. The reciprocal divider runs beside it.
 module irb_code_load
   import irb_pkg::*;
+  import irb_host_pkg::ERR_NONE;
+  import irb_host_pkg::ERR_READ;
+  import irb_host_pkg::ERR_TABLE;
   import irb_dma_pkg::*;
 #(
     localparam int unsigned BYTES_W = 32
@@ -85,9 +88,6 @@ module irb_code_load
   localparam int unsigned P_MAX_GF256 = $clog2(VMAX_GF256 + 1);
   localparam int unsigned SCALE_MAX = 1 << SCALE_FRAC;
   localparam logic [WORD_W-1:0] MAGIC = 32'h3142_5249;
-  localparam logic [7:0] ERR_NONE = 8'h00;
-  localparam logic [7:0] ERR_READ = 8'h01;
-  localparam logic [7:0] ERR_TABLE = 8'h08;
   localparam logic [7:0] READ_DETAIL_IMAGE = 8'h02;
 
   // Largest dmax whose 15-fold distance still fits DIST_W bits

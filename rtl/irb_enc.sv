@@ -5,6 +5,11 @@
 // Rate matching reads the codeword array in circular-buffer order and packs m bits per cycle.
 module irb_enc
   import irb_pkg::*;
+  import irb_host_pkg::ERR_NONE;
+  import irb_host_pkg::ERR_READ;
+  import irb_host_pkg::ERR_WRITE;
+  import irb_host_pkg::ERR_FIELD;
+  import irb_host_pkg::ERR_LENGTH;
   import irb_dma_pkg::*;
 #(
     localparam int unsigned POS_W = COL_W + 1
@@ -83,11 +88,6 @@ module irb_enc
   localparam int unsigned FILL_W = $clog2(ACC_W + 1);
   localparam int unsigned E_BITS_W = 16 + 3;
 
-  localparam logic [7:0] ERR_NONE = 8'h00;
-  localparam logic [7:0] ERR_READ = 8'h01;
-  localparam logic [7:0] ERR_WRITE = 8'h02;
-  localparam logic [7:0] ERR_FIELD = 8'h06;
-  localparam logic [7:0] ERR_LENGTH = 8'h07;
   localparam logic [7:0] DETAIL_READ_INFO = 8'd5;
   localparam logic [7:0] DETAIL_WRITE_OUT = 8'd1;
 

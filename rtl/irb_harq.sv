@@ -6,6 +6,12 @@
 // running records out in column order.
 module irb_harq
   import irb_pkg::*;
+  import irb_host_pkg::ERR_NONE;
+  import irb_host_pkg::ERR_READ;
+  import irb_host_pkg::ERR_WRITE;
+  import irb_host_pkg::ERR_FIELD;
+  import irb_host_pkg::ERR_LENGTH;
+  import irb_host_pkg::ERR_STREAM_LENGTH;
   import irb_dma_pkg::*;
 #(
     parameter  int unsigned CTX_N  = 2,
@@ -109,12 +115,6 @@ module irb_harq
   localparam int unsigned STRM_BEATS_W = 18;
   localparam int unsigned STRM_BYTES = STRM_W / 8;
 
-  localparam logic [7:0] ERR_NONE = 8'h00;
-  localparam logic [7:0] ERR_READ = 8'h01;
-  localparam logic [7:0] ERR_WRITE = 8'h02;
-  localparam logic [7:0] ERR_FIELD = 8'h06;
-  localparam logic [7:0] ERR_LENGTH = 8'h07;
-  localparam logic [7:0] ERR_STREAM_LENGTH = 8'h09;
   localparam logic [7:0] DETAIL_READ_SAMPLES = 8'd3;
   localparam logic [7:0] DETAIL_READ_HARQ = 8'd4;
   localparam logic [7:0] DETAIL_WRITE_HARQ = 8'd2;
