@@ -5,7 +5,7 @@ PY := $(VENV)/bin/python
 BUILDS := small large
 JOBS ?= 2
 
-.PHONY: all venv check test model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
+.PHONY: all venv check test known model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
 
 all: check
 
@@ -26,6 +26,10 @@ test: $(TEST_GROUPS)
 
 model: venv
 	$(PY) -m pytest -q dv/model/tests
+
+# Tests that fail today, each listed in the README's known issues; make test leaves them out
+known: venv
+	$(PY) -m pytest -q -m known_issue dv/tests
 
 unit: unit-small unit-large
 
