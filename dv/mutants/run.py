@@ -62,14 +62,23 @@ def make_copy(dest):
             shutil.copy2(source, dest / name)
 
 
+def locate(lines, row):
+    """Index of the row's line: its recorded line, or the one line with its old text after edits above it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(dest, row):
-    """Changes the row's line in the copy; False when the old text is not on that line."""
+    """Changes the row's line in the copy; False when its old text is gone or no longer unique."""
     path = dest / row["file"]
     if not path.is_file():
         return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return False
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
@@ -130,6 +139,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds per run")
     parser.add_argument("--out", default="build/mutants", help="copies and results (default build/mutants)")
     parser.add_argument("--keep", action="store_true", help="keep the copies after their runs")
+    parser.add_argument("--locate", action="store_true", help="only report where each selected row's line is")
     args = parser.parse_args()
 
     rows = read_table()
@@ -148,6 +158,17 @@ def main():
         rows = [row for row in rows if row["id"] in ids]
     if not rows:
         sys.exit("mutants: no rows selected")
+
+    if args.locate:
+        lost = 0
+        for row in rows:
+            path = ROOT / row["file"]
+            lines = path.read_text().splitlines() if path.is_file() else []
+            index = locate(lines, row)
+            lost += index is None
+            where = "gone" if index is None else f"line {index + 1}"
+            print(f"{row['id']:6} {row['file']}:{row['line']} {where}")
+        sys.exit(1 if lost else 0)
 
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
