@@ -1,6 +1,6 @@
 """Iteration planner: the scheduler's issue rule run in virtual time."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 
 @dataclass
@@ -11,59 +11,174 @@ class Plan:
     first_issue: list
     last_wb: list
     cost: list
+    latency: list = field(default_factory=list)
+    pipe: list = field(default_factory=list)
 
 
-def plan_rows(row_cols, pipes, offset, iterations, l_row, t_row):
+@dataclass(frozen=True)
+class Flight:
+    """A row of the other context: its issue cycle and the latency it actually runs at."""
+
+    issue: int
+    l_row: int
+
+    @property
+    def wb(self):
+        return self.issue + self.l_row
+
+
+class JobPlanner:
+    """One job's rows in order under the issue rule and the row latency rule at a job switch.
+
+    The pipelines and the issue slot are shared with the other context, so their state can be
+    handed in (pipe_free, previous) together with the other context's rows (foreign). A job
+    resumed after a suspension is planned by the same object, given the other context's rows
+    that issued meanwhile (suspend, resume).
+    """
+
+    def __init__(self, row_cols, pipes, offset, l_row, t_row, pipe_free=None, previous=-1, foreign=()):
+        self.row_cols = row_cols
+        self.pipes = pipes
+        self.offset = offset
+        self.own = l_row
+        self.t_row = t_row
+        self.l_row = l_row
+        self.pipe_free = list(pipe_free) if pipe_free is not None else [0] * pipes
+        self.previous = previous
+        self.foreign = list(foreign)
+        self.column_free = {}
+        self.last_issue = None
+        self.iteration = 0
+        self.position = 0
+        self.not_before = 0
+        self.rows = []
+
+    @property
+    def m(self):
+        return len(self.row_cols)
+
+    def pipe_of(self, position):
+        return (position + self.offset) % self.pipes
+
+    def next_row(self):
+        """(cycle, earliest, l_row) of the next row, without issuing it."""
+        position = self.position
+        pipe = self.pipe_of(position)
+
+        # In order, one row per cycle, pipeline spacing
+        earliest = max(self.previous + 1, self.pipe_free[pipe], self.not_before)
+
+        # Column interlock: wait for the previous writer's write-back
+        cycle = earliest
+        for col in self.row_cols[position]:
+            cycle = max(cycle, self.column_free.get(col, 0))
+
+        # Back to the own L_row at the first boundary with the other context drained.
+        # The first row must then write back after the job's previous row.
+        l_row = self.l_row
+        if position == 0 and l_row != self.own and all(row.wb <= cycle for row in self.foreign):
+            cycle = max(cycle, self.last_issue + l_row - self.own + 1)
+            l_row = self.own
+
+        # Longer rows of the other context still in flight
+        longer = [row.l_row for row in self.foreign if row.issue < cycle < row.wb]
+        if longer and max(longer) > l_row:
+            l_row = max(longer)
+        return cycle, earliest, l_row
+
+    def issue(self, cycle=None):
+        """Issues the next row at its planned cycle, or at a given later cycle (a resumed row)."""
+        planned, earliest, l_row = self.next_row()
+        if cycle is not None and cycle != planned:
+            assert cycle > planned, f"row issued at {cycle}, before the rule allows ({planned})"
+            self.not_before = cycle
+            planned, earliest, l_row = self.next_row()
+            assert planned == cycle
+        cycle = planned
+        pipe = self.pipe_of(self.position)
+        if self.position == 0 or not self.rows:
+            self.rows.append([])
+        self.rows[-1].append((cycle, cycle + l_row, cycle - earliest, l_row, pipe))
+
+        for col in self.row_cols[self.position]:
+            self.column_free[col] = cycle + l_row
+        self.pipe_free[pipe] = cycle + self.t_row
+        self.previous = cycle
+        self.last_issue = cycle
+        self.l_row = l_row
+        self.position += 1
+        if self.position == self.m:
+            self.position = 0
+            self.iteration += 1
+        return cycle, pipe, l_row
+
+    def other_issued(self, cycle, pipe, t_row, l_row):
+        """Records a row of the other context on the shared pipelines."""
+        self.pipe_free[pipe] = cycle + t_row
+        self.previous = max(self.previous, cycle)
+        self.foreign.append(Flight(cycle, l_row))
+
+    def hold(self, cycle):
+        """No row of this job issues before cycle (the job is suspended or not yet started)."""
+        self.not_before = max(self.not_before, cycle)
+
+    def copy(self):
+        other = JobPlanner(self.row_cols, self.pipes, self.offset, self.own, self.t_row, self.pipe_free,
+                           self.previous, self.foreign)
+        other.l_row = self.l_row
+        other.column_free = dict(self.column_free)
+        other.last_issue = self.last_issue
+        other.iteration = self.iteration
+        other.position = self.position
+        other.not_before = self.not_before
+        return other
+
+    def rest_of_iteration(self, resume):
+        """Planned last write-back of the current iteration if the job resumes at cycle resume.
+
+        At an iteration boundary the whole next iteration is planned. Returns (last_wb, cost),
+        where cost is last_wb - resume, switch wait included.
+        """
+        trial = self.copy()
+        trial.hold(resume)
+        iteration = trial.iteration
+        last_wb = None
+        while trial.iteration == iteration:
+            cycle, _, l_row = trial.issue()
+            last_wb = cycle + l_row
+        return last_wb, last_wb - resume
+
+    def plan(self, iterations):
+        """Plans whole iterations from the current state and returns them as a Plan."""
+        assert self.position == 0, "plan starts at an iteration boundary"
+        start = len(self.rows)
+        for _ in range(iterations * self.m):
+            self.issue()
+        next_first, _, _ = self.next_row()
+        rows = self.rows[start:]
+        issue = [[r[0] for r in it] for it in rows]
+        wb = [[r[1] for r in it] for it in rows]
+        stall = [[r[2] for r in it] for it in rows]
+        latency = [[r[3] for r in it] for it in rows]
+        pipe = [[r[4] for r in it] for it in rows]
+        first_issue = [it[0] for it in issue]
+        last_wb = [max(it) for it in wb]
+        cost = [later - now for now, later in zip(first_issue, first_issue[1:] + [next_first])]
+        return Plan(issue, wb, stall, first_issue, last_wb, cost, latency, pipe)
+
+
+def plan_rows(row_cols, pipes, offset, iterations, l_row, t_row, pipe_free=None, previous=-1, foreign=()):
     """Plan rows given as column lists in host order.
 
     Iterations are counted from 0 here, so first_issue[0] is I_1 of the
-    specification. stall[t][i] counts the cycles that row i waited for busy
-    columns after its pipeline and the in-order rule would have let it go.
+    specification. stall[t][i] counts the cycles that row i waited after its
+    pipeline and the in-order rule would have let it go. foreign lists the
+    other context's rows still in flight at the job's start, and pipe_free
+    the first cycle each pipeline can take a row.
     """
-    column_free = {}
-    pipe_last = [None] * pipes
-    previous = -1
-    issue, wb, stall = [], [], []
-    next_first = None
-
-    # One extra pass gives the first row of the iteration after the last
-    for t in range(iterations + 1):
-        iteration_issue, iteration_wb, iteration_stall = [], [], []
-        for i, cols in enumerate(row_cols):
-            pipe = (i + offset) % pipes
-
-            # In order, one row per cycle, pipeline spacing
-            earliest = previous + 1
-            if pipe_last[pipe] is not None:
-                earliest = max(earliest, pipe_last[pipe] + t_row)
-
-            # Column interlock: wait for the previous writer's write-back
-            cycle = earliest
-            for col in cols:
-                cycle = max(cycle, column_free.get(col, 0))
-
-            if t == iterations:
-                next_first = cycle
-                break
-
-            iteration_issue.append(cycle)
-            iteration_wb.append(cycle + l_row)
-            iteration_stall.append(cycle - earliest)
-            for col in cols:
-                column_free[col] = cycle + l_row
-            pipe_last[pipe] = cycle
-            previous = cycle
-
-        if t < iterations:
-            issue.append(iteration_issue)
-            wb.append(iteration_wb)
-            stall.append(iteration_stall)
-
-    first_issue = [rows[0] for rows in issue]
-    last_wb = [rows[-1] for rows in wb]
-    cost = [later - now for now, later in zip(first_issue, first_issue[1:] + [next_first])]
-    return Plan(issue, wb, stall, first_issue, last_wb, cost)
+    planner = JobPlanner(row_cols, pipes, offset, l_row, t_row, pipe_free, previous, foreign)
+    return planner.plan(iterations)
 
 
-def plan(table, pipes, offset, iterations, l_row, t_row):
-    return plan_rows([row.cols for row in table.rows], pipes, offset, iterations, l_row, t_row)
+def plan(table, pipes, offset, iterations, l_row, t_row, **state):
+    return plan_rows([row.cols for row in table.rows], pipes, offset, iterations, l_row, t_row, **state)
