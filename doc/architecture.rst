@@ -266,45 +266,103 @@ GF(256)    8           26      160    200
 Scheduler
 ---------
 
+The scheduler holds two decoding contexts and one issuer.
+Context 0 takes bulk decode jobs and context 1 takes urgent decode jobs.
+Each context keeps its own job in the scheduler: table slot, code parameters, offset o, maximum iterations, deadline, the position and iteration of its next row, its busy and touched bits, its count of rows in flight, its stop state and its own planner.
+The issuer works for one context at a time, the *active* context, and the other context's job waits or is suspended with its state intact.
+The posterior store, the edge memories, the sample buffer and the decision store are already held per context, so nothing else changes at a switch.
+
 Row binding
-  The row at position i of the order (0 to M - 1) runs on pipeline ``(i + o) mod P`` for the job's whole life, where the offset o is the pipeline that was free first when the job started.
-  The pipeline's edge memory keeps that row's messages.
+  The row at position i of the order (0 to M - 1) runs on pipeline ``(i + o) mod P`` for the job's whole life.
+  The pipeline's edge memory keeps that row's messages, so the binding also holds across a suspension.
+  A job launched while every channel list generator is idle takes the offset given with its start (irb_core gives 0).
+  A job launched while a generator is still busy takes the pipeline after the one that was announced last, which is the pipeline whose generator frees first.
 
 Issue rule
-  Rows issue strictly in order, iteration after iteration, at most one per cycle.
-  A row may issue in cycle t when its pipeline issued its previous row at t - T_row or earlier (the T_row of that previous row) and every column of the row has had its previous writer's write-back at or before t.
+  Rows of the active context issue strictly in order, iteration after iteration, at most one per cycle.
+  A row may issue in cycle t when its pipeline took its previous row, of either context, at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
   It issues in the first such cycle.
-  Busy bits per context and column are set at issue and cleared at write-back.
+  Busy bits per context and column are set at issue and cleared at write-back, and a row only ever waits for busy bits of its own context, because the contexts share no column state.
+
+Launch
+  A job starts issuing with a *launch*, either when it is started or when it resumes after a suspension.
+  A launch begins at its next row (position 0 of iteration 1 for a new job) and the first row issues exactly ``START_LAT = n_m + 16`` cycles after the launch cycle.
+  The launch cycle is the first cycle in which all of these hold:
+
+  * the context is chosen by the issuer (see Preemption) and its go has been seen,
+  * the plan of the iteration that holds the next row is ready (see Planner),
+  * the context has no row of its own in flight,
+  * the rows to announce are in the issuer's queue,
+  * the channel list generators can take the launch's announcements on time (see Channel list preparation),
+  * the other context has no row in flight and no generator busy, unless both jobs have the same field and the same largest row weight (see Row latency at a job switch).
 
 Channel list preparation
   A column's channel list is needed only at its first touch, but the generator (CHAN_LAT = n_m + 20) is too slow to start at issue.
   The scheduler therefore announces every row of a job's first iteration ahead of its issue (a *prepare* event, at most one per cycle, in row order).
-  Row i (i of 2P or more) is announced in the cycle in which row i - 2P issues.
-  At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators, and the lists wait in a two-row queue per lane until the row is fetched.
-  A pipeline's generators start at most every T_row, so a start that would come sooner (row 2P + p, announced when row p issues) waits, which still leaves the list ready when its row is fetched.
-  Row j below 2P is announced ``(j div P) * T_row + (j mod P)`` cycles after the job starts, so the first row of a job issues ``START_LAT = n_m + 16`` cycles after the job starts (the table read, the sample read and the generator take n_m + 27 cycles, and the fetch needs the list 11 cycles after issue).
-  The planner's cycle 0 is that first issue.
+  A launch in iteration 1 announces the next ``min(2P, rows left in iteration 1)`` rows, the row k places after the launch row ``(k div P) * T_row + (k mod P)`` cycles after the launch cycle.
+  Later rows are announced in the cycle in which the row 2P before them issues.
+  At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators, and the lists wait in a two-row queue per pipeline until the row is fetched.
+  A pipeline's generators start at most every T_row, so a start that comes sooner is held back, by up to ``2 T_row - START_LAT`` cycles in steady state, which still leaves the list ready at the fetch.
+  A launch's own announcements must start at once, so the launch waits until the generator of every pipeline it announces to in its first P announcements is free by then.
+  The table read, the sample read and the generator take n_m + 27 cycles and the fetch needs the list 11 cycles after issue, which gives START_LAT.
+
+  When the issuer leaves a context, the lists that context has announced for rows it has not issued are dropped.
+  Each pipeline tags its announcements with their context, and ``FETCH_LAT`` cycles after the last issue of the context (when every issued row has taken its list) it drops that context's queued lists and marks its generator results still on the way as dropped.
+  The rows are announced again by the launch that resumes the job.
+
+Preemption
+  An urgent job is *ready* from the cycle after its go until it stops.
+  While an urgent job is ready, no bulk row issues, from the cycle after the go on.
+  If context 0 is active then, the issuer leaves it at once: its next row and iteration are kept, its queued rows are dropped and its planner starts over from that row (see Planner).
+  The bulk rows already issued drain into context 0 while context 1 launches.
+  The issuer chooses context 1 whenever its job is ready and context 0 otherwise, and it chooses a context only when that context's job has seen its go and has not stopped.
+  Once the urgent job has stopped, the bulk job launches again at its kept row, so it resumes at its next row.
+  Layered decoding is sequential in the row order and no state is shared between the contexts, so the bulk job's decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone, except where its deadline cuts it.
+  A new bulk job starts only when the previous one of context 0 is done, and the same holds for context 1.
+
+Row latency at a job switch
+  A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
+  When the two jobs differ in either, a launch waits until the other context has no row in flight and its generators have finished (``PREP_DRAIN`` = 96 cycles after its last announcement).
+  This keeps every stage in order, but it does not follow the rule in the interface specification (Row latency at a job switch), under which a job takes the larger L_row and starts without waiting for the drain.
+  Until that rule is built, an urgent job whose field or largest row weight differs from that of a bulk job in flight starts up to the bulk job's L_row plus START_LAT after its go, which misses the 64-cycle target.
+  The offset c and the scale s travel with each row, so jobs with different c or s share the pipelines freely.
 
 Iteration cost
   ``I_t`` is the issue cycle of the first row of iteration t.
   The cost of iteration t is ``I_{t+1} - I_t``.
   The last write-back of iteration t, ``W_t``, is the issue cycle of its last row plus L_row.
-  The issue rule does not depend on data, so the costs depend only on the table, P, o and L_row.
+  The issue rule does not depend on data, so the costs of a job that runs alone depend only on the table, P, o and L_row.
 
 Planner
-  The planner runs the issue rule in virtual time one iteration ahead and knows W for the next iteration before it starts.
-  An assertion compares the issued cost with the plan at every iteration boundary.
-
-Row latency at a job switch
-  When a job issues rows while rows of the other context with a larger L_row are still in flight, its rows take that larger L_row and wait inside the pipeline behind them, so no stage sees rows out of order.
-  The job keeps the larger L_row up to its first iteration boundary after the other context's last write-back.
-  The first row after that boundary issues no earlier than the cycle that puts its write-back after the job's previous row, and later rows use the job's own L_row.
-  The planner applies the same rule.
+  Each context has its own planner, which runs the issue rule in virtual time one iteration ahead of the issuer.
+  A planner starts from a launch row with empty pipelines, at virtual cycle 0 for the launch row, and plans the rest of that iteration and then each next iteration once the issuer has started the one before.
+  The planner of a new job starts when the job is started, so its first plan is made while the samples load and does not delay the launch.
+  It needs about M + 11 cycles and shares the table port with the issuer, which reads first.
+  When the issuer leaves a context, that context's planner starts over from the kept row.
+  The launch rules above (own rows drained, pipelines free after START_LAT) make the empty-pipeline plan exact, and an assertion compares the issued cost with the plan at every iteration boundary and at the last row of every iteration.
 
 Deadline
-  Before iteration t starts, it starts only if the planned ``W_t`` is no later than the job's deadline, compared modulo 2^32 on the timestamp counter.
-  A deadline of zero means none.
-  A job whose first iteration does not fit completes with zero iterations, the deadline-cut status and the channel hard decisions.
+  Deadlines are absolute cycle times on the timestamp counter, compared modulo 2^32, and a deadline of zero means none.
+  Before iteration t starts, it starts only if its planned ``W_t`` is no later than the deadline.
+  A job that waits to launch or to resume is checked in every cycle once its go has been seen and its planner has the plan of its launch row.
+  It is cut as soon as a launch in the next cycle would have its planned last write-back of the launch row's iteration, ``now + 1 + START_LAT + W``, later than the deadline.
+  A suspended job is checked in the same way from the cycle its new plan is ready, at most M + 11 cycles plus table-port waits after the suspension.
+  A job that is cut stops there with the deadline-cut status, and irb_dec runs its syndrome pass and packs its decisions from its own context while the other context decodes.
+  A job cut before its first launch completes with zero iterations and the channel hard decisions.
+
+Start and status
+  irb_core accepts a start for a context only when that context has no job and its previous status has left the status port.
+  A start offered earlier waits with its ready low.
+
+===================  ================================================================
+Quantity             Value
+===================  ================================================================
+START_LAT            n_m + 16: 32 for GF(64), 40 for GF(256)
+Preemption point     no bulk row issues from the cycle after the urgent go
+Flush                FETCH_LAT = 12 cycles after a context's last issue
+PREP_DRAIN           96 cycles after the last announcement
+Planning             starts at the job's start, about M + 11 cycles
+===================  ================================================================
 
 Unit contracts
 --------------
