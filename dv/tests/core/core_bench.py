@@ -85,6 +85,7 @@ class Job:
     slot: int = 0
     expected: object = None
     converge_position: int = None
+    deadline: int = 0
 
     @property
     def kept_rows(self):
@@ -219,7 +220,9 @@ class Bench:
         self.packets = []
         self.statuses = []
         self.issue_log = []
+        self.issue_ctx = []
         self.plan_log = []
+        self.plan_ctx = []
         self.wb_log = []
         self.out_hold = None
         self.out_ready_rate = 0.7
@@ -248,6 +251,8 @@ class Bench:
             dut.i_now.value = (NOW_BASE - cycles + n) & 0xFFFFFFFF
         dut.i_rst_n.value = 1
         self.sched = find_instance(dut, ("i_wb_valid", "o_iss_valid", "o_plan_valid"))
+        self.iss_ctx_port = getattr(dut, "o_iss_ctx", None)
+        self.plan_ctx_port = getattr(dut, "o_plan_ctx", None)
 
     # One cycle
 
@@ -307,7 +312,7 @@ class Bench:
             dut.i_start_slot.value = job.slot
             dut.i_start_par.value = par_word(lay, job.table)
             dut.i_start_max_iter.value = job.max_iter
-            dut.i_start_deadline.value = 0
+            dut.i_start_deadline.value = job.deadline
             dut.i_start_info.value = job.info_count
             dut.i_start_chan_par.value = chan_par_word(job.table)
 
@@ -347,9 +352,11 @@ class Bench:
         if irb_unit.bit(dut.o_iss_valid):
             self.issue_log.append((c, dut.o_iss_pipe.value.to_unsigned(), dut.o_iss_pos.value.to_unsigned(),
                                    dut.o_iss_iter.value.to_unsigned()))
+            self.issue_ctx.append(None if self.iss_ctx_port is None else self.iss_ctx_port.value.to_unsigned())
         if irb_unit.bit(dut.o_plan_valid):
             self.plan_log.append((c, dut.o_plan_iter.value.to_unsigned(), dut.o_plan_start.value.to_unsigned(),
                                   dut.o_plan_last_wb.value.to_unsigned()))
+            self.plan_ctx.append(None if self.plan_ctx_port is None else self.plan_ctx_port.value.to_unsigned())
         if self.sched is not None:
             wb = self.sched.i_wb_valid.value.to_unsigned()
             for pipe in range(lay.pipes):
@@ -365,6 +372,8 @@ class Bench:
                 deadline_cut=irb_unit.bit(dut.o_stat_deadline_cut),
                 weight=dut.o_stat_weight.value.to_unsigned(),
                 rows=dut.o_stat_rows.value.to_unsigned(),
+                start_ts=dut.o_stat_start_ts.value.to_unsigned(),
+                stop_ts=dut.o_stat_stop_ts.value.to_unsigned(),
             )))
 
     def job_of_slot(self, handle, name):

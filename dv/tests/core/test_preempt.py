@@ -1,0 +1,737 @@
+# irb_core with both contexts: urgent preemption, resume, the switch rule and deadlines
+import json
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import pytest
+
+import core_bench
+import irb_unit
+from core_bench import NOW_BASE, OUT_W, Bench, code_table, describe, make_job, unpack_packet
+from irbmodel.decoder import decode
+from irbmodel.params import MBITS, T_ROW, l_row
+from irbmodel.planner import Flight, JobPlanner
+
+URGENT_START = 64
+OUTPUT_AFTER_STOP = 64
+GO_AFTER_START = 300
+TS_MASK = 0xFFFFFFFF
+
+TESTS = ("phases", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
+         "deadline_points", "start_refused")
+
+
+def cases():
+    return json.loads((core_bench.CASES / "core_preempt.json").read_text())
+
+
+def ts_of(cycle):
+    return (NOW_BASE + cycle) & TS_MASK
+
+
+def not_after(ts, deadline):
+    return ((deadline - ts) & TS_MASK) < 2**31
+
+
+def frame(role, case, index, label, slot):
+    table = code_table(cases()["codes"][irb_unit.current_layout().build][role])
+    return make_job(table, label, case["seed"] + index, case["ebn0"], case["max_iter"], slot=slot)
+
+
+@dataclass
+class Run:
+    job: object
+    ctx: int
+    issues: list = field(default_factory=list)
+    go: int = None
+    status: dict = None
+    status_cycle: int = None
+    beats: list = None
+    packet_cycle: int = None
+    expect_cut: bool = None
+    bulk_after_go: int = 0
+    count: int = 0
+    expect: tuple = None
+
+    def went(self, bench):
+        return any(job is self.job for _, job, _ in bench.gone)
+
+    @property
+    def label(self):
+        return self.job.label
+
+    @property
+    def first_issue(self):
+        return self.issues[0][0] if self.issues else None
+
+    def wb_of(self, n):
+        cycle, _, _, _, latency = self.issues[n]
+        return cycle + latency
+
+
+class Scenario:
+    """Jobs of both contexts on one bench, checked together once every one has its status."""
+
+    def __init__(self, bench, name):
+        self.bench = bench
+        self.name = name
+        self.mark = bench.mark()
+        self.runs = []
+        self.problems = []
+        self.contexts = []
+        self.issuing = {0: None, 1: None}
+        self.last_ctx = None
+
+    def run_of(self, job):
+        return next(run for run in self.runs if run.job is job)
+
+    async def prepare(self, job, ctx, expect_cut=None):
+        bench = self.bench
+        bench.load(job, ctx)
+        await bench.run_until(bench.loaded, 8 * job.table.n + 2000, f"{job.label} load")
+        await self.start(job, ctx, expect_cut)
+
+    async def start(self, job, ctx, expect_cut=None, limit=20000):
+        bench = self.bench
+        bench.start(job, ctx)
+        self.runs.append(Run(job, ctx, expect_cut=expect_cut))
+        await bench.run_until(lambda: bench.is_started(job), limit, f"{job.label} start")
+
+    def go(self, job):
+        self.bench.go(job, self.run_of(job).ctx)
+
+    def attribute(self):
+        """Gives every new issue a context and a job.
+
+        Without an o_iss_ctx output the context is inferred: a row at iteration 1 position 0 starts the
+        oldest job that has seen its go and not yet issued, urgent first, and any other row continues the
+        context that expects it, the one that issued last when both do. A wrong guess shows up as a
+        failure of the replay, never as a pass.
+        """
+        bench = self.bench
+        log = bench.issue_log[self.mark["issues"]:]
+        for n in range(len(self.contexts), len(log)):
+            cycle, pipe, pos, it = log[n]
+            ctx = bench.issue_ctx[self.mark["issues"] + n]
+            if ctx is None:
+                ctx = self.infer(it, pos)
+            self.contexts.append(ctx)
+            if ctx is None:
+                continue
+            run = self.issuing[ctx]
+            if (it, pos) == (1, 0) or run is None:
+                waiting = [r for r in self.runs if r.ctx == ctx and r.count == 0 and r.went(bench)]
+                run = self.issuing[ctx] = waiting[0] if waiting else None
+            if run is not None:
+                run.count += 1
+                run.expect = (it, pos + 1) if pos + 1 < run.job.table.m else (it + 1, 0)
+            self.last_ctx = ctx
+
+    def infer(self, it, pos):
+        bench = self.bench
+        if (it, pos) == (1, 0):
+            for ctx in (1, 0):
+                if any(r.ctx == ctx and r.count == 0 and r.went(bench) for r in self.runs):
+                    return ctx
+            return None
+        expecting = [ctx for ctx in (0, 1) if self.issuing[ctx] is not None and self.issuing[ctx].expect == (it, pos)]
+        if self.last_ctx in expecting:
+            return self.last_ctx
+        return expecting[0] if expecting else None
+
+    def issued(self, job):
+        """Rows issued so far by the job."""
+        self.attribute()
+        return self.run_of(job).count
+
+    async def wait_issued(self, job, count, limit):
+        await self.bench.run_until(lambda: self.issued(job) >= count, limit, f"{job.label}: {count} rows issued")
+
+    async def finish(self, limit):
+        bench = self.bench
+        await bench.run_until(lambda: len(bench.statuses) - self.mark["statuses"] >= len(self.runs), limit,
+                              f"{self.name}: statuses")
+        for _ in range(8):
+            await bench.step()
+        self.collect()
+        self.replay()
+        for run in self.runs:
+            self.check_run(run)
+
+    def fail(self, text):
+        self.problems.append(f"{self.name}: {text}")
+        cocotb.log.error("%s", self.problems[-1])
+
+    # Attribution of what the ports showed
+
+    def collect(self):
+        bench = self.bench
+        for run in self.runs:
+            gone = [c for c, job, _ in bench.gone if job is run.job]
+            run.go = gone[0] if gone else None
+        statuses = bench.statuses[self.mark["statuses"]:]
+        packets = [p for p in bench.packets[self.mark["packets"]:] if p["done"]]
+        for ctx in (0, 1):
+            runs = [run for run in self.runs if run.ctx == ctx]
+            own_status = [(c, s) for c, s in statuses if s["ctx"] == ctx]
+            own_packets = [p for p in packets if p["ctx"] == ctx]
+            if len(own_status) != len(runs) or len(own_packets) != len(runs):
+                self.fail(f"context {ctx}: {len(own_status)} statuses and {len(own_packets)} packets for "
+                          f"{len(runs)} jobs")
+            for run, status, packet in zip(runs, own_status, own_packets):
+                run.status_cycle, run.status = status
+                run.beats, run.packet_cycle = packet["beats"], packet["cycle"]
+
+    def replay(self):
+        """Every issue and write-back of both contexts against the planner, in issue order.
+
+        The first row of a job, and its first row after the other context issued, may come later than
+        the issue rule allows (start latency, suspension). Every other row must issue at exactly the
+        planned cycle, and every row must write back at its issue plus the latency the switch rule gives.
+        """
+        bench, pipes = self.bench, bench_pipes(self.bench)
+        self.attribute()
+        log = bench.issue_log[self.mark["issues"]:]
+        contexts = self.contexts
+        if None in contexts:
+            n = contexts.index(None)
+            self.fail(f"the row issued at cycle {log[n][0]} (iteration {log[n][3]} position {log[n][2]}) fits "
+                      "neither context")
+            return
+        waiting = {ctx: [run for run in self.runs if run.ctx == ctx] for ctx in (0, 1)}
+        current = {0: None, 1: None}
+        pipe_free = [0] * pipes
+        previous = -1
+        flights = []
+        per_pipe = {pipe: [] for pipe in range(pipes)}
+        last_ctx = None
+
+        for (cycle, pipe, pos, it), ctx in zip(log, contexts):
+            state = current[ctx]
+            if (it, pos) == (1, 0) and (state is None or state[0].issues):
+                if not waiting[ctx]:
+                    self.fail(f"context {ctx} starts a job at cycle {cycle} that was never started")
+                    return
+                run = waiting[ctx].pop(0)
+                table = run.job.table
+                offset = (pipe - pos) % pipes
+                planner = JobPlanner([row.cols for row in table.rows], pipes, offset, l_row(table.q, table.dc_max),
+                                     T_ROW[table.q], pipe_free, previous, flights)
+                state = current[ctx] = (run, planner)
+                free = True
+            elif state is None:
+                self.fail(f"context {ctx} issues iteration {it} position {pos} at cycle {cycle} with no job")
+                return
+            else:
+                free = last_ctx != ctx
+            run, planner = state
+
+            expected = (planner.iteration + 1, planner.position)
+            if (it, pos) != expected:
+                self.fail(f"{run.label}: issued iteration {it} position {pos} at cycle {cycle}, expected {expected}")
+                return
+            planned, _, _ = planner.next_row()
+            if cycle < planned or (cycle != planned and not free):
+                self.fail(f"{run.label}: iteration {it} position {pos} issued at cycle {cycle}, planner says {planned}")
+            planned_pipe = planner.pipe_of(pos)
+            if pipe != planned_pipe:
+                self.fail(f"{run.label}: iteration {it} position {pos} on pipeline {pipe}, bound to {planned_pipe}")
+            _, _, latency = planner.issue(max(cycle, planned))
+            run.issues.append((cycle, pipe, pos, it, latency))
+
+            t_row = T_ROW[run.job.table.q]
+            other = current[1 - ctx]
+            if other is not None:
+                other[1].other_issued(cycle, pipe, t_row, latency)
+            pipe_free[pipe] = cycle + t_row
+            previous = cycle
+            flights.append(Flight(cycle, latency))
+            per_pipe[pipe].append((cycle, latency, run))
+            last_ctx = ctx
+
+        # Write-backs in issue order on each pipeline
+        written = {pipe: [c for c, p in bench.wb_log[self.mark["wbs"]:] if p == pipe] for pipe in range(pipes)}
+        for pipe in range(pipes):
+            if len(written[pipe]) < len(per_pipe[pipe]):
+                self.fail(f"pipeline {pipe} wrote back {len(written[pipe])} of {len(per_pipe[pipe])} rows")
+            for (cycle, latency, run), wb in zip(per_pipe[pipe], written[pipe]):
+                if wb != cycle + latency:
+                    self.fail(f"{run.label}: row issued at {cycle} on pipeline {pipe} wrote back at {wb}, "
+                              f"expected {cycle + latency} (L_row {latency})")
+                    break
+
+        # No bulk row from the urgent job's first row until its last
+        for run in self.runs:
+            if run.ctx != 1 or not run.issues:
+                continue
+            first, last = run.issues[0][0], run.issues[-1][0]
+            inside = [c for (c, _, _, _), k in zip(log, contexts) if k == 0 and first < c < last]
+            if inside:
+                self.fail(f"{run.label}: context 0 issued at cycle {inside[0]} while the urgent job ran "
+                          f"({first} to {last})")
+            run.bulk_after_go = sum(1 for (c, _, _, _), k in zip(log, contexts) if k == 0 and run.go < c < first)
+
+    def check_run(self, run):
+        job, status = run.job, run.status
+        table = job.table
+        if status is None:
+            self.fail(f"{run.label}: no status")
+            return
+        expect_cut = run.expect_cut if job.deadline else False
+        if expect_cut is not None and status["deadline_cut"] != int(expect_cut):
+            self.fail(f"{run.label}: deadline_cut {status['deadline_cut']}, expected {int(expect_cut)}")
+
+        # The model decoding this job alone, for exactly the rows kept when the deadline cut it
+        if status["deadline_cut"]:
+            model = decode(table, job.samples, job.max_iter, row_limit=status["rows"])
+            rows = status["rows"]
+        else:
+            model = job.expected
+            rows = job.kept_rows
+        expected = dict(converged=int(model.converged), iter=model.iterations, weight=model.syndrome_weight,
+                        rows=rows)
+        wrong = {key: (status[key], value) for key, value in expected.items() if status[key] != value}
+        if wrong:
+            self.fail(f"{describe(job)} on context {run.ctx}: status (seen, model) differs in {wrong}")
+
+        m = MBITS[table.q]
+        symbols, padding = unpack_packet(run.beats or [], job.info_count, m)
+        beats = -(-job.info_count * m // OUT_W)
+        if len(run.beats or []) != beats:
+            self.fail(f"{run.label}: {len(run.beats or [])} output beats, expected {beats}")
+        wrong = [j for j in range(job.info_count) if symbols[j] != model.decisions[j]]
+        if wrong or padding:
+            self.fail(f"{run.label}: {len(wrong)} information symbols differ from the model"
+                      + (f", first at column {wrong[0]}" if wrong else "") + (", padding not zero" if padding else ""))
+
+        # Rows issued: every kept row, and for a converged job at most the rest of its iteration
+        issued = len(run.issues)
+        if model.converged and not status["deadline_cut"]:
+            if not rows <= issued <= rows + table.m:
+                self.fail(f"{run.label}: {issued} rows issued, {rows} kept")
+        elif issued != rows:
+            self.fail(f"{run.label}: {issued} rows issued, {rows} kept")
+
+        # Timestamps: first issue, last kept write-back, and never past the deadline
+        if rows and issued >= rows:
+            if status["start_ts"] != ts_of(run.first_issue):
+                self.fail(f"{run.label}: START_TS {status['start_ts']:#x}, first issue at {ts_of(run.first_issue):#x}")
+            if status["stop_ts"] != ts_of(run.wb_of(rows - 1)):
+                self.fail(f"{run.label}: STOP_TS {status['stop_ts']:#x}, last kept write-back at "
+                          f"{ts_of(run.wb_of(rows - 1)):#x}")
+        if rows == 0 and status["start_ts"] != status["stop_ts"]:
+            self.fail(f"{run.label}: cut before its first iteration with START_TS {status['start_ts']:#x} and "
+                      f"STOP_TS {status['stop_ts']:#x}")
+        if job.deadline and not not_after(status["stop_ts"], job.deadline):
+            self.fail(f"{run.label}: STOP_TS {status['stop_ts']:#x} after the deadline {job.deadline:#x}")
+
+    def check(self):
+        assert not self.problems, f"{len(self.problems)} checks failed:\n" + "\n".join(self.problems)
+
+
+def bench_pipes(bench):
+    return bench.lay.pipes
+
+
+# Urgent start latency
+
+class Measure:
+    def __init__(self, test):
+        self.test = test
+        self.lines = []
+
+    def start_latency(self, scenario, run, since=None, what="go"):
+        """Cycles from go, or from a later event, to the job's first issue, failed past 64."""
+        origin = run.go if since is None else max(run.go, since)
+        if run.first_issue is None:
+            scenario.fail(f"{run.label}: no row issued")
+            return
+        latency = run.first_issue - origin
+        self.lines.append(f"{scenario.name:28} {run.label:40} {what:24} {latency:5}")
+        if latency > URGENT_START:
+            scenario.fail(f"{run.label}: first row {latency} cycles after {what}, limit {URGENT_START}")
+
+    def write(self, build):
+        out = core_bench.ROOT / "build" / "measure" / f"core_urgent_{build}.txt"
+        out.parent.mkdir(parents=True, exist_ok=True)
+        sections = {}
+        if out.exists():
+            name = None
+            for line in out.read_text().splitlines():
+                if line.startswith("## "):
+                    name = line[3:]
+                    sections[name] = []
+                elif name is not None and line:
+                    sections[name].append(line)
+        sections[self.test] = [f"{'scenario':28} {'job':40} {'from':24} {'cycles':>5}"] + self.lines
+        text = f"Urgent start latency, {build} build (pytest dv/tests/core/test_preempt.py), limit {URGENT_START}\n"
+        for name in sorted(sections):
+            text += f"\n## {name}\n" + "\n".join(sections[name]) + "\n"
+        out.write_text(text)
+
+
+# Tests
+
+@cocotb.test()
+async def phases(dut):
+    """An urgent job at every phase of a bulk job: loading, first iteration, mid-iteration, boundary,
+    draining and packing."""
+    bench = Bench(dut, 21)
+    plan = cases()
+    measure = Measure("phases")
+    await bench.reset()
+    scenarios = []
+    for n, phase in enumerate(plan["phases"]):
+        bulk = frame("bulk", plan["bulk_to_max"], n, f"bulk at {phase['name']}", 0)
+        urgent = frame("urgent", plan["urgent_fast"], n, f"urgent at {phase['name']}", 1)
+        assert not bulk.expected.converged and bulk.expected.iterations == bulk.max_iter, describe(bulk)
+        assert urgent.expected.converged, describe(urgent)
+        scenario = Scenario(bench, f"phase {phase['name']}")
+        m = bulk.table.m
+        limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+
+        await scenario.prepare(urgent, 1)
+        if phase["name"] == "loading":
+            # The urgent job goes while the bulk job's samples are still coming in
+            await scenario.start(bulk, 0)
+            bench.load(bulk, 0)
+            half = len(bench.smp_queue) // 2
+            await bench.run_until(lambda: len(bench.smp_queue) <= half, 8 * bulk.table.n, "bulk half loaded")
+            scenario.go(urgent)
+            await bench.run_until(bench.loaded, 8 * bulk.table.n + 2000, "bulk load")
+            scenario.go(bulk)
+        else:
+            await scenario.prepare(bulk, 0)
+            scenario.go(bulk)
+            await bench.step()
+            if "after_stop" in phase:
+                await scenario.wait_issued(bulk, bulk.kept_rows, limit)
+                lrow = l_row(bulk.table.q, bulk.table.dc_max)
+                stop = bench.issue_log[-1][0] + lrow
+                await bench.run_until(lambda: bench.cycle >= stop + phase["after_stop"], 2 * lrow, "bulk stop")
+            else:
+                await scenario.wait_issued(bulk, int(phase["rows"] * m) + phase.get("shift", 0), limit)
+            scenario.go(urgent)
+        await scenario.finish(limit)
+        run = scenario.run_of(urgent)
+        measure.start_latency(scenario, run)
+        bulk_rows = sum(1 for c, *_ in scenario.run_of(bulk).issues if run.go is not None and c <= run.go)
+        measure.lines.append(f"{scenario.name:28} bulk rows issued up to the urgent go {bulk_rows}, after it "
+                             f"{run.bulk_after_go}")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def near_convergence(dut):
+    """Preemption of a bulk job a few rows short of converging, and at half and all of M."""
+    bench = Bench(dut, 22)
+    plan = cases()
+    measure = Measure("near_convergence")
+    await bench.reset()
+    scenarios = []
+    for n, distance in enumerate(plan["near_convergence"]):
+        bulk = frame("bulk", plan["bulk_converging"], n % 3, f"bulk short by {distance}", 0)
+        urgent = frame("urgent", plan["urgent_fast"], 10 + n, f"urgent at {distance}", 1)
+        assert bulk.expected.converged and urgent.expected.converged, f"{describe(bulk)}; {describe(urgent)}"
+        rows = distance if isinstance(distance, int) else int(distance * bulk.table.m)
+        scenario = Scenario(bench, f"short by {distance}")
+        limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+
+        await scenario.prepare(urgent, 1)
+        await scenario.prepare(bulk, 0)
+        scenario.go(bulk)
+        await bench.step()
+        await scenario.wait_issued(bulk, bulk.kept_rows - rows, limit)
+        scenario.go(urgent)
+        await scenario.finish(limit)
+
+        run = scenario.run_of(urgent)
+        measure.start_latency(scenario, run)
+        before = sum(1 for c, *_ in scenario.run_of(bulk).issues if run.go is not None and c <= run.go)
+        measure.lines.append(f"{scenario.name:28} bulk rows short of converging at the urgent go: "
+                             f"{bulk.kept_rows - before}")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def urgent_back_to_back(dut):
+    """Two urgent jobs behind a bulk job, the second loaded during the first's first iteration."""
+    bench = Bench(dut, 23)
+    plan = cases()
+    measure = Measure("urgent_back_to_back")
+    await bench.reset()
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    bulk = frame("bulk", plan["bulk_to_max"], 20, "bulk under two urgent jobs", 0)
+    first = frame("urgent", plan["urgent_to_max"], 0, "urgent first, to max", 1)
+    second = frame("urgent", plan["urgent_fast"], 20, "urgent second", 1)
+    assert not first.expected.converged and first.expected.syndrome_weight > 0, describe(first)
+    scenario = Scenario(bench, "two urgent jobs")
+    limit = bench.limit_for(bulk) + bench.limit_for(first) + bench.limit_for(second)
+
+    await scenario.prepare(first, 1)
+    await scenario.prepare(bulk, 0)
+    scenario.go(bulk)
+    await bench.step()
+    await scenario.wait_issued(bulk, bulk.table.m // 2, limit)
+    scenario.go(first)
+    await bench.step()
+    await scenario.wait_issued(first, 2, limit)
+
+    # The second job's samples go to the other half while the first job is in its first iteration
+    bench.load(second, 1)
+    await bench.run_until(bench.loaded, 8 * second.table.n + 2000, f"{second.label} load")
+    if scenario.issued(first) >= first.table.m:
+        scenario.fail(f"{second.label}: loaded only after the first urgent job's first iteration")
+    await scenario.start(second, 1, limit=limit)
+    scenario.go(second)
+    await scenario.finish(limit)
+
+    run_first, run_second = scenario.run_of(first), scenario.run_of(second)
+    measure.start_latency(scenario, run_first)
+    if run_first.issues:
+        stop = max(run_first.wb_of(n) for n in range(len(run_first.issues)))
+        measure.start_latency(scenario, run_second, since=stop, what="previous urgent stop")
+    measure.write(bench.lay.build)
+    scenario.check()
+
+
+@cocotb.test()
+async def switch_from_longer_rows(dut):
+    """An urgent job behind bulk rows of a longer L_row (GF(64) behind GF(256) on the large build)."""
+    bench = Bench(dut, 24)
+    plan = cases()
+    measure = Measure("switch_from_longer_rows")
+    await bench.reset()
+    scenarios = []
+    for n, shift in enumerate((0, 1, 2, 3)):
+        bulk = frame("bulk", plan["bulk_to_max"], 30 + n, f"bulk before switch {n}", 0)
+        urgent = frame("urgent", plan["urgent_to_max"], 30 + n, f"urgent switch {n}", 1)
+        scenario = Scenario(bench, f"switch {n}")
+        limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+        await scenario.prepare(urgent, 1)
+        await scenario.prepare(bulk, 0)
+        scenario.go(bulk)
+        await bench.step()
+        await scenario.wait_issued(bulk, bulk.table.m + shift, limit)
+        scenario.go(urgent)
+        await scenario.finish(limit)
+
+        # Issued cost of each urgent iteration against the planner run from the same state
+        run = scenario.run_of(urgent)
+        measure.start_latency(scenario, run)
+        m = urgent.table.m
+        starts = [run.issues[t * m][0] for t in range(len(run.issues) // m)]
+        costs = [later - now for now, later in zip(starts, starts[1:])]
+        latencies = sorted({lat for *_, lat in run.issues})
+        longer = l_row(bulk.table.q, bulk.table.dc_max) > l_row(urgent.table.q, urgent.table.dc_max)
+        measure.lines.append(f"{scenario.name:28} urgent iteration costs {costs}, row latencies {latencies}, "
+                             f"bulk rows longer: {longer}")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def suspended_deadline(dut):
+    """A suspended bulk job whose deadline passes while a long urgent job runs."""
+    bench = Bench(dut, 25)
+    plan = cases()
+    measure = Measure("suspended_deadline")
+    await bench.reset()
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    bulk = frame("bulk", plan["bulk_to_max"], 40, "bulk suspended past its deadline", 0)
+    urgent = frame("urgent", plan["urgent_long"], 0, "urgent long", 1)
+    scenario = Scenario(bench, "suspended deadline")
+    limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+
+    await scenario.prepare(urgent, 1)
+
+    # The bulk deadline lets its second iteration start and falls inside the urgent job, which is
+    # started half way through that iteration and runs all its iterations
+    table = bulk.table
+    lrow = l_row(table.q, table.dc_max)
+    bulk_plan = JobPlanner([row.cols for row in table.rows], bench.lay.pipes, 0, lrow, T_ROW[table.q]).plan(3)
+    bench.load(bulk, 0)
+    await bench.run_until(bench.loaded, 8 * table.n + 2000, f"{bulk.label} load")
+    go_cycle = bench.cycle + 40
+    deadline_cycle = go_cycle + URGENT_START + bulk_plan.last_wb[1] + 400
+    assert deadline_cycle < go_cycle + bulk_plan.last_wb[2]
+    bulk.deadline = ts_of(deadline_cycle)
+    assert bulk.deadline != 0
+    await scenario.start(bulk, 0, expect_cut=True)
+    await bench.run_until(lambda: bench.cycle >= go_cycle - 1, 100, "go cycle")
+    scenario.go(bulk)
+    await bench.step()
+    await scenario.wait_issued(bulk, table.m + table.m // 2, limit)
+    scenario.go(urgent)
+    await scenario.finish(limit)
+
+    run = scenario.run_of(bulk)
+    urgent_run = scenario.run_of(urgent)
+    measure.start_latency(scenario, urgent_run)
+    if run.packet_cycle is not None and run.packet_cycle > deadline_cycle + OUTPUT_AFTER_STOP:
+        scenario.fail(f"{run.label}: last output beat at cycle {run.packet_cycle}, deadline at {deadline_cycle}")
+    if urgent_run.issues and run.status_cycle is not None and run.status_cycle > urgent_run.issues[-1][0]:
+        scenario.fail(f"{run.label}: cut only at cycle {run.status_cycle}, after the urgent job's last row")
+
+    # A bulk job that waits behind the urgent job and cannot start before its deadline
+    waiting = frame("bulk", plan["bulk_to_max"], 41, "bulk waiting past its deadline", 0)
+    urgent = frame("urgent", plan["urgent_long"], 1, "urgent long, second", 1)
+    second = Scenario(bench, "waiting deadline")
+    await second.prepare(urgent, 1)
+    bench.load(waiting, 0)
+    await bench.run_until(bench.loaded, 8 * table.n + 2000, f"{waiting.label} load")
+    deadline_cycle = bench.cycle + GO_AFTER_START + 300
+    waiting.deadline = ts_of(deadline_cycle)
+    assert waiting.deadline != 0
+    await second.start(waiting, 0, expect_cut=True)
+    second.go(urgent)
+    await bench.run_until(lambda: bench.cycle >= deadline_cycle - 300, GO_AFTER_START + 300, "go cycle")
+    second.go(waiting)
+    await second.finish(limit)
+    run = second.run_of(waiting)
+    if run.status is not None and (run.status["iter"], run.status["rows"]) != (0, 0):
+        second.fail(f"{run.label}: (iterations, rows) {(run.status['iter'], run.status['rows'])}, expected (0, 0)")
+    if run.packet_cycle is not None and run.packet_cycle > deadline_cycle + OUTPUT_AFTER_STOP:
+        second.fail(f"{run.label}: last output beat at cycle {run.packet_cycle}, deadline at {deadline_cycle}")
+
+    measure.write(bench.lay.build)
+    problems = scenario.problems + second.problems
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def deadline_points(dut):
+    """Deadlines one cycle before, at and after an iteration's planned last write-back, in both contexts."""
+    bench = Bench(dut, 26)
+    plan = cases()
+    await bench.reset()
+    scenarios = []
+    build = bench.lay.build
+
+    async def start_and_go(scenario, job, ctx, deadline_of=None):
+        # Go well after the start, so the job's first plan is ready whatever the start cycle
+        bench.load(job, ctx)
+        await bench.run_until(bench.loaded, 8 * job.table.n + 2000, f"{job.label} load")
+        go_cycle = bench.cycle + GO_AFTER_START
+        if deadline_of is not None:
+            job.deadline = ts_of(deadline_of(go_cycle))
+            assert job.deadline != 0
+        await scenario.start(job, ctx, expect_cut=deadline_of is not None)
+        assert bench.cycle < go_cycle - 1, f"{job.label}: start taken too late for its go"
+        await bench.run_until(lambda: bench.cycle >= go_cycle - 1, GO_AFTER_START, "go cycle")
+        scenario.go(job)
+        await scenario.finish(bench.limit_for(job))
+        return scenario.run_of(job)
+
+    for ctx in (0, 1):
+        role = "bulk" if ctx == 0 else "urgent"
+
+        # A first run without a deadline gives the cycles from go to the first issue on an idle core
+        probe = frame(role, plan["deadline"], 0, f"context {ctx} without deadline", ctx)
+        scenario = Scenario(bench, f"context {ctx} probe")
+        run = await start_and_go(scenario, probe, ctx)
+        scenarios.append(scenario)
+        if run.first_issue is None:
+            continue
+        offset = run.first_issue - run.go
+        table = probe.table
+        lrow = l_row(table.q, table.dc_max)
+        job_plan = JobPlanner([row.cols for row in table.rows], bench.lay.pipes, 0, lrow, T_ROW[table.q]).plan(4)
+        cocotb.log.info("%s build, context %d: first issue %d cycles after go", build, ctx, offset)
+
+        for n, point in enumerate(plan["deadline_points"]):
+            t = point["iteration"]
+            name = f"{point['at']}_{t}{point['shift']:+d}"
+            job = frame(role, plan["deadline"], 1 + n, f"context {ctx} deadline {name}", ctx)
+            assert not job.expected.converged and job.expected.iterations == job.max_iter > t + 1, describe(job)
+            reference = job_plan.last_wb[t - 1] if point["at"] == "W" else job_plan.first_issue[t - 1]
+            scenario = Scenario(bench, f"context {ctx} deadline {name}")
+            run = await start_and_go(scenario, job, ctx,
+                                     lambda go: go + offset + reference - job_plan.first_issue[0] + point["shift"])
+
+            # Iterations whose planned last write-back is not later than the deadline
+            deadline = reference - job_plan.first_issue[0] + point["shift"]
+            iterations = sum(1 for last in job_plan.last_wb if last - job_plan.first_issue[0] <= deadline)
+            seen = (run.status["iter"], run.status["rows"]) if run.status else None
+            if seen != (iterations, iterations * table.m):
+                scenario.fail(f"{job.label}: (iterations, rows) {seen}, expected {(iterations, iterations * table.m)} "
+                              f"(deadline {job.deadline:#x}, go at cycle {run.go})")
+            scenarios.append(scenario)
+
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def start_refused(dut):
+    """A start on a context whose previous status has not been taken is refused until it is."""
+    bench = Bench(dut, 27)
+    plan = cases()
+    await bench.reset()
+    first = frame("urgent", plan["urgent_fast"], 50, "urgent with status held", 1)
+    second = frame("urgent", plan["urgent_fast"], 51, "urgent after the held status", 1)
+    scenario = Scenario(bench, "status held")
+    bench.stat_ready_rate = 0.0
+    await scenario.prepare(first, 1)
+    scenario.go(first)
+    await bench.step()
+    await bench.run_until(lambda: irb_unit.bit(dut.o_stat_valid), bench.limit_for(first), "first status")
+
+    # Offer the next start with the status still held
+    bench.load(second, 1)
+    await bench.run_until(bench.loaded, 8 * second.table.n + 2000, f"{second.label} load")
+    bench.start(second, 1)
+    scenario.runs.append(Run(second, 1))
+    for _ in range(200):
+        await bench.step()
+    if bench.is_started(second):
+        scenario.fail("a start on context 1 was taken while its previous status was held")
+    bench.stat_ready_rate = 1.0
+    await bench.run_until(lambda: bench.is_started(second), 1000, f"{second.label} start")
+    scenario.go(second)
+    await scenario.finish(bench.limit_for(second))
+    scenario.check()
+
+
+# Runner
+
+def build_core(build):
+    import test_core
+
+    return test_core.build_core(build)
+
+
+@pytest.mark.parametrize("test", TESTS)
+@pytest.mark.parametrize("build", irb_unit.BUILDS)
+def test_irb_core_preempt(build, test):
+    from cocotb_tools.check_results import get_results
+
+    sim, build_dir = build_core(build)
+    results = sim.test(
+        test_module="test_preempt",
+        hdl_toplevel="irb_core",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=test,
+        results_xml=str(build_dir / f"results_preempt_{test}.xml"),
+        seed=1,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+        extra_env={"IRB_BUILD": build},
+    )
+    tests, failed = get_results(Path(results))
+    assert tests == 1, f"{test} did not run on the {build} build"
+    assert failed == 0, f"{test} failed on the {build} build"
