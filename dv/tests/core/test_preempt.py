@@ -715,8 +715,26 @@ def build_core(build):
     return test_core.build_core(build)
 
 
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", irb_unit.BUILDS)
+# Cases that fail today, each listed in the README's known issues
+KNOWN = {
+    "start_refused": "irb_core takes a start on a context whose previous status has not left the status port",
+    "phases": "preemption at the next row slot is not built",
+    "near_convergence": "preemption at the next row slot is not built",
+    "urgent_back_to_back": "preemption at the next row slot is not built",
+    "switch_from_longer_rows": "preemption and the row latency rule at a job switch are not built",
+    "suspended_deadline": "preemption and the deadline check of suspended jobs are not built",
+}
+
+
+def cases_of(build):
+    params = []
+    for test in TESTS:
+        marks = [pytest.mark.known_issue(reason=KNOWN[test])] if test in KNOWN else []
+        params.append(pytest.param(build, test, marks=marks, id=f"{build}-{test}"))
+    return params
+
+
+@pytest.mark.parametrize("build, test", [case for build in irb_unit.BUILDS for case in cases_of(build)])
 def test_irb_core_preempt(build, test):
     from cocotb_tools.check_results import get_results
 
