@@ -16,6 +16,7 @@ from irbmodel.planner import Flight, JobPlanner
 URGENT_START = 64
 OUTPUT_AFTER_STOP = 64
 GO_AFTER_START = 300
+DRAIN = 200
 TS_MASK = 0xFFFFFFFF
 
 TESTS = ("phases", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
@@ -152,7 +153,9 @@ class Scenario:
         bench = self.bench
         await bench.run_until(lambda: len(bench.statuses) - self.mark["statuses"] >= len(self.runs), limit,
                               f"{self.name}: statuses")
-        for _ in range(8):
+        # Discarded rows can still be in flight after the last status
+        await bench.run_until(lambda: not self.bench.dut.o_busy.value.to_unsigned(), limit, f"{self.name}: idle")
+        for _ in range(DRAIN):
             await bench.step()
         self.collect()
         self.replay()
@@ -199,7 +202,9 @@ class Scenario:
             self.fail(f"the row issued at cycle {log[n][0]} (iteration {log[n][3]} position {log[n][2]}) fits "
                       "neither context")
             return
-        waiting = {ctx: [run for run in self.runs if run.ctx == ctx] for ctx in (0, 1)}
+        # A job cut before its first iteration issues nothing
+        issuing = [run for run in self.runs if not (run.status and run.status["rows"] == 0)]
+        waiting = {ctx: [run for run in issuing if run.ctx == ctx] for ctx in (0, 1)}
         current = {0: None, 1: None}
         pipe_free = [0] * pipes
         previous = -1
@@ -391,7 +396,9 @@ async def phases(dut):
         m = bulk.table.m
         limit = bench.limit_for(bulk) + bench.limit_for(urgent)
 
-        await scenario.prepare(urgent, 1)
+        dispatch_late = phase.get("dispatch_at_trigger", False)
+        if not dispatch_late:
+            await scenario.prepare(urgent, 1)
         if phase["name"] == "loading":
             # The urgent job goes while the bulk job's samples are still coming in
             await scenario.start(bulk, 0)
@@ -412,6 +419,12 @@ async def phases(dut):
                 await bench.run_until(lambda: bench.cycle >= stop + phase["after_stop"], 2 * lrow, "bulk stop")
             else:
                 await scenario.wait_issued(bulk, int(phase["rows"] * m) + phase.get("shift", 0), limit)
+            if dispatch_late:
+                # Started at the trigger and gone as soon as its samples are in, so its plan must be
+                # made while they load
+                await scenario.start(urgent, 1)
+                bench.load(urgent, 1)
+                await bench.run_until(bench.loaded, 8 * urgent.table.n + 2000, f"{urgent.label} load")
             scenario.go(urgent)
         await scenario.finish(limit)
         run = scenario.run_of(urgent)
