@@ -55,8 +55,8 @@ class Run:
     count: int = 0
     expect: tuple = None
 
-    def went(self, bench):
-        return any(job is self.job for _, job, _ in bench.gone)
+    def gone_before(self, bench, cycle):
+        return any(job is self.job and c < cycle for c, job, _ in bench.gone)
 
     @property
     def label(self):
@@ -116,24 +116,24 @@ class Scenario:
             cycle, pipe, pos, it = log[n]
             ctx = bench.issue_ctx[self.mark["issues"] + n]
             if ctx is None:
-                ctx = self.infer(it, pos)
+                ctx = self.infer(cycle, it, pos)
             self.contexts.append(ctx)
             if ctx is None:
                 continue
             run = self.issuing[ctx]
             if (it, pos) == (1, 0) or run is None:
-                waiting = [r for r in self.runs if r.ctx == ctx and r.count == 0 and r.went(bench)]
+                waiting = [r for r in self.runs if r.ctx == ctx and r.count == 0 and r.gone_before(bench, cycle)]
                 run = self.issuing[ctx] = waiting[0] if waiting else None
             if run is not None:
                 run.count += 1
                 run.expect = (it, pos + 1) if pos + 1 < run.job.table.m else (it + 1, 0)
             self.last_ctx = ctx
 
-    def infer(self, it, pos):
+    def infer(self, cycle, it, pos):
         bench = self.bench
         if (it, pos) == (1, 0):
             for ctx in (1, 0):
-                if any(r.ctx == ctx and r.count == 0 and r.went(bench) for r in self.runs):
+                if any(r.ctx == ctx and r.count == 0 and r.gone_before(bench, cycle) for r in self.runs):
                     return ctx
             return None
         expecting = [ctx for ctx in (0, 1) if self.issuing[ctx] is not None and self.issuing[ctx].expect == (it, pos)]
@@ -631,6 +631,7 @@ async def deadline_points(dut):
     """Deadlines one cycle before, at and after an iteration's planned last write-back, in both contexts."""
     bench = Bench(dut, 26)
     plan = cases()
+    measure = Measure("deadline_points")
     await bench.reset()
     scenarios = []
     build = bench.lay.build
@@ -648,7 +649,10 @@ async def deadline_points(dut):
         await bench.run_until(lambda: bench.cycle >= go_cycle - 1, GO_AFTER_START, "go cycle")
         scenario.go(job)
         await scenario.finish(bench.limit_for(job))
-        return scenario.run_of(job)
+        run = scenario.run_of(job)
+        if ctx == 1 and run.issues:
+            measure.start_latency(scenario, run)
+        return run
 
     for ctx in (0, 1):
         role = "bulk" if ctx == 0 else "urgent"
@@ -685,6 +689,7 @@ async def deadline_points(dut):
                               f"(deadline {job.deadline:#x}, go at cycle {run.go})")
             scenarios.append(scenario)
 
+    measure.write(build)
     problems = [p for s in scenarios for p in s.problems]
     assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
 
@@ -717,6 +722,10 @@ async def start_refused(dut):
     await bench.run_until(lambda: bench.is_started(second), 1000, f"{second.label} start")
     scenario.go(second)
     await scenario.finish(bench.limit_for(second))
+    measure = Measure("start_refused")
+    for run in scenario.runs:
+        measure.start_latency(scenario, run)
+    measure.write(bench.lay.build)
     scenario.check()
 
 
