@@ -213,3 +213,21 @@ def test_gf64_job_behind_gf256_rows(offset):
         cycles = [i for it_i, it_p in zip(behind.issue, behind.pipe) for i, p in zip(it_i, it_p) if p == pipe]
         assert cycles[0] >= pipe_free[pipe]
         assert all(b - a >= t_urgent for a, b in zip(cycles, cycles[1:]))
+
+
+@pytest.mark.parametrize("name", TABLE_NAMES)
+def test_rest_of_iteration_after_a_drain_is_the_empty_pipeline_plan(name):
+    # Resumed once everything has drained, the rest of the iteration costs what a plan of the
+    # remaining rows from empty pipelines says
+    table, build, t_row, l_row, _ = table_plan(name)
+    kept = 30
+    job = planner.JobPlanner([row.cols for row in table.rows], build.pipes, 1, l_row, t_row)
+    for _ in range(table.m + kept):
+        job.issue()
+    resume = job.previous + 4 * l_row
+    last_wb, cost = job.rest_of_iteration(resume)
+
+    rest = [row.cols for row in table.rows[kept:]]
+    fresh = planner.JobPlanner(rest, build.pipes, (1 + kept) % build.pipes, l_row, t_row).plan(1)
+    assert cost == fresh.last_wb[0] - fresh.first_issue[0]
+    assert last_wb == resume + cost
