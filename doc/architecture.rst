@@ -351,8 +351,9 @@ Deadline
   A job cut before its first launch completes with zero iterations and the channel hard decisions.
 
 Start and status
-  irb_core accepts a start for a context only when that context has no job and its previous status has left the status port.
-  A start offered earlier waits with its ready low.
+  irb_core accepts a start for a context when that context's scheduler has no job, which is from the cycle after its previous job's done.
+  The new job can then load, decode and be packed while the previous job's status waits on the status port.
+  Its done, with its kept-row count and timestamps, is held back until the previous status of the context has been taken, so the statuses of a context leave in job order and are never overwritten.
 
 ===================  ================================================================
 Quantity             Value

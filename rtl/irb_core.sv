@@ -102,9 +102,33 @@ module irb_core
     else alive_r <= 1'b1;
   end
 
-  // Job start
+  // Job start. A context's next job can start and decode while the status of its previous one is
+  // owed, but its done is held until that status has left, so the record fields here are never
+  // overwritten.
   logic [CTX_N-1:0] sched_start_ready;
   logic             start_fire;
+  logic [CTX_N-1:0] stat_owed_r;
+  logic [CTX_N-1:0] stat_owed;
+  logic             done_valid;
+  ctx_t             done_ctx;
+  logic             stat_valid;
+
+  always_comb begin
+    stat_owed = stat_owed_r;
+    if (done_valid) stat_owed[done_ctx] = 1'b1;
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_owed_r <= '0;
+    end else begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (done_valid && done_ctx == ctx_t'(c)) stat_owed_r[c] <= 1'b1;
+        else if (stat_valid && i_stat_ready && o_stat_ctx == ctx_t'(c)) stat_owed_r[c] <= 1'b0;
+      end
+    end
+  end
 
   assign o_start_ready = alive_r ? sched_start_ready : '0;
   assign start_fire = i_start_valid && o_start_ready[i_start_ctx];
@@ -153,28 +177,37 @@ module irb_core
     end
   end
 
-  // Pipeline constants of the running job
-  field_e  job_field_r;
-  dc_t     job_dc_max_r;
-  offset_t job_offset_r;
-  scale_t  job_scale_r;
+  // Pipeline constants of the launched job. Field and largest row weight set the pipelines' stage
+  // timing, so they are reset and change only at a launch.
+  logic                           launch_valid;
+  ctx_t                           launch_ctx;
+  field_e                         pipe_field_r;
+  dc_t                            pipe_dc_max_r;
+  offset_t   [CTX_N-1:0]          ctx_offset;
+  scale_t    [CTX_N-1:0]          ctx_scale;
+  chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_par_r;
 
-  // Field and largest row weight set the pipelines' stage timing, so they are reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_field_r  <= FIELD_GF64;
-      job_dc_max_r <= dc_t'(DC_MIN);
-    end else if (start_fire) begin
-      job_field_r  <= i_start_par.field;
-      job_dc_max_r <= i_start_par.dc_max;
+      pipe_field_r  <= FIELD_GF64;
+      pipe_dc_max_r <= dc_t'(DC_MIN);
+    end else if (launch_valid) begin
+      pipe_field_r  <= job_par_r[launch_ctx].field;
+      pipe_dc_max_r <= job_par_r[launch_ctx].dc_max;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (start_fire) begin
-      job_offset_r <= i_start_par.offset;
-      job_scale_r  <= i_start_par.scale;
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      ctx_offset[c] = job_par_r[c].offset;
+      ctx_scale[c]  = job_par_r[c].scale;
     end
+  end
+
+  // The preparation unit takes a job's channel constants and field at its launch, because its
+  // generator spacing follows the field of the rows it is preparing
+  always_ff @(posedge i_clk) begin
+    if (start_fire) chan_par_r[i_start_ctx] <= i_start_chan_par;
   end
 
   // Scheduler
@@ -199,14 +232,16 @@ module irb_core
   row_t     [ PIPES-1:0] wb_row;
   logic                  conv_valid;
   ctx_t                  conv_ctx;
-  logic                  done_valid;
-  ctx_t                  done_ctx;
   iter_t                 done_iter;
   logic                  done_converged;
   logic                  done_deadline_cut;
   logic     [ROWS_W-1:0] done_rows;
   logic     [ROWS_W-1:0] done_discarded;
   logic     [ CTX_N-1:0] busy;
+  logic                  flush_valid;
+  logic     [ CTX_N-1:0] sched_stop;
+  ctx_t                  flush_ctx;
+  ctx_t                  plan_ctx;
 
   irb_sched #(
       .CTX_N (CTX_N),
@@ -230,12 +265,16 @@ module irb_core
       .o_tab_pos          (o_tab_pos),
       .i_tab_row          (i_tab_row),
       .i_tab_cols         (i_tab_cols),
+      .o_launch_valid     (launch_valid),
+      .o_launch_ctx       (launch_ctx),
       .o_prep_valid       (prep_valid),
       .o_prep_pipe        (prep_pipe),
       .o_prep_ctx         (prep_ctx),
       .o_prep_row         (prep_row),
       .o_prep_cols        (prep_cols),
       .o_prep_pos         (prep_pos),
+      .o_flush_valid      (flush_valid),
+      .o_flush_ctx        (flush_ctx),
       .o_iss_valid        (iss_valid),
       .o_iss_pipe         (iss_pipe),
       .o_iss_ctx          (iss_ctx),
@@ -251,6 +290,8 @@ module irb_core
       .i_wb_row           (wb_row),
       .i_conv_valid       (conv_valid),
       .i_conv_ctx         (conv_ctx),
+      .o_stop             (sched_stop),
+      .i_done_hold        (stat_owed),
       .o_done_valid       (done_valid),
       .o_done_ctx         (done_ctx),
       .o_done_iter        (done_iter),
@@ -260,6 +301,7 @@ module irb_core
       .o_done_discarded   (done_discarded),
       .o_busy             (busy),
       .o_plan_valid       (o_plan_valid),
+      .o_plan_ctx         (plan_ctx),
       .o_plan_iter        (o_plan_iter),
       .o_plan_start       (o_plan_start),
       .o_plan_last_wb     (o_plan_last_wb)
@@ -305,10 +347,10 @@ module irb_core
   irb_prep u_prep (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_start_valid   (start_fire),
-      .i_start_ctx     (i_start_ctx),
-      .i_start_field   (i_start_par.field),
-      .i_start_chan_par(i_start_chan_par),
+      .i_start_valid   (launch_valid),
+      .i_start_ctx     (launch_ctx),
+      .i_start_field   (job_par_r[launch_ctx].field),
+      .i_start_chan_par(chan_par_r[launch_ctx]),
       .i_prep_valid    (prep_valid),
       .i_prep_pipe     (prep_pipe),
       .i_prep_ctx      (prep_ctx),
@@ -343,10 +385,10 @@ module irb_core
     irb_pipe u_pipe (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
-        .i_field            (job_field_r),
-        .i_dc_max           (job_dc_max_r),
-        .i_offset           (job_offset_r),
-        .i_scale            (job_scale_r),
+        .i_field            (pipe_field_r),
+        .i_dc_max           (pipe_dc_max_r),
+        .i_offset           (ctx_offset),
+        .i_scale            (ctx_scale),
         .i_issue_valid      (iss_valid && iss_pipe == pipe_t'(p)),
         .i_issue_ctx        (iss_ctx),
         .i_issue_row        (iss_row),
@@ -354,6 +396,10 @@ module irb_core
         .i_issue_slot       (iss_slot),
         .i_issue_first_iter (iss_first_iter),
         .i_issue_first_touch(iss_first_touch),
+        .i_ann_valid        (prep_valid && prep_pipe == pipe_t'(p)),
+        .i_ann_ctx          (prep_ctx),
+        .i_flush_valid      (flush_valid),
+        .i_flush_ctx        (flush_ctx),
         .i_prep_valid       (chan_start[p]),
         .i_prep_samples     (chan_samples[p]),
         .i_prep_par         (chan_par[p]),
@@ -389,7 +435,6 @@ module irb_core
   logic             init_write;
   logic [CTX_N-1:0] dec_init_ready;
   logic             out_valid;
-  logic             stat_valid;
 
   assign init_write = i_init_valid && o_init_ready[i_init_ctx];
 
@@ -461,8 +506,8 @@ module irb_core
 
   assign o_stat_rows = rows_r[o_stat_ctx];
 
-  // Record timestamps: the first issue and the last kept write-back of each context's job
-  localparam int unsigned CUT_TO_DONE = 3;
+  // Record timestamps: the first issue and the last kept write-back of each context's job, or its
+  // stop when it issued nothing
 
   logic             first_issue;
   logic [CTX_N-1:0] wb_keep_ctx;
@@ -470,6 +515,7 @@ module irb_core
   ts_t  [CTX_N-1:0] last_keep_ts_r;
   ts_t  [CTX_N-1:0] start_ts_r;
   ts_t  [CTX_N-1:0] stop_ts_r;
+  ts_t  [CTX_N-1:0] cut_ts_r;
 
   assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0;
 
@@ -487,12 +533,14 @@ module irb_core
     end
   end
 
-  // A job that issued nothing was stopped CUT_TO_DONE cycles before irb_sched reports it done
   always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (sched_stop[c]) cut_ts_r[c] <= i_now;
+    end
     if (done_valid) begin
       if (done_iter == '0) begin
-        start_ts_r[done_ctx] <= i_now - ts_t'(CUT_TO_DONE);
-        stop_ts_r[done_ctx]  <= i_now - ts_t'(CUT_TO_DONE);
+        start_ts_r[done_ctx] <= cut_ts_r[done_ctx];
+        stop_ts_r[done_ctx]  <= cut_ts_r[done_ctx];
       end else begin
         start_ts_r[done_ctx] <= first_issue_ts_r[done_ctx];
         stop_ts_r[done_ctx]  <= last_keep_ts_r[done_ctx];
@@ -505,20 +553,9 @@ module irb_core
 
   // The converged flag and the discarded count are irb_dec's and the testbench's business
   logic unused_sched;
-  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos};
+  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos, plan_ctx};
 
 `ifndef SYNTHESIS
-  logic [CTX_N-1:0] stat_owed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stat_owed_r <= '0;
-    end else begin
-      if (done_valid) stat_owed_r[done_ctx] <= 1'b1;
-      if (stat_valid && i_stat_ready) stat_owed_r[o_stat_ctx] <= 1'b0;
-    end
-  end
-
   // Handshakes hold until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stat_valid && !i_stat_ready |=> o_stat_valid && $stable(

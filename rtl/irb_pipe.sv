@@ -5,15 +5,17 @@
 // RAM per lane, and the full extrinsic of each lane waits for the check node in a small RAM ring.
 module irb_pipe
   import irb_pkg::*;
-(
+#(
+    parameter int unsigned CTX_N = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Job constants
-    input field_e  i_field,
-    input dc_t     i_dc_max,
-    input offset_t i_offset,
-    input scale_t  i_scale,
+    // Constants of the launched job, and the list constants of each context
+    input field_e              i_field,
+    input dc_t                 i_dc_max,
+    input offset_t [CTX_N-1:0] i_offset,
+    input scale_t  [CTX_N-1:0] i_scale,
 
     // Issue
     input logic               i_issue_valid,
@@ -24,7 +26,12 @@ module irb_pipe
     input logic               i_issue_first_iter,
     input logic  [DC_MAX-1:0] i_issue_first_touch,
 
-    // Channel list preparation
+    // Channel list preparation: announcements to this pipeline, generator starts and the flush of a
+    // context's lists
+    input logic                      i_ann_valid,
+    input ctx_t                      i_ann_ctx,
+    input logic                      i_flush_valid,
+    input ctx_t                      i_flush_ctx,
     input logic                      i_prep_valid,
     input sym_samples_t [DC_MAX-1:0] i_prep_samples,
     input chan_par_t    [DC_MAX-1:0] i_prep_par,
@@ -56,6 +63,8 @@ module irb_pipe
   localparam int unsigned CNU_LAT_MAX = ECN_LAG * (DC_MAX - DC_MIN) + NM_MAX + CNU_EXTRA;
   localparam int unsigned CNU_TAP_W = $clog2(CNU_LAT_MAX);
   localparam int unsigned CHAN_QUEUE = 2;
+  localparam int unsigned TAG_DEPTH = 8;
+  localparam int unsigned TAG_W = $clog2(TAG_DEPTH);
   localparam int unsigned INFLIGHT_W = $clog2(META_DEPTH + 1);
 
   typedef logic [META_W-1:0] meta_ptr_t;
@@ -198,14 +207,54 @@ module irb_pipe
   // Channel list queue, two rows deep per lane
   list_t    [    DC_MAX-1:0] chan_queue_r       [CHAN_QUEUE];
   logic     [CHAN_QUEUE-1:0] chan_queue_valid_r;
+  ctx_t     [CHAN_QUEUE-1:0] chan_queue_ctx_r;
   logic                      chan_push;
   logic                      chan_pop;
 
-  assign chan_push = chan_valid[0];
-  assign chan_pop  = select_fire && meta_select.first_iter;
+  // Context tags of the announcements whose lists are on the way, in announcement order. A flush marks
+  // the context's tags dead, and a list with a dead tag is not queued.
+  ctx_t      [TAG_DEPTH-1:0] tag_ctx_r;
+  logic      [TAG_DEPTH-1:0] tag_live_r;
+  logic      [    TAG_W-1:0] tag_wr_r;
+  logic      [    TAG_W-1:0] tag_rd_r;
+  logic      [      TAG_W:0] tag_count_r;
+  logic                      tag_pop;
+  logic                      tag_head_live;
+
+  assign tag_pop = chan_valid[0];
+  assign tag_head_live = tag_live_r[tag_rd_r] &&
+      !(i_flush_valid && tag_ctx_r[tag_rd_r] == i_flush_ctx);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tag_wr_r    <= '0;
+      tag_rd_r    <= '0;
+      tag_count_r <= '0;
+      tag_live_r  <= '0;
+    end else begin
+      if (i_flush_valid) begin
+        for (int t = 0; t < TAG_DEPTH; t++) begin
+          if (tag_ctx_r[t] == i_flush_ctx) tag_live_r[t] <= 1'b0;
+        end
+      end
+      if (i_ann_valid) begin
+        tag_live_r[tag_wr_r] <= 1'b1;
+        tag_wr_r <= tag_wr_r + 1'b1;
+      end
+      if (tag_pop) tag_rd_r <= tag_rd_r + 1'b1;
+      tag_count_r <= tag_count_r + (TAG_W + 1)'(i_ann_valid) - (TAG_W + 1)'(tag_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ann_valid) tag_ctx_r[tag_wr_r] <= i_ann_ctx;
+  end
+
+  assign chan_push = chan_valid[0] && tag_head_live;
+  assign chan_pop  = select_fire && meta_select.first_iter;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush_valid) begin
       chan_queue_valid_r <= '0;
     end else begin
       unique case ({
@@ -242,6 +291,27 @@ module irb_pipe
     endcase
   end
 
+  always_ff @(posedge i_clk) begin
+    unique case ({
+      chan_push, chan_pop
+    })
+      2'b10: begin
+        if (chan_queue_valid_r[0]) chan_queue_ctx_r[1] <= tag_ctx_r[tag_rd_r];
+        else chan_queue_ctx_r[0] <= tag_ctx_r[tag_rd_r];
+      end
+      2'b01:   chan_queue_ctx_r[0] <= chan_queue_ctx_r[1];
+      2'b11: begin
+        if (chan_queue_valid_r[1]) begin
+          chan_queue_ctx_r[0] <= chan_queue_ctx_r[1];
+          chan_queue_ctx_r[1] <= tag_ctx_r[tag_rd_r];
+        end else begin
+          chan_queue_ctx_r[0] <= tag_ctx_r[tag_rd_r];
+        end
+      end
+      default: ;
+    endcase
+  end
+
   // Early read of the extrinsic ring, two cycles ahead of the check node output
   logic     [CNU_LAT_MAX-1:0] cnu_sr_r;
   logic     [  CNU_TAP_W-1:0] ext_tap_r;
@@ -269,6 +339,11 @@ module irb_pipe
 
   // Fetch select
   logic select_valid_r;
+  ctx_t select_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (select_fire) select_ctx_r <= meta_select.ctx;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -331,7 +406,7 @@ module irb_pipe
         .i_post  (front_post_r[lane]),
         .i_old   (front_old_r[lane]),
         .i_h     (front_h_r[lane]),
-        .i_offset(i_offset),
+        .i_offset(i_offset[select_ctx_r]),
         .o_valid (front_out_valid_lane[lane]),
         .o_trunc (front_trunc[lane]),
         .o_ext   (front_ext[lane])
@@ -375,7 +450,7 @@ module irb_pipe
       .i_field (i_field),
       .i_dc    (meta_cnu.row.dc),
       .i_dc_max(i_dc_max),
-      .i_scale (i_scale),
+      .i_scale (i_scale[meta_cnu.ctx]),
       .i_lists (front_trunc),
       .o_valid (cnu_out_valid),
       .o_lists (cnu_lists)
@@ -447,8 +522,22 @@ module irb_pipe
       back_out_valid_lane == {DC_MAX{back_out_valid}});
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid == {DC_MAX{chan_push}});
 
+  // Tags follow the generators, and a flush meets only its own context's lists
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_count_r < (TAG_W + 1)'(TAG_DEPTH) || !i_ann_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_pop |-> tag_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> !chan_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush_valid && chan_valid[0] |-> tag_ctx_r[tag_rd_r] == i_flush_ctx);
+  for (genvar q = 0; q < CHAN_QUEUE; q++) begin : g_flush_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_flush_valid && chan_queue_valid_r[q] |-> chan_queue_ctx_r[q] == i_flush_ctx);
+  end
+
   // Every first-iteration fetch finds its channel lists ready
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_pop |-> chan_queue_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chan_pop |-> chan_queue_ctx_r[0] == meta_select.ctx);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chan_push && !chan_pop |-> !chan_queue_valid_r[1]);
 

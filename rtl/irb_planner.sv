@@ -1,6 +1,6 @@
 // Iteration planner of the scheduler
-// We run the issue rule in virtual time one iteration ahead of the issuer, one row per cycle, on our
-// own copy of the column and pipeline state. A row's issue cycle is the latest of its predecessor's
+// We run the issue rule in virtual time one iteration ahead of the issuer, one row per cycle, from the
+// launch row on with empty pipelines, on our own copy of the column and pipeline state. A row's issue cycle is the latest of its predecessor's
 // plus one, its pipeline's last issue plus T_row and its columns' write-backs. Rows still in our
 // pipeline are not in the arrays yet, so we compare each row with them as it is read, and as each of
 // them leaves the issue stage we let the nearest one that shares a column or the pipeline replace the
@@ -16,6 +16,8 @@ module irb_planner
 
     // Job
     input logic            i_start,
+    input row_idx_t        i_start_pos,
+    input iter_t           i_start_iter,
     input logic            i_clear,
     input logic  [ROW_W:0] i_m,
     input lrow_t           i_l_row,
@@ -173,8 +175,8 @@ module irb_planner
       req_iter_r <= '0;
     end else if (i_start) begin
       active_r   <= 1'b1;
-      req_pos_r  <= '0;
-      req_iter_r <= iter_t'(1);
+      req_pos_r  <= i_start_pos;
+      req_iter_r <= i_start_iter;
     end else if (req_fire) begin
       if (ROW_W'(req_pos_r) == ROW_W'(i_m - 1'b1)) begin
         req_pos_r  <= '0;
@@ -470,8 +472,10 @@ module irb_planner
 
   assign plan_last = valid_r[ST_WRITE] && ROW_W'(pos_r[ST_WRITE]) == ROW_W'(i_m - 1'b1);
 
+  // A plan that starts inside an iteration counts that iteration from the launch row
   always_ff @(posedge i_clk) begin
-    if (valid_r[ST_WRITE] && pos_r[ST_WRITE] == '0) iter_start_r <= write_time_r;
+    if (i_start) iter_start_r <= '0;
+    else if (valid_r[ST_WRITE] && pos_r[ST_WRITE] == '0) iter_start_r <= write_time_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -1,9 +1,9 @@
 // Row scheduler of the decoder
-// We walk the table's row order iteration after iteration and issue each row to pipeline
-// (pos + o) mod P in the first cycle its pipeline is T_row past its last issue and none of its
-// columns is busy. Rows are prefetched into a small queue so the head is always ready and the row
-// 2P ahead can be announced for channel list preparation. The planner runs the same rule one
-// iteration ahead, which gives the deadline check before every iteration.
+// Each context keeps its own job, next row, busy bits and planner, and one issuer works for the active
+// context. The issuer walks the table's row order and issues each row to pipeline (pos + o) mod P in the
+// first cycle its pipeline is T_row past its last issue and none of its columns is busy. A job starts
+// or resumes with a launch that announces its first-iteration rows ahead of their issue, and a ready
+// urgent job makes the issuer leave the bulk job at its next row and launch the urgent one.
 module irb_sched
   import irb_pkg::*;
 #(
@@ -33,6 +33,10 @@ module irb_sched
     input  row_t                  i_tab_row,
     input  col_t     [DC_MAX-1:0] i_tab_cols,
 
+    // Launch of the active context, one cycle ahead of its first announcement
+    output logic o_launch_valid,
+    output ctx_t o_launch_ctx,
+
     // Channel list preparation
     output logic                  o_prep_valid,
     output pipe_t                 o_prep_pipe,
@@ -40,6 +44,10 @@ module irb_sched
     output row_t                  o_prep_row,
     output col_t     [DC_MAX-1:0] o_prep_cols,
     output row_idx_t              o_prep_pos,
+
+    // Lists announced for rows that a left context did not issue
+    output logic o_flush_valid,
+    output ctx_t o_flush_ctx,
 
     // Issue
     output logic                  o_iss_valid,
@@ -62,7 +70,9 @@ module irb_sched
     input logic i_conv_valid,
     input ctx_t i_conv_ctx,
 
-    // Job done
+    // Stop of each context's job, and its done, held per context while the previous status of that context is owed
+    output logic  [ CTX_N-1:0] o_stop,
+    input  logic  [ CTX_N-1:0] i_done_hold,
     output logic               o_done_valid,
     output ctx_t               o_done_ctx,
     output iter_t              o_done_iter,
@@ -74,6 +84,7 @@ module irb_sched
 
     // Plans
     output logic             o_plan_valid,
+    output ctx_t             o_plan_ctx,
     output iter_t            o_plan_iter,
     output logic  [VT_W-1:0] o_plan_start,
     output logic  [VT_W-1:0] o_plan_last_wb
@@ -87,12 +98,18 @@ module irb_sched
   localparam int unsigned PREP_AHEAD = 2 * PIPES;
   localparam int unsigned FLIGHT_W = 8;
   localparam int unsigned TROW_CNT_W = 5;
+  localparam int unsigned GEN_W = 7;
+  localparam int unsigned PREP_DRAIN = 96;
+  localparam int unsigned QUIET_W = $clog2(PREP_DRAIN + 1);
+  localparam int unsigned FLUSH_W = $clog2(FETCH_LAT + 1);
+  localparam int unsigned URGENT = 1;
 
   typedef logic [DC_MAX-1:0][BANK_DEPTH-1:0] col_mask_t;
   typedef logic [BODY_PTR_W-1:0] body_ptr_t;
   typedef logic [BODY_CNT_W-1:0] body_cnt_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [VT_W-1:0] vt_t;
+  typedef logic [GEN_W-1:0] gen_t;
 
   typedef enum logic [1:0] {
     ISS_IDLE,
@@ -106,7 +123,6 @@ module irb_sched
     col_t [DC_MAX-1:0] cols;
     row_idx_t          pos;
     iter_t             iter;
-    pipe_t             pipe;
     prow_t             slot;
   } entry_t;
 
@@ -114,6 +130,20 @@ module irb_sched
     row_idx_t pos;
     iter_t    iter;
   } req_meta_t;
+
+  // Job registers of a context
+  typedef struct packed {
+    slot_t          slot;
+    logic [ROW_W:0] m;
+    field_e         field;
+    dc_t            dc_max;
+    lrow_t          l_row;
+    lrow_t          t_row;
+    lrow_t          start_lat;
+    iter_t          max_iter;
+    ts_t            deadline;
+    pipe_t          offset;
+  } job_t;
 
   function automatic col_mask_t mask_of(dc_t dc, edge_t [DC_MAX-1:0] edges);
     mask_of = '0;
@@ -129,25 +159,23 @@ module irb_sched
     return body_ptr_t'(sum);
   endfunction
 
-  // Job registers
-  iss_state_e                         state_r;
-  ctx_t                               job_ctx_r;
-  slot_t                              job_slot_r;
-  logic       [  ROW_W:0]             job_m_r;
-  lrow_t                              job_l_row_r;
-  lrow_t                              job_t_row_r;
-  lrow_t                              job_start_lat_r;
-  iter_t                              job_max_iter_r;
-  ts_t                                job_deadline_r;
-  pipe_t                              job_offset_r;
+  function automatic pipe_t pipe_of(pipe_t pos_low, pipe_t offset);
+    return pipe_t'((PIPE_W + 1)'(pos_low) + (PIPE_W + 1)'(offset));
+  endfunction
 
-  logic                               start_fire;
-  logic                               stop_now;
-  logic                               stop_conv;
-  logic                               stop_cut;
-  logic                               stop_max;
+  // Issuer
+  iss_state_e                         state_r;
+  ctx_t                               act_r;
+  job_t                               act_job;
+  pipe_t                              act_offset;
 
   // Per context state
+  job_t       [CTX_N-1:0]             job_r;
+  pipe_t      [CTX_N-1:0]             offset_r;
+  logic       [CTX_N-1:0]             launched_r;
+  logic       [CTX_N-1:0]             fresh_r;
+  row_idx_t   [CTX_N-1:0]             next_pos_r;
+  iter_t      [CTX_N-1:0]             next_iter_r;
   col_mask_t  [CTX_N-1:0]             busy_r;
   col_mask_t  [CTX_N-1:0]             touched_r;
   col_mask_t  [CTX_N-1:0]             clear_mask;
@@ -161,40 +189,86 @@ module irb_sched
   logic       [CTX_N-1:0][ROWS_W-1:0] issued_r;
   logic       [CTX_N-1:0][ROWS_W-1:0] discarded_r;
 
+  logic                               start_fire;
+  logic       [CTX_N-1:0]             stop;
+  logic       [CTX_N-1:0]             stop_conv;
+  logic       [CTX_N-1:0]             stop_max;
+  logic       [CTX_N-1:0]             stop_wait_cut;
+  logic                               stop_boundary_cut;
+  logic       [CTX_N-1:0]             ready;
+  logic                               preempt;
+  logic                               leave;
+  logic                               choose;
+  ctx_t                               choose_ctx;
+  logic       [CTX_N-1:0]             replan;
+  logic                               launch_go;
+  pipe_t                              launch_offset;
+  logic                               issue;
+
+  assign act_job    = job_r[act_r];
+  assign act_offset = offset_r[act_r];
+
   // Start
   assign start_fire = i_start_valid && o_start_ready[i_start_ctx];
 
   always_comb begin
-    for (int c = 0; c < CTX_N; c++) begin
-      o_start_ready[c] = state_r == ISS_IDLE && !present_r[c];
+    for (int c = 0; c < CTX_N; c++) o_start_ready[c] = !present_r[c];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_fire) begin
+      job_r[i_start_ctx] <= '{
+          slot: i_start_slot,
+          m: i_start_par.m,
+          field: i_start_par.field,
+          dc_max: i_start_par.dc_max,
+          l_row: lrow_t'(l_row_of(i_start_par.field, 32'(i_start_par.dc_max))),
+          t_row: lrow_t'(t_row_of(i_start_par.field)),
+          start_lat: lrow_t'(start_lat_of(i_start_par.field)),
+          max_iter: i_start_max_iter,
+          deadline: i_start_deadline,
+          offset: i_start_offset
+      };
     end
   end
 
+  // A context is ready to issue once its go is seen, until it stops
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) ready[c] = present_r[c] && !stopped_r[c] && i_go[c];
+  end
+
+  assign preempt = act_r != ctx_t'(URGENT) && ready[URGENT];
+  assign leave = state_r != ISS_IDLE && (stop[act_r] || preempt);
+  assign choose = state_r == ISS_IDLE && (ready & ~stop) != '0;
+  assign choose_ctx = (ready[URGENT] && !stop[URGENT]) ? ctx_t'(URGENT) : ctx_t'(0);
+
   // Table port
-  logic      [ TAB_LAT-1:0] pf_read_r;
-  req_meta_t [ TAB_LAT-1:0] pf_meta_r;
-  logic                     pf_room;
-  logic                     pf_req;
-  row_idx_t                 pf_pos_r;
-  iter_t                    pf_iter_r;
-  logic                     pf_done_r;
-  logic                     plan_req;
-  row_idx_t                 plan_req_pos;
-  logic                     plan_gnt;
-  logic                     pf_arrive;
-  logic      [BODY_CNT_W:0] pf_pending;
+  logic      [ TAB_LAT-1:0]             pf_read_r;
+  req_meta_t [ TAB_LAT-1:0]             pf_meta_r;
+  logic                                 pf_room;
+  logic                                 pf_req;
+  row_idx_t                             pf_pos_r;
+  iter_t                                pf_iter_r;
+  logic                                 pf_done_r;
+  logic      [   CTX_N-1:0]             plan_req;
+  row_idx_t  [   CTX_N-1:0]             plan_req_pos;
+  logic      [   CTX_N-1:0]             plan_gnt;
+  logic      [   CTX_N-1:0]             launch_have_r;
+  logic                                 pf_arrive;
+  logic      [BODY_CNT_W:0]             pf_pending;
+  logic                                 plan_first;
 
   // Body queue and head
-  entry_t                   body_q       [BODY_DEPTH];
-  body_ptr_t                body_rd_r;
-  body_ptr_t                body_wr_r;
-  body_cnt_t                body_cnt_r;
-  logic                     head_valid_r;
-  entry_t                   head_r;
-  col_mask_t                head_mask_r;
-  logic                     head_load;
-  logic                     issue;
-  entry_t                   arrive_entry;
+  entry_t                               body_q            [BODY_DEPTH];
+  body_ptr_t                            body_rd_r;
+  body_ptr_t                            body_wr_r;
+  body_cnt_t                            body_cnt_r;
+  logic                                 head_valid_r;
+  entry_t                               head_r;
+  col_mask_t                            head_mask_r;
+  pipe_t                                head_pipe;
+  logic                                 head_load;
+  entry_t                               arrive_entry;
 
   always_comb begin
     pf_pending = (BODY_CNT_W + 1)'(body_cnt_r) + (BODY_CNT_W + 1)'(head_valid_r);
@@ -203,23 +277,42 @@ module irb_sched
     end
   end
 
-  // The issuer reads first, except that before the launch the planner goes first, because the
-  // launch waits for the plan of iteration 1 and the queue fills in the planner's drain time
-  assign pf_room = state_r != ISS_IDLE && !pf_done_r && !stop_now &&
+  // The issuer reads first, except that its own planner goes first while the launch waits for its
+  // plan. The urgent planner goes before the bulk one, because its plan is on the urgent start path.
+  assign plan_first = state_r == ISS_WAIT && plan_req[act_r] && !launch_have_r[act_r];
+  assign pf_room = state_r != ISS_IDLE && !pf_done_r && !leave &&
       pf_pending - (BODY_CNT_W + 1)'(issue) < (BODY_CNT_W + 1)'(QUEUE_ROWS);
-  assign pf_req = pf_room && !(state_r == ISS_WAIT && plan_req);
-  assign plan_gnt = !pf_req;
+  assign pf_req = pf_room && !plan_first;
 
-  assign o_tab_req = pf_req || plan_req;
-  assign o_tab_slot = job_slot_r;
-  assign o_tab_pos = pf_req ? pf_pos_r : plan_req_pos;
+  always_comb begin
+    plan_gnt = '0;
+    if (!pf_req) begin
+      if (plan_first) plan_gnt[act_r] = 1'b1;
+      else if (plan_req[URGENT]) plan_gnt[URGENT] = 1'b1;
+      else plan_gnt[0] = 1'b1;
+    end
+  end
+
+  assign o_tab_req = pf_req || plan_req != '0;
+  always_comb begin
+    o_tab_slot = act_job.slot;
+    o_tab_pos  = pf_pos_r;
+    if (!pf_req) begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (plan_gnt[c]) begin
+          o_tab_slot = job_r[c].slot;
+          o_tab_pos  = plan_req_pos[c];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_read_r <= '0;
     end else begin
       pf_read_r[0] <= pf_req;
-      for (int s = 1; s < TAB_LAT; s++) pf_read_r[s] <= pf_read_r[s-1] && !stop_now;
+      for (int s = 1; s < TAB_LAT; s++) pf_read_r[s] <= pf_read_r[s-1] && !leave;
     end
   end
 
@@ -234,30 +327,28 @@ module irb_sched
   assign pf_arrive = pf_read_r[TAB_LAT-1] && state_r != ISS_IDLE;
 
   always_comb begin
-    arrive_entry.row = i_tab_row;
+    arrive_entry.row  = i_tab_row;
     arrive_entry.cols = i_tab_cols;
-    arrive_entry.pos = pf_meta_r[TAB_LAT-1].pos;
+    arrive_entry.pos  = pf_meta_r[TAB_LAT-1].pos;
     arrive_entry.iter = pf_meta_r[TAB_LAT-1].iter;
-    arrive_entry.pipe = pipe_t'((PIPE_W + 1)'(pf_meta_r[TAB_LAT-1].pos[PIPE_W-1:0]) +
-                                (PIPE_W + 1)'(job_offset_r));
     arrive_entry.slot = prow_t'(pf_meta_r[TAB_LAT-1].pos >> PIPE_W);
   end
 
-  // Prefetch position
+  // Prefetch position, from the chosen context's next row
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_pos_r  <= '0;
       pf_iter_r <= '0;
       pf_done_r <= 1'b1;
-    end else if (start_fire) begin
-      pf_pos_r  <= '0;
-      pf_iter_r <= iter_t'(1);
-      pf_done_r <= i_start_max_iter == '0;
+    end else if (choose) begin
+      pf_pos_r  <= next_pos_r[choose_ctx];
+      pf_iter_r <= next_iter_r[choose_ctx];
+      pf_done_r <= next_iter_r[choose_ctx] > job_r[choose_ctx].max_iter;
     end else if (pf_req) begin
-      if (ROW_W'(pf_pos_r) == ROW_W'(job_m_r - 1'b1)) begin
+      if (ROW_W'(pf_pos_r) == ROW_W'(act_job.m - 1'b1)) begin
         pf_pos_r  <= '0;
         pf_iter_r <= pf_iter_r + 1'b1;
-        pf_done_r <= pf_iter_r == job_max_iter_r;
+        pf_done_r <= pf_iter_r == act_job.max_iter;
       end else begin
         pf_pos_r <= pf_pos_r + 1'b1;
       end
@@ -268,7 +359,7 @@ module irb_sched
   assign head_load = (!head_valid_r || issue) && body_cnt_r != '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || stop_now || start_fire) begin
+    if (!i_rst_n || leave || state_r == ISS_IDLE) begin
       body_rd_r    <= '0;
       body_wr_r    <= '0;
       body_cnt_r   <= '0;
@@ -290,87 +381,220 @@ module irb_sched
     end
   end
 
-  // Planner
-  iter_t iss_iter_r;
-  logic  plan_valid;
-  iter_t plan_iter;
-  vt_t   plan_start;
-  vt_t   plan_last_wb;
+  assign head_pipe = pipe_of(pipe_t'(head_r.pos), act_offset);
 
-  irb_planner #(
-      .VT_W(VT_W)
-  ) u_planner (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (start_fire),
-      .i_clear       (stop_now),
-      .i_m           (job_m_r),
-      .i_l_row       (job_l_row_r),
-      .i_t_row       (job_t_row_r),
-      .i_offset      (job_offset_r),
-      .i_max_iter    (job_max_iter_r),
-      .i_allow_iter  (iss_iter_r + 1'b1),
-      .o_req         (plan_req),
-      .o_req_pos     (plan_req_pos),
-      .i_gnt         (plan_gnt),
-      .i_row         (i_tab_row),
-      .o_plan_valid  (plan_valid),
-      .o_plan_iter   (plan_iter),
-      .o_plan_start  (plan_start),
-      .o_plan_last_wb(plan_last_wb)
-  );
+  // Planners, one per context
+  logic  [CTX_N-1:0]           plan_valid;
+  iter_t [CTX_N-1:0]           plan_iter;
+  vt_t   [CTX_N-1:0]           plan_start;
+  vt_t   [CTX_N-1:0]           plan_last_wb;
+  iter_t [CTX_N-1:0]           plan_allow;
+  logic  [CTX_N-1:0]           planner_start;
+  logic  [CTX_N-1:0]           planner_clear;
+  logic  [CTX_N-1:0]           running;
 
-  assign o_plan_valid   = plan_valid;
-  assign o_plan_iter    = plan_iter;
-  assign o_plan_start   = plan_start;
-  assign o_plan_last_wb = plan_last_wb;
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      running[c] = state_r == ISS_RUN && act_r == ctx_t'(c);
+      // A waiting job may have the rest of its launch iteration and the next one planned
+      if (running[c]) plan_allow[c] = iters_r[c] + 1'b1;
+      else if (next_pos_r[c] == '0) plan_allow[c] = next_iter_r[c];
+      else plan_allow[c] = next_iter_r[c] + 1'b1;
+      planner_start[c] = (start_fire && i_start_ctx == ctx_t'(c)) || replan[c];
+      planner_clear[c] = stop[c];
+    end
+  end
 
-  // Deadline: fits_r says that the current cycle is no later than limit_r. The timestamp
-  // is taken two cycles ahead so that neither subtraction sits in the issue path.
-  logic plan_have_r;
-  iter_t plan_iter_r;
-  vt_t plan_start_r;
-  vt_t plan_wb_r;
-  logic [1:0] plan_age_r;
-  ts_t limit_r;
-  ts_t now_ahead_r;
-  logic fits_r;
-  logic plan_ready;
-  ts_t plan_span;
+  for (genvar c = 0; c < CTX_N; c++) begin : g_planner
+    irb_planner #(
+        .VT_W(VT_W)
+    ) u_planner (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (planner_start[c]),
+        .i_start_pos   (replan[c] ? next_pos_r[c] : row_idx_t'(0)),
+        .i_start_iter  (replan[c] ? next_iter_r[c] : iter_t'(1)),
+        .i_clear       (planner_clear[c]),
+        .i_m           (job_r[c].m),
+        .i_l_row       (job_r[c].l_row),
+        .i_t_row       (job_r[c].t_row),
+        .i_offset      (job_r[c].offset),
+        .i_max_iter    (job_r[c].max_iter),
+        .i_allow_iter  (plan_allow[c]),
+        .o_req         (plan_req[c]),
+        .o_req_pos     (plan_req_pos[c]),
+        .i_gnt         (plan_gnt[c]),
+        .i_row         (i_tab_row),
+        .o_plan_valid  (plan_valid[c]),
+        .o_plan_iter   (plan_iter[c]),
+        .o_plan_start  (plan_start[c]),
+        .o_plan_last_wb(plan_last_wb[c])
+    );
+  end
 
-  assign plan_span = ts_t'(vt_t'(plan_wb_r - plan_start_r));
+  // Plan report, the bulk plan one cycle late when both arrive together
+  logic  hold_valid_r;
+  iter_t hold_iter_r;
+  vt_t   hold_start_r;
+  vt_t   hold_wb_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start_fire || stop_now) begin
-      plan_have_r <= 1'b0;
-      plan_age_r  <= '0;
-    end else if (plan_valid) begin
-      plan_have_r <= 1'b1;
-      plan_age_r  <= '0;
-    end else if (plan_age_r != 2'd2) begin
-      plan_age_r <= plan_age_r + 1'b1;
+    if (!i_rst_n) hold_valid_r <= 1'b0;
+    else hold_valid_r <= plan_valid[0] && plan_valid[URGENT];
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_iter_r  <= plan_iter[0];
+    hold_start_r <= plan_start[0];
+    hold_wb_r    <= plan_last_wb[0];
+  end
+
+  always_comb begin
+    o_plan_valid   = plan_valid != '0 || hold_valid_r;
+    o_plan_ctx     = ctx_t'(0);
+    o_plan_iter    = plan_iter[0];
+    o_plan_start   = plan_start[0];
+    o_plan_last_wb = plan_last_wb[0];
+    if (plan_valid[URGENT]) begin
+      o_plan_ctx     = ctx_t'(URGENT);
+      o_plan_iter    = plan_iter[URGENT];
+      o_plan_start   = plan_start[URGENT];
+      o_plan_last_wb = plan_last_wb[URGENT];
+    end else if (hold_valid_r) begin
+      o_plan_iter    = hold_iter_r;
+      o_plan_start   = hold_start_r;
+      o_plan_last_wb = hold_wb_r;
+    end
+  end
+
+  // Plans per context. The first plan after a planner start covers the launch row's iteration from
+  // the launch row, and it is kept apart for the launch and the waiting check.
+  logic  [CTX_N-1:0]      plan_have_r;
+  logic  [CTX_N-1:0][1:0] plan_age_r;
+  iter_t [CTX_N-1:0]      plan_iter_r;
+  vt_t   [CTX_N-1:0]      plan_start_r;
+  vt_t   [CTX_N-1:0]      plan_wb_r;
+  logic  [CTX_N-1:0]      first_pend_r;
+  logic  [CTX_N-1:0][1:0] launch_age_r;
+  ts_t   [CTX_N-1:0]      launch_span_r;
+  logic  [CTX_N-1:0]      plan_ready;
+  logic  [CTX_N-1:0]      launch_ready;
+  logic                   first_issue;
+
+  assign first_issue = issue && fresh_r[act_r];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!i_rst_n || planner_start[c] || planner_clear[c]) begin
+        plan_have_r[c]   <= 1'b0;
+        plan_age_r[c]    <= '0;
+        first_pend_r[c]  <= 1'b1;
+        launch_have_r[c] <= 1'b0;
+        launch_age_r[c]  <= '0;
+      end else begin
+        if (plan_valid[c]) begin
+          plan_have_r[c]  <= 1'b1;
+          plan_age_r[c]   <= '0;
+          first_pend_r[c] <= 1'b0;
+        end else if (plan_age_r[c] != 2'd2) begin
+          plan_age_r[c] <= plan_age_r[c] + 1'b1;
+        end
+        if (plan_valid[c] && first_pend_r[c]) begin
+          launch_have_r[c] <= 1'b1;
+          launch_age_r[c]  <= '0;
+        end else if (first_issue && act_r == ctx_t'(c)) begin
+          launch_have_r[c] <= 1'b0;
+        end else if (launch_age_r[c] != 2'd2) begin
+          launch_age_r[c] <= launch_age_r[c] + 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (plan_valid) begin
-      plan_iter_r  <= plan_iter;
-      plan_start_r <= plan_start;
-      plan_wb_r    <= plan_last_wb;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (plan_valid[c]) begin
+        plan_iter_r[c]  <= plan_iter[c];
+        plan_start_r[c] <= plan_start[c];
+        plan_wb_r[c]    <= plan_last_wb[c];
+      end
+      if (plan_valid[c] && first_pend_r[c]) begin
+        launch_span_r[c] <= ts_t'(vt_t'(plan_last_wb[c] - plan_start[c]));
+      end
     end
-    if (plan_iter_r == iter_t'(1)) begin
-      limit_r <= job_deadline_r - plan_span - ts_t'(job_start_lat_r) - 1'b1;
-    end else begin
-      limit_r <= job_deadline_r - plan_span;
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      plan_ready[c]   = plan_have_r[c] && plan_age_r[c] == 2'd2;
+      launch_ready[c] = launch_have_r[c] && launch_age_r[c] == 2'd2;
     end
+  end
+
+  // Deadline: a fits flag says that the current cycle is no later than its limit. The timestamp is
+  // taken two cycles ahead so that neither subtraction sits in the issue path.
+  ts_t                    now_ahead_r;
+  ts_t                    limit_r;
+  logic                   fits_r;
+  ts_t  [CTX_N-1:0]       launch_limit_r;
+  logic [CTX_N-1:0]       launch_fits_r;
+
+  always_ff @(posedge i_clk) begin
     now_ahead_r <= i_now + ts_t'(2);
-    fits_r <= job_deadline_r == '0 || $signed(limit_r - now_ahead_r) >= 0;
+    limit_r <= act_job.deadline - ts_t'(vt_t'(plan_wb_r[act_r] - plan_start_r[act_r]));
+    fits_r <= act_job.deadline == '0 || $signed(limit_r - now_ahead_r) >= 0;
+    for (int c = 0; c < CTX_N; c++) begin
+      launch_limit_r[c] <= job_r[c].deadline - launch_span_r[c] - ts_t'(job_r[c].start_lat) - 1'b1;
+      launch_fits_r[c] <= job_r[c].deadline == '0 || $signed(launch_limit_r[c] - now_ahead_r) >= 0;
+    end
   end
 
-  assign plan_ready = plan_have_r && plan_age_r == 2'd2;
+  // Generators: cycles until an announcement to each pipeline would start its generators at once
+  gen_t  [PIPES-1:0] gen_wait_r;
+  pipe_t             last_prep_pipe_r;
+  logic  [QUIET_W-1:0] prep_quiet_r;
+  logic              gens_idle;
+  logic              gens_free;
 
-  // Launch: rows below 2P are announced at fixed offsets from the launch, and row 0 issues
-  // START_LAT cycles after it
+  always_comb begin
+    gens_idle = 1'b1;
+    for (int p = 0; p < PIPES; p++) begin
+      if (gen_wait_r[p] != '0) gens_idle = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_wait_r       <= '0;
+      last_prep_pipe_r <= '0;
+      prep_quiet_r     <= QUIET_W'(PREP_DRAIN);
+    end else begin
+      for (int p = 0; p < PIPES; p++) begin
+        if (o_prep_valid && o_prep_pipe == pipe_t'(p)) begin
+          gen_wait_r[p] <= gen_wait_r[p] + gen_t'(act_job.t_row) - 1'b1;
+        end else if (gen_wait_r[p] != '0) begin
+          gen_wait_r[p] <= gen_wait_r[p] - 1'b1;
+        end
+      end
+      if (o_prep_valid) begin
+        last_prep_pipe_r <= o_prep_pipe;
+        prep_quiet_r     <= '0;
+      end else if (prep_quiet_r != QUIET_W'(PREP_DRAIN)) begin
+        prep_quiet_r <= prep_quiet_r + 1'b1;
+      end
+    end
+  end
+
+  // A new job takes its start offset on idle generators, otherwise the pipeline after the one
+  // announced last, whose generators free first
+  always_comb begin
+    if (launched_r[act_r]) launch_offset = act_offset;
+    else if (gens_idle) launch_offset = act_job.offset;
+    else launch_offset = pipe_t'((PIPE_W + 1)'(last_prep_pipe_r) + 1'b1);
+  end
+
+  // Launch: rows below 2P of the launch are announced at fixed offsets from it, and the launch row
+  // issues START_LAT cycles after it
   lrow_t              launch_cnt_r;
   lrow_t              prep_due_r;
   lrow_t              prep_group_r;
@@ -381,18 +605,40 @@ module irb_sched
   logic               run_prep;
   entry_t             prep_entry;
   logic     [ROW_W:0] launch_rows;
+  logic     [ROW_W:0] rows_left;
+  ctx_t               other;
+  logic               shared;
 
-  assign launch_rows = (job_m_r < (ROW_W + 1)'(PREP_AHEAD)) ? job_m_r : (ROW_W + 1)'(PREP_AHEAD);
+  assign other = ~act_r;
+  assign rows_left = act_job.m - (ROW_W + 1)'(next_pos_r[act_r]);
+  always_comb begin
+    if (next_iter_r[act_r] != iter_t'(1)) launch_rows = '0;
+    else if (rows_left < (ROW_W + 1)'(PREP_AHEAD)) launch_rows = rows_left;
+    else launch_rows = (ROW_W + 1)'(PREP_AHEAD);
+  end
+
+  // The pipelines carry rows of both contexts only when every row in flight has the same L_row
+  assign shared = !present_r[other] || job_r[other].field == act_job.field && job_r[other].dc_max == act_job.dc_max;
 
   always_comb begin
-    logic drained;
-    drained = 1'b1;
-    for (int c = 0; c < CTX_N; c++) begin
-      if (flight_r[c] != '0 || stopped_r[c]) drained = 1'b0;
+    gens_free = 1'b1;
+    for (int k = 0; k < PIPES; k++) begin
+      if ((ROW_W + 1)'(k) < launch_rows &&
+          gen_wait_r[pipe_of(pipe_t'(next_pos_r[act_r]) + pipe_t'(k), launch_offset)] > gen_t'(k + 1))
+        gens_free = 1'b0;
     end
-    launch_ok = state_r == ISS_WAIT && plan_ready && plan_iter_r == iter_t'(1) && i_go[job_ctx_r] &&
-        drained && head_valid_r && (ROW_W + 1)'(body_cnt_r) + 1'b1 >= launch_rows;
   end
+
+  always_comb begin
+    launch_ok = state_r == ISS_WAIT && !leave && launch_ready[act_r] && i_go[act_r] &&
+        flight_r[act_r] == '0 && gens_free && head_valid_r &&
+        (ROW_W + 1)'(body_cnt_r) + 1'b1 >= launch_rows &&
+        (shared || (flight_r[other] == '0 && prep_quiet_r == QUIET_W'(PREP_DRAIN)));
+  end
+
+  assign launch_go = launch_ok && launch_fits_r[act_r];
+  assign o_launch_valid = launch_go;
+  assign o_launch_ctx = act_r;
 
   assign launch_prep = state_r == ISS_LAUNCH && launch_cnt_r == prep_due_r &&
       (ROW_W + 1)'(prep_idx_r) < launch_rows;
@@ -410,8 +656,8 @@ module irb_sched
         prep_idx_r <= prep_idx_r + 1'b1;
         if (32'(prep_lane_r) == PIPES - 1) begin
           prep_lane_r  <= '0;
-          prep_group_r <= prep_group_r + job_t_row_r;
-          prep_due_r   <= prep_group_r + job_t_row_r;
+          prep_group_r <= prep_group_r + act_job.t_row;
+          prep_due_r   <= prep_group_r + act_job.t_row;
         end else begin
           prep_lane_r <= prep_lane_r + 1'b1;
           prep_due_r  <= prep_due_r + 1'b1;
@@ -428,12 +674,12 @@ module irb_sched
   logic issue_basic;
   logic boundary_ok;
 
-  assign cols_free = ~|(head_mask_r & busy_r[job_ctx_r] & ~clear_mask[job_ctx_r]);
-  assign pipe_free = pipe_wait_r[head_r.pipe] == '0;
-  assign boundary = head_r.pos == '0 && head_r.iter != iter_t'(1);
-  assign issue_basic = state_r == ISS_RUN && head_valid_r && i_go[job_ctx_r] && pipe_free &&
-      cols_free && !stop_conv;
-  assign boundary_ok = plan_ready && plan_iter_r == head_r.iter && fits_r;
+  assign cols_free = ~|(head_mask_r & busy_r[act_r] & ~clear_mask[act_r]);
+  assign pipe_free = pipe_wait_r[head_pipe] == '0;
+  assign boundary = head_r.pos == '0 && !fresh_r[act_r];
+  assign issue_basic = state_r == ISS_RUN && head_valid_r && i_go[act_r] && pipe_free && cols_free &&
+      !stop_conv[act_r] && !preempt;
+  assign boundary_ok = plan_ready[act_r] && plan_iter_r[act_r] == head_r.iter && fits_r;
   assign issue = issue_basic && (!boundary || boundary_ok);
 
   assign run_prep = issue && head_r.iter == iter_t'(1) && body_q[body_at(
@@ -447,8 +693,8 @@ module irb_sched
   end
 
   assign o_prep_valid = launch_prep || run_prep;
-  assign o_prep_pipe  = prep_entry.pipe;
-  assign o_prep_ctx   = job_ctx_r;
+  assign o_prep_pipe  = pipe_of(pipe_t'(prep_entry.pos), act_offset);
+  assign o_prep_ctx   = act_r;
   assign o_prep_row   = prep_entry.row;
   assign o_prep_cols  = prep_entry.cols;
   assign o_prep_pos   = prep_entry.pos;
@@ -456,13 +702,13 @@ module irb_sched
   always_comb begin
     for (int l = 0; l < DC_MAX; l++) begin
       o_iss_first_touch[l] = dc_t'(l) < head_r.row.dc &&
-          !touched_r[job_ctx_r][head_r.row.edges[l].bank][head_r.row.edges[l].addr];
+          !touched_r[act_r][head_r.row.edges[l].bank][head_r.row.edges[l].addr];
     end
   end
 
   assign o_iss_valid      = issue;
-  assign o_iss_pipe       = head_r.pipe;
-  assign o_iss_ctx        = job_ctx_r;
+  assign o_iss_pipe       = head_pipe;
+  assign o_iss_ctx        = act_r;
   assign o_iss_row        = head_r.row;
   assign o_iss_cols       = head_r.cols;
   assign o_iss_pos        = head_r.pos;
@@ -470,13 +716,14 @@ module irb_sched
   assign o_iss_iter       = head_r.iter;
   assign o_iss_first_iter = head_r.iter == iter_t'(1);
 
+  // T_row spacing per pipeline, whichever context took the previous row
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pipe_wait_r <= '0;
     end else begin
       for (int p = 0; p < PIPES; p++) begin
-        if (issue && head_r.pipe == pipe_t'(p)) begin
-          pipe_wait_r[p] <= TROW_CNT_W'(job_t_row_r - 1'b1);
+        if (issue && head_pipe == pipe_t'(p)) begin
+          pipe_wait_r[p] <= TROW_CNT_W'(act_job.t_row - 1'b1);
         end else if (pipe_wait_r[p] != '0) begin
           pipe_wait_r[p] <= pipe_wait_r[p] - 1'b1;
         end
@@ -485,52 +732,120 @@ module irb_sched
   end
 
   // Stops
-  assign stop_conv = i_conv_valid && i_conv_ctx == job_ctx_r && state_r != ISS_IDLE;
-  assign stop_cut = (issue_basic && boundary && plan_ready && plan_iter_r == head_r.iter && !fits_r) ||
-      (state_r == ISS_WAIT && launch_ok && !fits_r && job_max_iter_r != '0);
-  // A job with no iterations stops before planning, with nothing to launch
-  assign stop_max = (issue && head_r.iter == job_max_iter_r &&
-                     ROW_W'(head_r.pos) == ROW_W'(job_m_r - 1'b1)) ||
-      (state_r == ISS_WAIT && job_max_iter_r == '0);
-  assign stop_now = stop_conv || stop_cut || stop_max;
+  assign stop_boundary_cut = issue_basic && boundary && plan_ready[act_r] &&
+      plan_iter_r[act_r] == head_r.iter && !fits_r;
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      stop_conv[c] = i_conv_valid && i_conv_ctx == ctx_t'(c) && present_r[c] && !stopped_r[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      logic launched_now;
+      launched_now = act_r == ctx_t'(c) && (state_r == ISS_LAUNCH || state_r == ISS_RUN);
+      // A job with no iterations stops before planning, with nothing to launch
+      stop_max[c] = present_r[c] && !stopped_r[c] && job_r[c].max_iter == '0;
+      if (issue && act_r == ctx_t'(c) && head_r.iter == job_r[c].max_iter &&
+          ROW_W'(head_r.pos) == ROW_W'(job_r[c].m - 1'b1))
+        stop_max[c] = 1'b1;
+      stop_wait_cut[c] = ready[c] && !launched_now && launch_ready[c] && !launch_fits_r[c] &&
+          job_r[c].max_iter != '0;
+      stop[c] = stop_conv[c] || stop_max[c] || stop_wait_cut[c] ||
+          (stop_boundary_cut && act_r == ctx_t'(c));
+    end
+  end
+
+  // A context left in mid-job plans again from its next row
+  always_comb begin
+    replan = '0;
+    if (leave && !stop[act_r] && state_r == ISS_RUN && !fresh_r[act_r]) replan[act_r] = 1'b1;
+  end
 
   // Issuer state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= ISS_IDLE;
-      iss_iter_r <= '0;
+      state_r <= ISS_IDLE;
+      act_r   <= '0;
     end else begin
-      if (start_fire) iss_iter_r <= '0;
-      else if (issue && head_r.pos == '0) iss_iter_r <= head_r.iter;
       case (state_r)
-        ISS_IDLE: if (start_fire) state_r <= ISS_WAIT;
+        ISS_IDLE: begin
+          if (choose) begin
+            state_r <= ISS_WAIT;
+            act_r   <= choose_ctx;
+          end
+        end
         ISS_WAIT: begin
-          if (stop_now) state_r <= ISS_IDLE;
-          else if (launch_ok && fits_r) state_r <= ISS_LAUNCH;
+          if (leave) state_r <= ISS_IDLE;
+          else if (launch_go) state_r <= ISS_LAUNCH;
         end
         ISS_LAUNCH: begin
-          if (stop_now) state_r <= ISS_IDLE;
-          else if (launch_cnt_r == job_start_lat_r - 1'b1) state_r <= ISS_RUN;
+          if (leave) state_r <= ISS_IDLE;
+          else if (launch_cnt_r == act_job.start_lat - 1'b1) state_r <= ISS_RUN;
         end
-        ISS_RUN:  if (stop_now) state_r <= ISS_IDLE;
+        ISS_RUN:  if (leave) state_r <= ISS_IDLE;
         default:  state_r <= ISS_IDLE;
       endcase
     end
   end
 
+  // Next row and offset per context
   always_ff @(posedge i_clk) begin
-    if (start_fire) begin
-      job_ctx_r       <= i_start_ctx;
-      job_slot_r      <= i_start_slot;
-      job_m_r         <= i_start_par.m;
-      job_l_row_r     <= lrow_t'(l_row_of(i_start_par.field, 32'(i_start_par.dc_max)));
-      job_t_row_r     <= lrow_t'(t_row_of(i_start_par.field));
-      job_start_lat_r <= lrow_t'(start_lat_of(i_start_par.field));
-      job_max_iter_r  <= i_start_max_iter;
-      job_deadline_r  <= i_start_deadline;
-      job_offset_r    <= i_start_offset;
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!i_rst_n) begin
+        launched_r[c] <= 1'b0;
+        fresh_r[c]    <= 1'b0;
+      end else if (start_fire && i_start_ctx == ctx_t'(c)) begin
+        next_pos_r[c]  <= '0;
+        next_iter_r[c] <= iter_t'(1);
+        launched_r[c]  <= 1'b0;
+        fresh_r[c]     <= 1'b0;
+      end else begin
+        if (launch_go && act_r == ctx_t'(c)) begin
+          offset_r[c]   <= launch_offset;
+          launched_r[c] <= 1'b1;
+          fresh_r[c]    <= 1'b1;
+        end else if (first_issue && act_r == ctx_t'(c)) begin
+          fresh_r[c] <= 1'b0;
+        end
+        if (issue && act_r == ctx_t'(c)) begin
+          if (ROW_W'(head_r.pos) == ROW_W'(job_r[c].m - 1'b1)) begin
+            next_pos_r[c]  <= '0;
+            next_iter_r[c] <= head_r.iter + 1'b1;
+          end else begin
+            next_pos_r[c]  <= head_r.pos + 1'b1;
+            next_iter_r[c] <= head_r.iter;
+          end
+        end
+      end
     end
   end
+
+  // Lists announced by a left context are dropped once its issued rows have taken theirs
+  logic               flush_pend_r;
+  ctx_t               flush_ctx_r;
+  logic [FLUSH_W-1:0] flush_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_pend_r <= 1'b0;
+      flush_cnt_r  <= '0;
+    end else if (leave && (state_r == ISS_LAUNCH || state_r == ISS_RUN)) begin
+      flush_pend_r <= 1'b1;
+      flush_cnt_r  <= '0;
+    end else if (flush_pend_r) begin
+      flush_cnt_r <= flush_cnt_r + 1'b1;
+      if (flush_cnt_r == FLUSH_W'(FETCH_LAT - 1)) flush_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (leave && (state_r == ISS_LAUNCH || state_r == ISS_RUN)) flush_ctx_r <= act_r;
+  end
+
+  assign o_flush_valid = flush_pend_r && flush_cnt_r == FLUSH_W'(FETCH_LAT - 1);
+  assign o_flush_ctx   = flush_ctx_r;
 
   // Busy, touched and in-flight state per context
   always_comb begin
@@ -550,9 +865,9 @@ module irb_sched
     end else begin
       for (int c = 0; c < CTX_N; c++) begin
         busy_r[c] <= (busy_r[c] & ~clear_mask[c]) |
-            ((issue && job_ctx_r == ctx_t'(c)) ? head_mask_r : '0);
+            ((issue && act_r == ctx_t'(c)) ? head_mask_r : '0);
         if (start_fire && i_start_ctx == ctx_t'(c)) touched_r[c] <= '0;
-        else if (issue && job_ctx_r == ctx_t'(c)) touched_r[c] <= touched_r[c] | head_mask_r;
+        else if (issue && act_r == ctx_t'(c)) touched_r[c] <= touched_r[c] | head_mask_r;
       end
     end
   end
@@ -563,14 +878,14 @@ module irb_sched
 
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
-      flight_nxt[c] = flight_r[c] + flight_t'(issue && job_ctx_r == ctx_t'(c));
+      flight_nxt[c] = flight_r[c] + flight_t'(issue && act_r == ctx_t'(c));
       for (int p = 0; p < PIPES; p++) begin
         if (i_wb_valid[p] && i_wb_ctx[p] == ctx_t'(c)) flight_nxt[c] = flight_nxt[c] - 1'b1;
       end
     end
     done_take = '0;
     for (int c = CTX_N - 1; c >= 0; c--) begin
-      if (done_pend_r[c] && done_take == '0) done_take[c] = 1'b1;
+      if (done_pend_r[c] && !i_done_hold[c] && done_take == '0) done_take[c] = 1'b1;
     end
   end
 
@@ -597,13 +912,13 @@ module irb_sched
           issued_r[c]    <= '0;
           discarded_r[c] <= '0;
         end else begin
-          if (issue && job_ctx_r == ctx_t'(c)) begin
+          if (issue && act_r == ctx_t'(c)) begin
             issued_r[c] <= issued_r[c] + 1'b1;
             if (head_r.pos == '0) iters_r[c] <= head_r.iter;
           end
-          if (stop_now && job_ctx_r == ctx_t'(c)) begin
+          if (stop[c]) begin
             stopped_r[c] <= 1'b1;
-            if (stop_cut) cut_r[c] <= 1'b1;
+            if (stop_wait_cut[c] || (stop_boundary_cut && act_r == ctx_t'(c))) cut_r[c] <= 1'b1;
           end
           // A convergence can also arrive while the job drains after its last issue
           if (i_conv_valid && i_conv_ctx == ctx_t'(c) && present_r[c] && !conv_r[c]) begin
@@ -645,6 +960,7 @@ module irb_sched
   end
 
   assign o_busy = present_r;
+  assign o_stop = stop;
 
   // Row index, table sizes and list parameters belong to other units
   logic unused_inputs;
@@ -655,6 +971,10 @@ module irb_sched
     $error("irb_sched: PIPES must be a power of two");
   end
 
+  if (CTX_N != 2) begin : g_ctx_check
+    $error("irb_sched: the issuer serves exactly a bulk and an urgent context");
+  end
+
 `ifndef SYNTHESIS
   // Queue bounds
   assert property (@(posedge i_clk) disable iff (!i_rst_n) body_cnt_r <= body_cnt_t'(BODY_DEPTH));
@@ -663,20 +983,34 @@ module irb_sched
 
   // The row announced with an issue is already queued
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && head_r.iter == iter_t'(1) && 32'(head_r.pos) + PREP_AHEAD < 32'(job_m_r) |->
+      issue && head_r.iter == iter_t'(1) && 32'(head_r.pos) + PREP_AHEAD < 32'(act_job.m) |->
       run_prep);
 
   // Issue rule
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> (head_mask_r & busy_r[job_ctx_r] & ~clear_mask[job_ctx_r]) == '0);
+      issue |-> (head_mask_r & busy_r[act_r] & ~clear_mask[act_r]) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> pipe_wait_r[head_r.pipe] == '0);
+      issue |-> pipe_wait_r[head_pipe] == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> 32'(head_r.pipe) == (32'(head_r.pos) + 32'(job_offset_r)) % PIPES);
+      issue |-> 32'(head_pipe) == (32'(head_r.pos) + 32'(offset_r[act_r])) % PIPES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> head_r.pos == next_pos_r[act_r] && head_r.iter == next_iter_r[act_r]);
+
+  // No bulk row issues while an urgent job is ready
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && act_r != ctx_t'(URGENT) |-> !ready[URGENT]);
+
+  // Rows of both contexts share a pipeline only with equal L_row
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && flight_r[other] != '0 |-> job_r[other].l_row == act_job.l_row);
 
   // The planner stays ahead of the issuer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_basic && boundary |-> plan_ready && plan_iter_r == head_r.iter);
+      issue_basic && boundary |-> plan_ready[act_r] && plan_iter_r[act_r] == head_r.iter);
+
+  // One flush at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leave && (state_r == ISS_LAUNCH || state_r == ISS_RUN) |-> !flush_pend_r);
 
   // Write-back never frees a column that is not busy
   for (genvar c = 0; c < CTX_N; c++) begin : g_ctx_checks
@@ -685,25 +1019,38 @@ module irb_sched
         flight_nxt[c] <= flight_t'(QUEUE_ROWS * PIPES * 2));
   end
 
-  // Write-back arrives exactly L_row after issue, and issued costs follow the plan
+  // Write-back arrives exactly L_row after issue, in issue order on every pipeline, and issued costs
+  // follow the plan of the launch
   longint unsigned cycle_q;
-  longint unsigned first_issue_q;
+  longint unsigned first_issue_q[CTX_N];
   longint unsigned wb_due_q[PIPES][$];
+  ctx_t wb_ctx_q[PIPES][$];
   logic [PIPES-1:0] wb_due;
-  vt_t plan_wb_q[1 << ITER_W];
+  vt_t plan_wb_q[CTX_N][1 << ITER_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycle_q <= 0;
-      for (int p = 0; p < PIPES; p++) wb_due_q[p].delete();
+      for (int p = 0; p < PIPES; p++) begin
+        wb_due_q[p].delete();
+        wb_ctx_q[p].delete();
+      end
     end else begin
       cycle_q <= cycle_q + 1;
-      if (issue) wb_due_q[head_r.pipe].push_back(cycle_q + longint'(job_l_row_r));
-      for (int p = 0; p < PIPES; p++) begin
-        if (wb_due[p]) void'(wb_due_q[p].pop_front());
+      if (issue) begin
+        wb_due_q[head_pipe].push_back(cycle_q + longint'(act_job.l_row));
+        wb_ctx_q[head_pipe].push_back(act_r);
       end
-      if (plan_valid) plan_wb_q[plan_iter] <= plan_last_wb;
-      if (issue && head_r.pos == '0 && head_r.iter == iter_t'(1)) first_issue_q <= cycle_q;
+      for (int p = 0; p < PIPES; p++) begin
+        if (wb_due[p]) begin
+          void'(wb_due_q[p].pop_front());
+          void'(wb_ctx_q[p].pop_front());
+        end
+      end
+      for (int c = 0; c < CTX_N; c++) begin
+        if (plan_valid[c]) plan_wb_q[c][plan_iter[c]] <= plan_last_wb[c];
+      end
+      if (first_issue) first_issue_q[act_r] <= cycle_q;
     end
   end
 
@@ -715,38 +1062,40 @@ module irb_sched
 
   for (genvar p = 0; p < PIPES; p++) begin : g_wb_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_valid[p] == wb_due[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wb_valid[p] |-> i_wb_ctx[p] == wb_ctx_q[p][0]);
   end
 
   vt_t issued_start;
-  assign issued_start = vt_t'(cycle_q - first_issue_q);
+  assign issued_start = first_issue ? '0 : vt_t'(cycle_q - first_issue_q[act_r]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && head_r.pos == '0 && head_r.iter != iter_t'(1) |->
-      plan_iter_r == head_r.iter && issued_start == plan_start_r);
+      issue && head_r.pos == '0 && !first_issue |->
+      plan_iter_r[act_r] == head_r.iter && issued_start == plan_start_r[act_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && head_r.pos == '0 && head_r.iter == iter_t'(1) |-> plan_start_r == '0);
+      first_issue |-> launch_have_r[act_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && ROW_W'(head_r.pos) == ROW_W'(job_m_r - 1'b1) |->
-      vt_t'(issued_start + vt_t'(job_l_row_r)) == plan_wb_q[head_r.iter]);
+      issue && ROW_W'(head_r.pos) == ROW_W'(act_job.m - 1'b1) |->
+      vt_t'(issued_start + vt_t'(act_job.l_row)) == plan_wb_q[act_r][head_r.iter]);
 
-  // The launch leads row 0 by exactly START_LAT
+  // The launch leads the launch row by exactly START_LAT
   longint unsigned launch_q;
   always_ff @(posedge i_clk) begin
-    if (state_r == ISS_WAIT && launch_ok && fits_r && !stop_now) launch_q <= cycle_q + 1;
+    if (launch_go && !leave) launch_q <= cycle_q + 1;
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && head_r.pos == '0 && head_r.iter == iter_t'(1) |->
-      cycle_q == launch_q + longint'(job_start_lat_r));
+      first_issue |-> cycle_q == launch_q + longint'(act_job.start_lat));
 
   // A job with no iterations reads no row and issues nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != ISS_IDLE && job_max_iter_r == '0 |-> !o_tab_req && !o_prep_valid && !issue);
+      state_r != ISS_IDLE && act_job.max_iter == '0 |-> !pf_req && !o_prep_valid && !issue);
 
   // Handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(done_take));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conv_valid |-> present_r[i_conv_ctx]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> !(i_conv_valid && i_conv_ctx == job_ctx_r));
+      issue |-> !(i_conv_valid && i_conv_ctx == act_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(plan_gnt));
 `endif
 
 endmodule
