@@ -527,7 +527,7 @@ async def switch_from_longer_rows(dut):
     await bench.reset()
     scenarios = []
     for n, shift in enumerate((0, 1, 2, 3)):
-        bulk = frame("bulk", plan["bulk_to_max"], 30 + n, f"bulk before switch {n}", 0)
+        bulk = frame("bulk_longer", plan["bulk_to_max"], 30 + n, f"bulk before switch {n}", 2)
         urgent = frame("urgent", plan["urgent_to_max"], 30 + n, f"urgent switch {n}", 1)
         scenario = Scenario(bench, f"switch {n}")
         limit = bench.limit_for(bulk) + bench.limit_for(urgent)
