@@ -563,6 +563,11 @@ Table loads and jobs
   The sequence rule in Sequence numbers and table loads decides which table every job uses.
   Loads of different banks can run at the same time, and loads of one bank run in sequence order.
 
+Sample stage
+  The samples of one decode job are loaded at a time, whichever ring it comes from.
+  When jobs of both rings can be dispatched to it in one cycle, the urgent one goes first.
+  The urgent ring dispatches its jobs strictly in ring order, so a stream job that waits for its packet also holds the urgent jobs behind it.
+
 Urgent and bulk decoding
   An urgent job is ready when all its samples are in the block and its stored HARQ record, if any, has been read.
   The urgent job starts at once, and its first row issues at the first row slot after the job's start latency (microarchitecture specification, Scheduler, Channel list preparation).
@@ -621,9 +626,11 @@ Stream jobs
 A stream job is an urgent decode job with SRC_STREAM set.
 Once fetched, it enters the stream queue, which holds up to four stream jobs in urgent ring order.
 A job leaves the queue when its packet starts or when it ends.
+The urgent ring is not fetched further while the queue, counted together with the urgent descriptors still being read, holds four jobs.
 
 A packet is matched at its first beat.
-The first beat is accepted only when the stream queue is not empty and the urgent ring's descriptors have all been fetched up to URG_TAIL, or the queue is full.
+The first beat is accepted only when the stream queue is not empty and the urgent ring's descriptors have all been fetched up to URG_TAIL, or the queue is full, or eight urgent jobs are fetched and not yet retired.
+Eight is as many urgent jobs as the block holds, and without the last condition a stream job at the head of a full urgent ring could never get its packet.
 The packet's TID is compared with the tags of the queued jobs, oldest first.
 
 * When the oldest queued job matches, the packet is its packet.
@@ -634,6 +641,7 @@ A packet that belongs to a job is accepted once its job can take samples, that i
 Until then TREADY stays low.
 The beats then flow, except the last beat, which is held with TREADY low while context 1 has a job decoding.
 The last beat is accepted when context 1 can start the packet's job at once, so the job's first row issues within 64 cycles of its last beat.
+The sample stage loads one job at a time, so while a last beat is held, decode jobs of the bulk ring wait to load their samples.
 
 A stream job that ends early, for example by a HARQ read error, still consumes the rest of its packet through TLAST, and those beats are not counted as a drop.
 A stream job whose deadline passes before its last beat has been accepted ends with MISSING_PACKET (DETAIL 2), and the rest of its packet is consumed in the same way.

@@ -1,9 +1,9 @@
-// Host interface: registers, submission and completion rings, dispatch and interrupt
+// Host interface: registers, the bulk and urgent rings, the input stream, retirement and interrupt
 //
-// Software posts descriptors to the bulk ring and rings its doorbell. irb_host_ring fetches them through DMA read
-// port 0, holds them in a window and hands them in ring order to the load, encode and decode engines, and
-// irb_host_retire writes one record per job into the completion ring in the same order. The urgent ring and the
-// input stream matching are not fetched or served yet, so the input stream stays not ready.
+// Software posts descriptors to the bulk and urgent rings and rings their doorbells. One irb_host_ring per ring
+// fetches, holds and dispatches its jobs, the bulk ring on context 0 and the urgent ring on context 1, and the two
+// share irb_harq, the core start and the output writer with the urgent ring served first. irb_host_stream matches
+// input packets to the urgent ring's stream jobs, and irb_host_retire writes each ring's records in ring order.
 module irb_host
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -183,11 +183,17 @@ module irb_host
     input  logic            i_out_busy
 );
 
+  localparam ctx_t CTX_BULK = 1'b0;
+  localparam ctx_t CTX_URGENT = 1'b1;
+
   // Register file outputs
   logic ctrl_en;
   logic [31:0] bulk_base;
   ring_size_t bulk_size;
   ring_idx_t bulk_tail;
+  logic [31:0] urg_base;
+  ring_size_t urg_size;
+  ring_idx_t urg_tail;
   logic [31:0] cpl_base;
   ring_size_t cpl_size;
   ring_idx_t cpl_head;
@@ -195,6 +201,7 @@ module irb_host
   logic [31:0] irq_timer;
   logic [HARQ_PROCS-1:0][31:0] harq_base;
   logic bulk_cfg;
+  logic urg_cfg;
   logic cpl_cfg;
   logic db_valid;
   ring_idx_t db_end;
@@ -202,23 +209,22 @@ module irb_host
   logic db_load;
   slot_t db_slot;
   ring_idx_t db_index;
+  logic udb_valid;
+  ring_idx_t udb_end;
   logic irq_ack;
   logic [15:0] irq_ack_count;
-  logic axil_awready;
-  logic axil_wready;
-  logic axil_bvalid;
-  logic axil_arready;
-  logic axil_rvalid;
 
-  // Ring and retirement state
+  // Ring, stream and retirement state
   ring_idx_t bulk_head;
+  ring_idx_t urg_head;
   logic db_log_full;
+  logic udb_log_full;
   logic [LOAD_CNT_W-1:0] loads;
-  logic ring_busy;
-  logic head_valid;
-  job_view_t head;
-  logic head_pop;
-  logic load_retired;
+  logic bulk_busy;
+  logic urg_busy;
+  logic stream_busy;
+  logic stream_wait;
+  logic drop;
   ring_idx_t cpl_tail;
   logic cpl_full;
   logic fatal;
@@ -238,25 +244,25 @@ module irb_host
     end
   end
 
-  assign busy = ring_busy || retire_busy || i_dma_busy || i_out_busy;
+  assign busy = bulk_busy || urg_busy || stream_busy || retire_busy || i_dma_busy || i_out_busy;
 
   irb_host_regs u_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (axil_awready),
+      .s_axil_awready (s_axil_awready),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (axil_wready),
+      .s_axil_wready  (s_axil_wready),
       .s_axil_wdata   (s_axil_wdata),
       .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (axil_bvalid),
+      .s_axil_bvalid  (s_axil_bvalid),
       .s_axil_bready  (s_axil_bready),
       .s_axil_bresp   (s_axil_bresp),
       .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (axil_arready),
+      .s_axil_arready (s_axil_arready),
       .s_axil_araddr  (s_axil_araddr),
-      .s_axil_rvalid  (axil_rvalid),
+      .s_axil_rvalid  (s_axil_rvalid),
       .s_axil_rready  (s_axil_rready),
       .s_axil_rdata   (s_axil_rdata),
       .s_axil_rresp   (s_axil_rresp),
@@ -265,6 +271,9 @@ module irb_host
       .o_bulk_base    (bulk_base),
       .o_bulk_size    (bulk_size),
       .o_bulk_tail    (bulk_tail),
+      .o_urg_base     (urg_base),
+      .o_urg_size     (urg_size),
+      .o_urg_tail     (urg_tail),
       .o_cpl_base     (cpl_base),
       .o_cpl_size     (cpl_size),
       .o_cpl_head     (cpl_head),
@@ -272,6 +281,7 @@ module irb_host
       .o_irq_timer    (irq_timer),
       .o_harq_base    (harq_base),
       .o_bulk_cfg     (bulk_cfg),
+      .o_urg_cfg      (urg_cfg),
       .o_cpl_cfg      (cpl_cfg),
       .o_db_valid     (db_valid),
       .o_db_end       (db_end),
@@ -279,10 +289,15 @@ module irb_host
       .o_db_load      (db_load),
       .o_db_slot      (db_slot),
       .o_db_index     (db_index),
+      .o_udb_valid    (udb_valid),
+      .o_udb_end      (udb_end),
       .o_irq_ack      (irq_ack),
       .o_irq_ack_count(irq_ack_count),
       .i_bulk_head    (bulk_head),
       .i_db_log_full  (db_log_full),
+      .i_urg_head     (urg_head),
+      .i_udb_log_full (udb_log_full),
+      .i_stream_wait  (stream_wait),
       .i_loads        (loads),
       .i_cpl_tail     (cpl_tail),
       .i_busy         (busy),
@@ -296,36 +311,214 @@ module irb_host
       .i_cut          (cut),
       .i_rd_err       (i_dma_rd_err_burst),
       .i_wr_err       (i_dma_wr_err_burst),
-      .i_drop         (1'b0)
+      .i_drop         (drop)
   );
 
-  irb_host_ring u_ring (
+  // ------------------------------------------------------------------
+  // Pending loads
+  // ------------------------------------------------------------------
+
+  logic [LOADS_MAX-1:0] pl_valid;
+  logic [LOADS_MAX-1:0] pl_done;
+  slot_t [LOADS_MAX-1:0] pl_slot;
+  seq_t [LOADS_MAX-1:0] pl_seq;
+  logic pl_fetch_hit;
+  load_id_t pl_fetch_id;
+  logic bulk_fetch_fire;
+  ring_idx_t bulk_fetch_idx;
+  logic [LOADS_MAX-1:0] pl_done_set;
+  logic load_retired;
+
+  irb_host_loads u_loads (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (bulk_cfg),
+      .i_db_load   (db_valid && db_load),
+      .i_db_slot   (db_slot),
+      .i_db_index  (db_index),
+      .i_db_seq    (db_seq),
+      .i_fetch_fire(bulk_fetch_fire),
+      .i_fetch_idx (bulk_fetch_idx),
+      .o_fetch_hit (pl_fetch_hit),
+      .o_fetch_id  (pl_fetch_id),
+      .i_done_set  (pl_done_set),
+      .i_retired   (load_retired),
+      .o_valid     (pl_valid),
+      .o_done      (pl_done),
+      .o_slot      (pl_slot),
+      .o_seq       (pl_seq),
+      .o_count     (loads)
+  );
+
+  // ------------------------------------------------------------------
+  // Rings
+  // ------------------------------------------------------------------
+
+  // Per ring: 0 bulk, 1 urgent
+  logic [1:0][JOBS-1:0] live;
+  logic [1:0][JOBS-1:0] known;
+  logic [1:0][JOBS-1:0] bank;
+  seq_t [1:0][JOBS-1:0] seq;
+  logic [1:0] log_valid;
+  seq_t [1:0] log_seq;
+  logic [1:0] harq_claim;
+  logic bulk_harq_disp;
+  logic urg_harq_disp;
+  logic [1:0][HARQ_PROCS-1:0] lock;
+  logic [1:0] ctx_busy;
+  logic [1:0] head_valid;
+  job_view_t [1:0] head;
+  logic [1:0] head_pop;
+
+  logic [1:0] harq_valid;
+  slot_t [1:0] harq_slot;
+  code_par_t [1:0] harq_par;
+  logic [1:0][15:0] harq_s;
+  logic [1:0][15:0] harq_pn;
+  logic [1:0][1:0] harq_rv;
+  logic [1:0][15:0] harq_e;
+  iter_t [1:0] harq_max_iter;
+  logic [1:0] harq_src_stream;
+  logic [1:0][31:0] harq_src_addr;
+  logic [1:0][31:0] harq_src_len;
+  logic [1:0] harq_harq_en;
+  logic [1:0] harq_harq_combine;
+  logic [1:0][31:0] harq_harq_base;
+
+  logic [1:0] start_valid;
+  logic [1:0] start_ready;
+  slot_t [1:0] start_slot;
+  code_par_t [1:0] start_par;
+  iter_t [1:0] start_max_iter;
+  ts_t [1:0] start_deadline;
+  logic [1:0][COL_W:0] start_info;
+  chan_par_t [1:0][CHAN_PARS-1:0] start_chan_par;
+  logic [1:0] core_go;
+
+  logic [1:0] out_valid;
+  logic [1:0] out_ready;
+  logic [1:0] out_dst_stream;
+  logic [1:0][31:0] out_dst_addr;
+  dma_len_t [1:0] out_len;
+  logic [1:0][7:0] out_tag;
+
+  // Urgent ring only
+  logic [JOBS-1:0] queued;
+  logic [JOBS-1:0][7:0] queued_tag;
+  job_idx_t urg_head_ptr;
+  logic match_allow;
+  logic match;
+  job_idx_t match_idx;
+  logic [JOBS-1:0] missing;
+  logic owner_valid;
+  job_idx_t owner_idx;
+  logic owner_fwd;
+  logic owner_dead;
+
+  // Bulk ring only
+  logic bulk_unused_fetch;
+  ring_idx_t urg_unused_fetch_idx;
+  logic [LOADS_MAX-1:0] urg_unused_done_set;
+  logic [JOBS-1:0] bulk_unused_queued;
+  logic [JOBS-1:0][7:0] bulk_unused_tag;
+  job_idx_t bulk_unused_head_ptr;
+  logic bulk_unused_allow;
+  logic bulk_unused_fwd;
+  logic bulk_unused_dead;
+  logic urg_unused_load_valid;
+  slot_t urg_unused_load_slot;
+  logic [31:0] urg_unused_load_addr;
+  logic [31:0] urg_unused_load_len;
+  logic urg_unused_enc_valid;
+  slot_t urg_unused_enc_slot;
+  code_par_t urg_unused_enc_par;
+  logic [15:0] urg_unused_enc_s;
+  logic [15:0] urg_unused_enc_pn;
+  logic [1:0] urg_unused_enc_rv;
+  logic [15:0] urg_unused_enc_e;
+  logic urg_unused_enc_dst_stream;
+  logic [31:0] urg_unused_enc_src_addr;
+  logic [31:0] urg_unused_enc_src_len;
+  logic [31:0] urg_unused_enc_dst_addr;
+
+  // Routing by context
+  logic [1:0] harq_go;
+  logic [1:0] harq_done;
+  logic [1:0] core_stat;
+  logic [1:0] out_done;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      harq_go[r]   = i_harq_go_valid && (i_harq_go_ctx == ctx_t'(r));
+      harq_done[r] = i_harq_done_valid && (i_harq_done_ctx == ctx_t'(r));
+      core_stat[r] = i_core_stat_valid && (i_core_stat_ctx == ctx_t'(r));
+      out_done[r]  = i_out_done_valid && (i_out_done_ctx == ctx_t'(r));
+    end
+  end
+
+  irb_host_ring #(
+      .URGENT(1'b0)
+  ) u_bulk (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .i_now                   (o_now),
       .i_ctrl_en               (ctrl_en),
       .i_fatal                 (fatal),
-      .i_bulk_base             (bulk_base),
-      .i_bulk_size             (bulk_size),
-      .i_bulk_tail             (bulk_tail),
-      .i_bulk_cfg              (bulk_cfg),
+      .i_base                  (bulk_base),
+      .i_size                  (bulk_size),
+      .i_tail                  (bulk_tail),
+      .i_cfg                   (bulk_cfg),
       .i_harq_base             (harq_base),
       .i_db_valid              (db_valid),
       .i_db_end                (db_end),
       .i_db_seq                (db_seq),
-      .i_db_load               (db_load),
-      .i_db_slot               (db_slot),
-      .i_db_index              (db_index),
-      .o_bulk_head             (bulk_head),
+      .o_head_index            (bulk_head),
       .o_db_log_full           (db_log_full),
-      .o_loads                 (loads),
-      .o_busy                  (ring_busy),
+      .o_busy                  (bulk_busy),
       .o_desc_req_valid        (o_desc_req_valid),
       .i_desc_req_ready        (i_desc_req_ready),
       .o_desc_req              (o_desc_req),
       .i_desc_rsp_valid        (i_desc_rsp_valid),
       .o_desc_rsp_ready        (o_desc_rsp_ready),
       .i_desc_rsp              (i_desc_rsp),
+      .i_pl_valid              (pl_valid),
+      .i_pl_done               (pl_done),
+      .i_pl_slot               (pl_slot),
+      .i_pl_seq                (pl_seq),
+      .i_pl_fetch_hit          (pl_fetch_hit),
+      .i_pl_fetch_id           (pl_fetch_id),
+      .o_fetch_fire            (bulk_fetch_fire),
+      .o_fetch_idx             (bulk_fetch_idx),
+      .o_pl_done_set           (pl_done_set),
+      .o_live                  (live[0]),
+      .o_known                 (known[0]),
+      .o_bank                  (bank[0]),
+      .o_seq                   (seq[0]),
+      .o_log_valid             (log_valid[0]),
+      .o_log_seq               (log_seq[0]),
+      .i_other_live            (live[1]),
+      .i_other_known           (known[1]),
+      .i_other_bank            (bank[1]),
+      .i_other_seq             (seq[1]),
+      .i_other_log_valid       (log_valid[1]),
+      .i_other_log_seq         (log_seq[1]),
+      .i_harq_hold             (harq_claim[1] || urg_harq_disp),
+      .o_harq_claim            (harq_claim[0]),
+      .o_harq_disp             (bulk_harq_disp),
+      .o_lock                  (lock[0]),
+      .i_other_lock            (lock[1]),
+      .o_ctx_busy              (ctx_busy[0]),
+      .o_queued                (bulk_unused_queued),
+      .o_queued_tag            (bulk_unused_tag),
+      .o_head_ptr              (bulk_unused_head_ptr),
+      .o_match_allow           (bulk_unused_allow),
+      .i_match                 (1'b0),
+      .i_match_idx             ('0),
+      .i_missing               ('0),
+      .i_owner_valid           (1'b0),
+      .i_owner_idx             ('0),
+      .o_owner_fwd             (bulk_unused_fwd),
+      .o_owner_dead            (bulk_unused_dead),
       .i_slot_valid            (i_slot_valid),
       .i_slot_par              (i_slot_par),
       .i_slot_chan             (i_slot_chan),
@@ -335,7 +528,6 @@ module irb_host
       .o_load_addr             (o_load_addr),
       .o_load_len              (o_load_len),
       .i_load_done_valid       (i_load_done_valid),
-      .o_load_done_ready       (o_load_done_ready),
       .i_load_done_slot        (i_load_done_slot),
       .i_load_done_error       (i_load_done_error),
       .i_load_done_detail      (i_load_done_detail),
@@ -354,49 +546,40 @@ module irb_host
       .o_enc_src_len           (o_enc_src_len),
       .o_enc_dst_addr          (o_enc_dst_addr),
       .i_enc_done_valid        (i_enc_done_valid),
-      .o_enc_done_ready        (o_enc_done_ready),
       .i_enc_done_error        (i_enc_done_error),
       .i_enc_done_detail       (i_enc_done_detail),
       .i_enc_done_start_ts     (i_enc_done_start_ts),
       .i_enc_done_stop_ts      (i_enc_done_stop_ts),
       .i_enc_done_end_ts       (i_enc_done_end_ts),
-      .o_harq_valid            (o_harq_valid),
+      .o_harq_valid            (harq_valid[0]),
       .i_harq_ready            (i_harq_ready),
-      .o_harq_ctx              (o_harq_ctx),
-      .o_harq_slot             (o_harq_slot),
-      .o_harq_par              (o_harq_par),
-      .o_harq_s                (o_harq_s),
-      .o_harq_pn               (o_harq_pn),
-      .o_harq_rv               (o_harq_rv),
-      .o_harq_e                (o_harq_e),
-      .o_harq_max_iter         (o_harq_max_iter),
-      .o_harq_src_stream       (o_harq_src_stream),
-      .o_harq_src_addr         (o_harq_src_addr),
-      .o_harq_src_len          (o_harq_src_len),
-      .o_harq_harq_en          (o_harq_harq_en),
-      .o_harq_harq_combine     (o_harq_harq_combine),
-      .o_harq_harq_base        (o_harq_harq_base),
-      .i_harq_go_valid         (i_harq_go_valid),
-      .i_harq_go_ctx           (i_harq_go_ctx),
-      .i_harq_done_valid       (i_harq_done_valid),
-      .o_harq_done_ready       (o_harq_done_ready),
-      .i_harq_done_ctx         (i_harq_done_ctx),
+      .o_harq_slot             (harq_slot[0]),
+      .o_harq_par              (harq_par[0]),
+      .o_harq_s                (harq_s[0]),
+      .o_harq_pn               (harq_pn[0]),
+      .o_harq_rv               (harq_rv[0]),
+      .o_harq_e                (harq_e[0]),
+      .o_harq_max_iter         (harq_max_iter[0]),
+      .o_harq_src_stream       (harq_src_stream[0]),
+      .o_harq_src_addr         (harq_src_addr[0]),
+      .o_harq_src_len          (harq_src_len[0]),
+      .o_harq_harq_en          (harq_harq_en[0]),
+      .o_harq_harq_combine     (harq_harq_combine[0]),
+      .o_harq_harq_base        (harq_harq_base[0]),
+      .i_harq_go_valid         (harq_go[0]),
+      .i_harq_done_valid       (harq_done[0]),
       .i_harq_done_error       (i_harq_done_error),
       .i_harq_done_detail      (i_harq_done_detail),
-      .o_core_start_valid      (o_core_start_valid),
-      .i_core_start_ready      (i_core_start_ready),
-      .o_core_start_ctx        (o_core_start_ctx),
-      .o_core_start_slot       (o_core_start_slot),
-      .o_core_start_par        (o_core_start_par),
-      .o_core_start_max_iter   (o_core_start_max_iter),
-      .o_core_start_deadline   (o_core_start_deadline),
-      .o_core_start_info       (o_core_start_info),
-      .o_core_start_chan_par   (o_core_start_chan_par),
-      .o_core_go_valid         (o_core_go_valid),
-      .o_core_go_ctx           (o_core_go_ctx),
-      .i_core_stat_valid       (i_core_stat_valid),
-      .o_core_stat_ready       (o_core_stat_ready),
-      .i_core_stat_ctx         (i_core_stat_ctx),
+      .o_core_start_valid      (start_valid[0]),
+      .i_core_start_ready      (start_ready[0]),
+      .o_core_start_slot       (start_slot[0]),
+      .o_core_start_par        (start_par[0]),
+      .o_core_start_max_iter   (start_max_iter[0]),
+      .o_core_start_deadline   (start_deadline[0]),
+      .o_core_start_info       (start_info[0]),
+      .o_core_start_chan_par   (start_chan_par[0]),
+      .o_core_go_valid         (core_go[0]),
+      .i_core_stat_valid       (core_stat[0]),
       .i_core_stat_converged   (i_core_stat_converged),
       .i_core_stat_iter        (i_core_stat_iter),
       .i_core_stat_deadline_cut(i_core_stat_deadline_cut),
@@ -404,23 +587,307 @@ module irb_host
       .i_core_stat_rows        (i_core_stat_rows),
       .i_core_stat_start_ts    (i_core_stat_start_ts),
       .i_core_stat_stop_ts     (i_core_stat_stop_ts),
-      .o_out_valid             (o_out_valid),
-      .i_out_ready             (i_out_ready),
-      .o_out_ctx               (o_out_ctx),
-      .o_out_dst_stream        (o_out_dst_stream),
-      .o_out_dst_addr          (o_out_dst_addr),
-      .o_out_len               (o_out_len),
-      .o_out_tag               (o_out_tag),
-      .i_out_done_valid        (i_out_done_valid),
-      .o_out_done_ready        (o_out_done_ready),
-      .i_out_done_ctx          (i_out_done_ctx),
+      .o_out_valid             (out_valid[0]),
+      .i_out_ready             (out_ready[0]),
+      .o_out_dst_stream        (out_dst_stream[0]),
+      .o_out_dst_addr          (out_dst_addr[0]),
+      .o_out_len               (out_len[0]),
+      .o_out_tag               (out_tag[0]),
+      .i_out_done_valid        (out_done[0]),
       .i_out_done_err          (i_out_done_err),
       .i_out_done_end_ts       (i_out_done_end_ts),
-      .o_head_valid            (head_valid),
-      .o_head                  (head),
-      .i_head_pop              (head_pop),
-      .i_load_retired          (load_retired)
+      .o_head_valid            (head_valid[0]),
+      .o_head                  (head[0]),
+      .i_head_pop              (head_pop[0])
   );
+
+  irb_host_ring #(
+      .URGENT(1'b1)
+  ) u_urgent (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_now                   (o_now),
+      .i_ctrl_en               (ctrl_en),
+      .i_fatal                 (fatal),
+      .i_base                  (urg_base),
+      .i_size                  (urg_size),
+      .i_tail                  (urg_tail),
+      .i_cfg                   (urg_cfg),
+      .i_harq_base             (harq_base),
+      .i_db_valid              (udb_valid),
+      .i_db_end                (udb_end),
+      .i_db_seq                (db_seq),
+      .o_head_index            (urg_head),
+      .o_db_log_full           (udb_log_full),
+      .o_busy                  (urg_busy),
+      .o_desc_req_valid        (o_urg_req_valid),
+      .i_desc_req_ready        (i_urg_req_ready),
+      .o_desc_req              (o_urg_req),
+      .i_desc_rsp_valid        (i_urg_rsp_valid),
+      .o_desc_rsp_ready        (o_urg_rsp_ready),
+      .i_desc_rsp              (i_urg_rsp),
+      .i_pl_valid              (pl_valid),
+      .i_pl_done               (pl_done),
+      .i_pl_slot               (pl_slot),
+      .i_pl_seq                (pl_seq),
+      .i_pl_fetch_hit          (1'b0),
+      .i_pl_fetch_id           ('0),
+      .o_fetch_fire            (bulk_unused_fetch),
+      .o_fetch_idx             (urg_unused_fetch_idx),
+      .o_pl_done_set           (urg_unused_done_set),
+      .o_live                  (live[1]),
+      .o_known                 (known[1]),
+      .o_bank                  (bank[1]),
+      .o_seq                   (seq[1]),
+      .o_log_valid             (log_valid[1]),
+      .o_log_seq               (log_seq[1]),
+      .i_other_live            (live[0]),
+      .i_other_known           (known[0]),
+      .i_other_bank            (bank[0]),
+      .i_other_seq             (seq[0]),
+      .i_other_log_valid       (log_valid[0]),
+      .i_other_log_seq         (log_seq[0]),
+      .i_harq_hold             (harq_claim[0]),
+      .o_harq_claim            (harq_claim[1]),
+      .o_harq_disp             (urg_harq_disp),
+      .o_lock                  (lock[1]),
+      .i_other_lock            (lock[0]),
+      .o_ctx_busy              (ctx_busy[1]),
+      .o_queued                (queued),
+      .o_queued_tag            (queued_tag),
+      .o_head_ptr              (urg_head_ptr),
+      .o_match_allow           (match_allow),
+      .i_match                 (match),
+      .i_match_idx             (match_idx),
+      .i_missing               (missing),
+      .i_owner_valid           (owner_valid),
+      .i_owner_idx             (owner_idx),
+      .o_owner_fwd             (owner_fwd),
+      .o_owner_dead            (owner_dead),
+      .i_slot_valid            (i_slot_valid),
+      .i_slot_par              (i_slot_par),
+      .i_slot_chan             (i_slot_chan),
+      .o_load_valid            (urg_unused_load_valid),
+      .i_load_ready            (1'b0),
+      .o_load_slot             (urg_unused_load_slot),
+      .o_load_addr             (urg_unused_load_addr),
+      .o_load_len              (urg_unused_load_len),
+      .i_load_done_valid       (1'b0),
+      .i_load_done_slot        ('0),
+      .i_load_done_error       ('0),
+      .i_load_done_detail      ('0),
+      .i_load_done_start_ts    ('0),
+      .i_load_done_stop_ts     ('0),
+      .o_enc_valid             (urg_unused_enc_valid),
+      .i_enc_ready             (1'b0),
+      .o_enc_slot              (urg_unused_enc_slot),
+      .o_enc_par               (urg_unused_enc_par),
+      .o_enc_s                 (urg_unused_enc_s),
+      .o_enc_pn                (urg_unused_enc_pn),
+      .o_enc_rv                (urg_unused_enc_rv),
+      .o_enc_e                 (urg_unused_enc_e),
+      .o_enc_dst_stream        (urg_unused_enc_dst_stream),
+      .o_enc_src_addr          (urg_unused_enc_src_addr),
+      .o_enc_src_len           (urg_unused_enc_src_len),
+      .o_enc_dst_addr          (urg_unused_enc_dst_addr),
+      .i_enc_done_valid        (1'b0),
+      .i_enc_done_error        ('0),
+      .i_enc_done_detail       ('0),
+      .i_enc_done_start_ts     ('0),
+      .i_enc_done_stop_ts      ('0),
+      .i_enc_done_end_ts       ('0),
+      .o_harq_valid            (harq_valid[1]),
+      .i_harq_ready            (i_harq_ready),
+      .o_harq_slot             (harq_slot[1]),
+      .o_harq_par              (harq_par[1]),
+      .o_harq_s                (harq_s[1]),
+      .o_harq_pn               (harq_pn[1]),
+      .o_harq_rv               (harq_rv[1]),
+      .o_harq_e                (harq_e[1]),
+      .o_harq_max_iter         (harq_max_iter[1]),
+      .o_harq_src_stream       (harq_src_stream[1]),
+      .o_harq_src_addr         (harq_src_addr[1]),
+      .o_harq_src_len          (harq_src_len[1]),
+      .o_harq_harq_en          (harq_harq_en[1]),
+      .o_harq_harq_combine     (harq_harq_combine[1]),
+      .o_harq_harq_base        (harq_harq_base[1]),
+      .i_harq_go_valid         (harq_go[1]),
+      .i_harq_done_valid       (harq_done[1]),
+      .i_harq_done_error       (i_harq_done_error),
+      .i_harq_done_detail      (i_harq_done_detail),
+      .o_core_start_valid      (start_valid[1]),
+      .i_core_start_ready      (start_ready[1]),
+      .o_core_start_slot       (start_slot[1]),
+      .o_core_start_par        (start_par[1]),
+      .o_core_start_max_iter   (start_max_iter[1]),
+      .o_core_start_deadline   (start_deadline[1]),
+      .o_core_start_info       (start_info[1]),
+      .o_core_start_chan_par   (start_chan_par[1]),
+      .o_core_go_valid         (core_go[1]),
+      .i_core_stat_valid       (core_stat[1]),
+      .i_core_stat_converged   (i_core_stat_converged),
+      .i_core_stat_iter        (i_core_stat_iter),
+      .i_core_stat_deadline_cut(i_core_stat_deadline_cut),
+      .i_core_stat_weight      (i_core_stat_weight),
+      .i_core_stat_rows        (i_core_stat_rows),
+      .i_core_stat_start_ts    (i_core_stat_start_ts),
+      .i_core_stat_stop_ts     (i_core_stat_stop_ts),
+      .o_out_valid             (out_valid[1]),
+      .i_out_ready             (out_ready[1]),
+      .o_out_dst_stream        (out_dst_stream[1]),
+      .o_out_dst_addr          (out_dst_addr[1]),
+      .o_out_len               (out_len[1]),
+      .o_out_tag               (out_tag[1]),
+      .i_out_done_valid        (out_done[1]),
+      .i_out_done_err          (i_out_done_err),
+      .i_out_done_end_ts       (i_out_done_end_ts),
+      .o_head_valid            (head_valid[1]),
+      .o_head                  (head[1]),
+      .i_head_pop              (head_pop[1])
+  );
+
+  // Outputs that only the other ring drives
+  logic unused;
+  assign unused = ^{
+          s_axil_awprot,
+          s_axil_arprot,
+          ctx_busy[0],
+          bulk_harq_disp,
+          bulk_unused_fetch,
+          urg_unused_fetch_idx,
+          urg_unused_done_set,
+          bulk_unused_queued,
+          bulk_unused_tag,
+          bulk_unused_head_ptr,
+          bulk_unused_allow,
+          bulk_unused_fwd,
+          bulk_unused_dead,
+          urg_unused_load_valid,
+          urg_unused_load_slot,
+          urg_unused_load_addr,
+          urg_unused_load_len,
+          urg_unused_enc_valid,
+          urg_unused_enc_slot,
+          urg_unused_enc_par,
+          urg_unused_enc_s,
+          urg_unused_enc_pn,
+          urg_unused_enc_rv,
+          urg_unused_enc_e,
+          urg_unused_enc_dst_stream,
+          urg_unused_enc_src_addr,
+          urg_unused_enc_src_len,
+          urg_unused_enc_dst_addr
+      };
+
+  assign o_load_done_ready = 1'b1;
+  assign o_enc_done_ready = 1'b1;
+  assign o_harq_done_ready = 1'b1;
+  assign o_core_stat_ready = 1'b1;
+  assign o_out_done_ready = 1'b1;
+
+  // ------------------------------------------------------------------
+  // Shared engines, urgent first
+  // ------------------------------------------------------------------
+
+  // irb_harq takes one job at a time, so at most one ring offers it a job
+  logic harq_sel;
+  assign harq_sel = harq_valid[1];
+
+  assign o_harq_valid = |harq_valid;
+  assign o_harq_ctx = harq_sel ? CTX_URGENT : CTX_BULK;
+  assign o_harq_slot = harq_slot[harq_sel];
+  assign o_harq_par = harq_par[harq_sel];
+  assign o_harq_s = harq_s[harq_sel];
+  assign o_harq_pn = harq_pn[harq_sel];
+  assign o_harq_rv = harq_rv[harq_sel];
+  assign o_harq_e = harq_e[harq_sel];
+  assign o_harq_max_iter = harq_max_iter[harq_sel];
+  assign o_harq_src_stream = harq_src_stream[harq_sel];
+  assign o_harq_src_addr = harq_src_addr[harq_sel];
+  assign o_harq_src_len = harq_src_len[harq_sel];
+  assign o_harq_harq_en = harq_harq_en[harq_sel];
+  assign o_harq_harq_combine = harq_harq_combine[harq_sel];
+  assign o_harq_harq_base = harq_harq_base[harq_sel];
+
+  // Core start: a ring that offers a start keeps it until taken, and the urgent one is served first
+  logic start_sel;
+  assign start_sel = start_valid[1];
+  assign start_ready[1] = i_core_start_ready[CTX_URGENT];
+  assign start_ready[0] = i_core_start_ready[CTX_BULK] && !start_valid[1];
+
+  assign o_core_start_valid = |start_valid;
+  assign o_core_start_ctx = start_sel ? CTX_URGENT : CTX_BULK;
+  assign o_core_start_slot = start_slot[start_sel];
+  assign o_core_start_par = start_par[start_sel];
+  assign o_core_start_max_iter = start_max_iter[start_sel];
+  assign o_core_start_deadline = start_deadline[start_sel];
+  assign o_core_start_info = start_info[start_sel];
+  assign o_core_start_chan_par = start_chan_par[start_sel];
+  assign o_core_go_valid = |core_go;
+  assign o_core_go_ctx = core_go[1] ? CTX_URGENT : CTX_BULK;
+
+  // Output writer
+  logic out_sel;
+  assign out_sel = out_valid[1];
+  assign out_ready[1] = i_out_ready;
+  assign out_ready[0] = i_out_ready && !out_valid[1];
+
+  assign o_out_valid = |out_valid;
+  assign o_out_ctx = out_sel ? CTX_URGENT : CTX_BULK;
+  assign o_out_dst_stream = out_dst_stream[out_sel];
+  assign o_out_dst_addr = out_dst_addr[out_sel];
+  assign o_out_len = out_len[out_sel];
+  assign o_out_tag = out_tag[out_sel];
+
+  // ------------------------------------------------------------------
+  // Input stream
+  // ------------------------------------------------------------------
+
+  irb_host_stream u_stream (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fatal         (fatal),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tlast    (s_axis_tlast),
+      .s_axis_tid      (s_axis_tid),
+      .o_strm_valid    (o_strm_valid),
+      .i_strm_ready    (i_strm_ready),
+      .o_strm_data     (o_strm_data),
+      .o_strm_last     (o_strm_last),
+      .o_strm_hold_last(o_strm_hold_last),
+      .i_queued        (queued),
+      .i_queued_tag    (queued_tag),
+      .i_head_ptr      (urg_head_ptr),
+      .i_match_allow   (match_allow),
+      .o_match         (match),
+      .o_match_idx     (match_idx),
+      .o_missing       (missing),
+      .o_owner_valid   (owner_valid),
+      .o_owner_idx     (owner_idx),
+      .i_owner_fwd     (owner_fwd),
+      .i_owner_dead    (owner_dead),
+      .i_ctx_busy      (ctx_busy[1]),
+      .o_drop          (drop),
+      .o_busy          (stream_busy),
+      .o_wait          (stream_wait)
+  );
+
+  // ------------------------------------------------------------------
+  // Retirement, urgent record first when both are ready
+  // ------------------------------------------------------------------
+
+  logic ret_valid;
+  logic ret_sel;
+  job_view_t ret_head;
+  logic ret_pop;
+
+  assign ret_sel = head_valid[1];
+  assign ret_valid = |head_valid;
+  assign ret_head = head[ret_sel];
+  assign head_pop[1] = ret_pop && ret_sel;
+  assign head_pop[0] = ret_pop && !ret_sel;
 
   irb_host_retire u_retire (
       .i_clk           (i_clk),
@@ -429,9 +896,9 @@ module irb_host
       .i_cpl_size      (cpl_size),
       .i_cpl_head      (cpl_head),
       .i_cpl_cfg       (cpl_cfg),
-      .i_head_valid    (head_valid),
-      .i_head          (head),
-      .o_head_pop      (head_pop),
+      .i_head_valid    (ret_valid),
+      .i_head          (ret_head),
+      .o_head_pop      (ret_pop),
       .o_load_retired  (load_retired),
       .o_cpl_req_valid (o_cpl_req_valid),
       .i_cpl_req_ready (i_cpl_req_ready),
@@ -464,40 +931,7 @@ module irb_host
       .o_irq      (irq)
   );
 
-  // Port outputs gated by reset
-  assign s_axil_awready = axil_awready;
-  assign s_axil_wready = axil_wready;
-  assign s_axil_bvalid = axil_bvalid;
-  assign s_axil_arready = axil_arready;
-  assign s_axil_rvalid = axil_rvalid;
   assign o_irq = irq && i_rst_n;
-
-  // Input stream: no stream job is queued while the urgent ring is not fetched
-  assign s_axis_tready = 1'b0;
-  assign o_strm_valid = 1'b0;
-  assign o_strm_data = '0;
-  assign o_strm_last = 1'b0;
-  assign o_strm_hold_last = 1'b0;
-
-  // Urgent descriptor port idle
-  assign o_urg_req_valid = 1'b0;
-  assign o_urg_req = '0;
-  assign o_urg_rsp_ready = 1'b1;
-
-  // Inputs that serve the urgent ring and the stream queue
-  logic unused;
-  assign unused = ^{
-          s_axil_awprot,
-          s_axil_arprot,
-          s_axis_tvalid,
-          s_axis_tdata,
-          s_axis_tlast,
-          s_axis_tid,
-          i_strm_ready,
-          i_urg_req_ready,
-          i_urg_rsp_valid,
-          i_urg_rsp
-      };
 
 `ifndef SYNTHESIS
   a_quiet_in_reset :
@@ -505,8 +939,20 @@ module irb_host
       !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
       !s_axil_rvalid && !s_axis_tready && !o_irq);
 
-  a_no_urgent_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_urg_req_valid && !i_urg_rsp_valid);
+  a_one_harq_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(harq_valid[0] && harq_valid[1]));
+
+  a_one_harq_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(harq_claim[0] && harq_claim[1]));
+
+  a_one_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_go[0] && core_go[1]));
+
+  a_urgent_start_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid[1] |-> !start_ready[0]);
+
+  a_records_in_ring_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_pop |-> head_valid[ret_sel]);
 `endif
 
 endmodule

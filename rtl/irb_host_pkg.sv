@@ -120,6 +120,8 @@ package irb_host_pkg;
   localparam logic [7:0] DETAIL_LOAD_BY_TAIL = 8'd1;
   localparam logic [7:0] DETAIL_LOAD_NOT_LOAD = 8'd2;
   localparam logic [7:0] DETAIL_LOAD_OTHER_SLOT = 8'd3;
+  localparam logic [7:0] DETAIL_MISSING_LATER = 8'd1;
+  localparam logic [7:0] DETAIL_MISSING_DEADLINE = 8'd2;
 
   // ERR register bits
   typedef enum int unsigned {
@@ -185,6 +187,20 @@ package irb_host_pkg;
 
   function automatic logic [IDX_W-1:0] size_mask(ring_size_t size);
     return IDX_W'((32'd1 << size) - 32'd1);
+  endfunction
+
+  // Sequence number a was given before b, modulo 2^16
+  function automatic logic seq_before(seq_t a, seq_t b);
+    seq_t diff;
+    diff = b - a;
+    return (diff != '0) && !diff[SEQ_W-1];
+  endfunction
+
+  // Timestamp a is later than b, modulo 2^32
+  function automatic logic ts_later(ts_t a, ts_t b);
+    ts_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[TS_W-1];
   endfunction
 
 endpackage

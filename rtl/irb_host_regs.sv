@@ -39,6 +39,9 @@ module irb_host_regs
     output logic       [          31:0]       o_bulk_base,
     output ring_size_t                        o_bulk_size,
     output ring_idx_t                         o_bulk_tail,
+    output logic       [          31:0]       o_urg_base,
+    output ring_size_t                        o_urg_size,
+    output ring_idx_t                         o_urg_tail,
     output logic       [          31:0]       o_cpl_base,
     output ring_size_t                        o_cpl_size,
     output ring_idx_t                         o_cpl_head,
@@ -48,6 +51,7 @@ module irb_host_regs
 
     // Events to the ring, the retirement and the interrupt
     output logic             o_bulk_cfg,
+    output logic             o_urg_cfg,
     output logic             o_cpl_cfg,
     output logic             o_db_valid,
     output ring_idx_t        o_db_end,
@@ -55,12 +59,17 @@ module irb_host_regs
     output logic             o_db_load,
     output slot_t            o_db_slot,
     output ring_idx_t        o_db_index,
+    output logic             o_udb_valid,
+    output ring_idx_t        o_udb_end,
     output logic             o_irq_ack,
     output logic      [15:0] o_irq_ack_count,
 
     // State shown in the registers
     input ring_idx_t                  i_bulk_head,
     input logic                       i_db_log_full,
+    input ring_idx_t                  i_urg_head,
+    input logic                       i_udb_log_full,
+    input logic                       i_stream_wait,
     input logic      [LOAD_CNT_W-1:0] i_loads,
     input ring_idx_t                  i_cpl_tail,
     input logic                       i_busy,
@@ -165,10 +174,6 @@ module irb_host_regs
   logic cut_clear;
   logic at_harq;
 
-  // No stream job is ever queued while the urgent ring is not fetched
-  logic stream_wait;
-  assign stream_wait = 1'b0;
-
   // AXI4-Lite handshakes
   assign wr_take = i_rst_n && s_axil_awvalid && s_axil_wvalid && !wr_pend_r && !bvalid_r;
   assign rd_take = i_rst_n && s_axil_arvalid && !rvalid_r;
@@ -250,6 +255,9 @@ module irb_host_regs
           if ((urg_size_r == '0) || ((wr_index & ~size_mask(urg_size_r)) != '0)) begin
             wr_refused = 1'b1;
             err_set[ERRB_BAD_INDEX] = 1'b1;
+          end else if ((wr_index != urg_tail_r) && i_udb_log_full) begin
+            wr_refused = 1'b1;
+            err_set[ERRB_RING_FULL] = 1'b1;
           end else begin
             urg_tail_ok = 1'b1;
           end
@@ -447,7 +455,7 @@ module irb_host_regs
       REG_SIZES: rd_value = SIZES_VALUE;
       REG_LIMITS: rd_value = LIMITS_VALUE;
       REG_CTRL: rd_value = 32'(ctrl_en_r);
-      REG_STATUS: rd_value = 32'({i_loads, stream_wait, i_cpl_full, i_fatal, i_busy});
+      REG_STATUS: rd_value = 32'({i_loads, i_stream_wait, i_cpl_full, i_fatal, i_busy});
       REG_ERR: rd_value = 32'(err_r);
       REG_TIMESTAMP: rd_value = now_r;
       REG_SEQ: rd_value = 32'(seq_r);
@@ -458,6 +466,7 @@ module irb_host_regs
       REG_BULK_TAIL: rd_value = 32'(bulk_tail_r);
       REG_URG_BASE: rd_value = urg_base_r;
       REG_URG_SIZE: rd_value = 32'(urg_size_r);
+      REG_URG_HEAD: rd_value = 32'(i_urg_head);
       REG_URG_TAIL: rd_value = 32'(urg_tail_r);
       REG_CPL_BASE: rd_value = cpl_base_r;
       REG_CPL_SIZE: rd_value = 32'(cpl_size_r);
@@ -489,6 +498,9 @@ module irb_host_regs
   assign o_bulk_base = bulk_base_r;
   assign o_bulk_size = bulk_size_r;
   assign o_bulk_tail = bulk_tail_r;
+  assign o_urg_base = urg_base_r;
+  assign o_urg_size = urg_size_r;
+  assign o_urg_tail = urg_tail_r;
   assign o_cpl_base = cpl_base_r;
   assign o_cpl_size = cpl_size_r;
   assign o_cpl_head = cpl_head_r;
@@ -497,6 +509,7 @@ module irb_host_regs
   assign o_harq_base = harq_base_r;
 
   assign o_bulk_cfg = bulk_cfg_write;
+  assign o_urg_cfg = urg_cfg_write;
   assign o_cpl_cfg = cpl_cfg_write;
   assign o_db_valid = bulk_post || load_post;
   assign o_db_end = load_post ? bulk_next : wr_index;
@@ -504,6 +517,8 @@ module irb_host_regs
   assign o_db_load = load_post;
   assign o_db_slot = wr_data_r[SLOT_W-1:0];
   assign o_db_index = bulk_tail_r;
+  assign o_udb_valid = urg_post;
+  assign o_udb_end = wr_index;
   assign o_irq_ack = wr_pend_r && strb_ok && (wr_addr_r == REG_IRQ_ACK);
   assign o_irq_ack_count = wr_data_r[15:0];
 

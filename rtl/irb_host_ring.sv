@@ -1,15 +1,17 @@
-// Bulk ring fetch, job window and dispatch to the engines
+// Job window of one submission ring, its dispatch and its results
 //
-// Descriptors are fetched in ring order into a window of JOBS entries, each tagged with its doorbell's sequence
-// number and, for BULK_LOAD entries, with the pending load it belongs to. A two-stage dispatcher picks the oldest
-// entry that the load rules do not hold and hands it to irb_code, irb_enc or irb_harq; later jobs only pass
-// entries that are held. Engine results are written back into the window, and retirement takes the head entry
-// once it is done.
+// Fetched descriptors enter a window of JOBS entries in ring order, each with its doorbell's sequence number. A
+// two-stage dispatcher hands entries to irb_code, irb_enc or irb_harq. The bulk ring takes the oldest entry that
+// the load rules do not hold, and the urgent ring strictly the oldest one, which must be a decode job and, for a
+// stream job, must own the packet on the input stream. Engine results are written back into the window, and
+// retirement takes the head entry once it is done.
 module irb_host_ring
   import irb_pkg::*;
   import irb_dma_pkg::*;
   import irb_host_pkg::*;
-(
+#(
+    parameter logic URGENT = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input ts_t  i_now,
@@ -17,22 +19,18 @@ module irb_host_ring
     // Configuration and doorbells
     input logic                              i_ctrl_en,
     input logic                              i_fatal,
-    input logic       [          31:0]       i_bulk_base,
-    input ring_size_t                        i_bulk_size,
-    input ring_idx_t                         i_bulk_tail,
-    input logic                              i_bulk_cfg,
+    input logic       [          31:0]       i_base,
+    input ring_size_t                        i_size,
+    input ring_idx_t                         i_tail,
+    input logic                              i_cfg,
     input logic       [HARQ_PROCS-1:0][31:0] i_harq_base,
     input logic                              i_db_valid,
     input ring_idx_t                         i_db_end,
     input seq_t                              i_db_seq,
-    input logic                              i_db_load,
-    input slot_t                             i_db_slot,
-    input ring_idx_t                         i_db_index,
 
-    output ring_idx_t                  o_bulk_head,
-    output logic                       o_db_log_full,
-    output logic      [LOAD_CNT_W-1:0] o_loads,
-    output logic                       o_busy,
+    output ring_idx_t o_head_index,
+    output logic      o_db_log_full,
+    output logic      o_busy,
 
     // Descriptor read client
     output logic         o_desc_req_valid,
@@ -41,6 +39,52 @@ module irb_host_ring
     input  logic         i_desc_rsp_valid,
     output logic         o_desc_rsp_ready,
     input  dma_rd_beat_t i_desc_rsp,
+
+    // Pending loads
+    input  logic      [LOADS_MAX-1:0] i_pl_valid,
+    input  logic      [LOADS_MAX-1:0] i_pl_done,
+    input  slot_t     [LOADS_MAX-1:0] i_pl_slot,
+    input  seq_t      [LOADS_MAX-1:0] i_pl_seq,
+    input  logic                      i_pl_fetch_hit,
+    input  load_id_t                  i_pl_fetch_id,
+    output logic                      o_fetch_fire,
+    output ring_idx_t                 o_fetch_idx,
+    output logic      [LOADS_MAX-1:0] o_pl_done_set,
+
+    // Jobs of this ring as the other ring's loads see them, and the other ring's
+    output logic [JOBS-1:0] o_live,
+    output logic [JOBS-1:0] o_known,
+    output logic [JOBS-1:0] o_bank,
+    output seq_t [JOBS-1:0] o_seq,
+    output logic            o_log_valid,
+    output seq_t            o_log_seq,
+    input  logic [JOBS-1:0] i_other_live,
+    input  logic [JOBS-1:0] i_other_known,
+    input  logic [JOBS-1:0] i_other_bank,
+    input  seq_t [JOBS-1:0] i_other_seq,
+    input  logic            i_other_log_valid,
+    input  seq_t            i_other_log_seq,
+
+    // Sample engine shared with the other ring
+    input  logic                  i_harq_hold,
+    output logic                  o_harq_claim,
+    output logic                  o_harq_disp,
+    output logic [HARQ_PROCS-1:0] o_lock,
+    input  logic [HARQ_PROCS-1:0] i_other_lock,
+    output logic                  o_ctx_busy,
+
+    // Stream queue
+    output logic     [JOBS-1:0]      o_queued,
+    output logic     [JOBS-1:0][7:0] o_queued_tag,
+    output job_idx_t                 o_head_ptr,
+    output logic                     o_match_allow,
+    input  logic                     i_match,
+    input  job_idx_t                 i_match_idx,
+    input  logic     [JOBS-1:0]      i_missing,
+    input  logic                     i_owner_valid,
+    input  job_idx_t                 i_owner_idx,
+    output logic                     o_owner_fwd,
+    output logic                     o_owner_dead,
 
     // Code table slots
     input logic      [SLOTS-1:0]                i_slot_valid,
@@ -54,7 +98,6 @@ module irb_host_ring
     output logic  [31:0] o_load_addr,
     output logic  [31:0] o_load_len,
     input  logic         i_load_done_valid,
-    output logic         o_load_done_ready,
     input  slot_t        i_load_done_slot,
     input  logic  [ 7:0] i_load_done_error,
     input  logic  [ 7:0] i_load_done_detail,
@@ -75,7 +118,6 @@ module irb_host_ring
     output logic      [31:0] o_enc_src_len,
     output logic      [31:0] o_enc_dst_addr,
     input  logic             i_enc_done_valid,
-    output logic             o_enc_done_ready,
     input  logic      [ 7:0] i_enc_done_error,
     input  logic      [ 7:0] i_enc_done_detail,
     input  ts_t              i_enc_done_start_ts,
@@ -85,7 +127,6 @@ module irb_host_ring
     // Decode jobs, sample side
     output logic             o_harq_valid,
     input  logic             i_harq_ready,
-    output ctx_t             o_harq_ctx,
     output slot_t            o_harq_slot,
     output code_par_t        o_harq_par,
     output logic      [15:0] o_harq_s,
@@ -100,17 +141,13 @@ module irb_host_ring
     output logic             o_harq_harq_combine,
     output logic      [31:0] o_harq_harq_base,
     input  logic             i_harq_go_valid,
-    input  ctx_t             i_harq_go_ctx,
     input  logic             i_harq_done_valid,
-    output logic             o_harq_done_ready,
-    input  ctx_t             i_harq_done_ctx,
     input  logic      [ 7:0] i_harq_done_error,
     input  logic      [ 7:0] i_harq_done_detail,
 
     // Decoder core
     output logic                      o_core_start_valid,
-    input  logic      [    CTX_N-1:0] i_core_start_ready,
-    output ctx_t                      o_core_start_ctx,
+    input  logic                      i_core_start_ready,
     output slot_t                     o_core_start_slot,
     output code_par_t                 o_core_start_par,
     output iter_t                     o_core_start_max_iter,
@@ -118,10 +155,7 @@ module irb_host_ring
     output logic      [      COL_W:0] o_core_start_info,
     output chan_par_t [CHAN_PARS-1:0] o_core_start_chan_par,
     output logic                      o_core_go_valid,
-    output ctx_t                      o_core_go_ctx,
     input  logic                      i_core_stat_valid,
-    output logic                      o_core_stat_ready,
-    input  ctx_t                      i_core_stat_ctx,
     input  logic                      i_core_stat_converged,
     input  iter_t                     i_core_stat_iter,
     input  logic                      i_core_stat_deadline_cut,
@@ -133,71 +167,43 @@ module irb_host_ring
     // Output writer
     output logic            o_out_valid,
     input  logic            i_out_ready,
-    output ctx_t            o_out_ctx,
     output logic            o_out_dst_stream,
     output logic     [31:0] o_out_dst_addr,
     output dma_len_t        o_out_len,
     output logic     [ 7:0] o_out_tag,
     input  logic            i_out_done_valid,
-    output logic            o_out_done_ready,
-    input  ctx_t            i_out_done_ctx,
     input  logic            i_out_done_err,
     input  ts_t             i_out_done_end_ts,
 
     // Retirement
     output logic      o_head_valid,
     output job_view_t o_head,
-    input  logic      i_head_pop,
-    input  logic      i_load_retired
+    input  logic      i_head_pop
 );
 
-  localparam ctx_t CTX_BULK = 1'b0;
   localparam int unsigned JOB_CNT_W = JOB_W + 1;
-  localparam int unsigned LOG_CNT_W = DB_LOG_W + 1;
-  localparam int unsigned DEC_CNT_W = DEC_FIFO_W + 1;
-  localparam int unsigned WORDS_LOW = DMA_DATA_W;
-
-  // Doorbell log
-  ring_idx_t [DB_LOG_DEPTH-1:0] log_end_r;
-  seq_t [DB_LOG_DEPTH-1:0] log_seq_r;
-  logic [DB_LOG_W-1:0] log_wr_r;
-  logic [DB_LOG_W-1:0] log_rd_r;
-  logic [LOG_CNT_W-1:0] log_cnt_r;
-
-  // Pending loads
-  logic [LOADS_MAX-1:0] pl_valid_r;
-  logic [LOADS_MAX-1:0] pl_fetched_r;
-  logic [LOADS_MAX-1:0] pl_done_r;
-  slot_t [LOADS_MAX-1:0] pl_slot_r;
-  ring_idx_t [LOADS_MAX-1:0] pl_index_r;
-  load_id_t pl_wr_r;
-  load_id_t pl_rd_r;
-  load_id_t pl_fetch_r;
-  logic [LOAD_CNT_W-1:0] pl_cnt_r;
-
-  // Fetch
-  ring_idx_t fetch_idx_r;
-  ring_idx_t head_idx_r;
-  logic req_valid_r;
-  dma_addr_t req_addr_r;
-  logic [WORDS_LOW-1:0] beat0_r;
+  localparam int unsigned QUEUE_CNT_W = JOB_W + 2;
 
   // Job window
   logic [JOBS-1:0] ent_valid_r;
   logic [JOBS-1:0] ent_filled_r;
+  logic [JOBS-1:0] ent_checked_r;
   logic [JOBS-1:0] ent_disp_r;
   logic [JOBS-1:0] ent_done_r;
   logic [JOBS-1:0] ent_announced_r;
-  load_id_t [JOBS-1:0] ent_load_id_r;
-  logic [JOBS-1:0][LOADS_MAX-1:0] ent_mask_r;
-  desc_t [JOBS-1:0] ent_desc_r;
-  ring_idx_t [JOBS-1:0] ent_index_r;
-  seq_t [JOBS-1:0] ent_seq_r;
-  result_t [JOBS-1:0] ent_res_r;
+  logic [JOBS-1:0] ent_sent_r;
+  logic [JOBS-1:0] ent_packet_r;
   logic [JOBS-1:0] ent_harq_r;
   logic [JOBS-1:0] ent_go_r;
   logic [JOBS-1:0] ent_core_r;
   logic [JOBS-1:0] ent_out_r;
+  logic [JOBS-1:0] ent_blocked_r;
+  logic [JOBS-1:0] ent_expired_r;
+  load_id_t [JOBS-1:0] ent_load_id_r;
+  desc_t [JOBS-1:0] ent_desc_r;
+  ring_idx_t [JOBS-1:0] ent_index_r;
+  seq_t [JOBS-1:0] ent_seq_r;
+  result_t [JOBS-1:0] ent_res_r;
   logic [JOBS-1:0] ent_out_err_r;
   job_idx_t alloc_ptr_r;
   job_idx_t fill_ptr_r;
@@ -209,102 +215,105 @@ module irb_host_ring
   job_idx_t cand_idx_r;
   desc_t cand_desc_r;
 
+  // Load and encode engines
   logic load_busy_r;
   job_idx_t load_idx_r;
   logic load_valid_r;
-  logic enc_busy_r;
-  job_idx_t enc_idx_r;
-  logic enc_valid_r;
-  logic harq_busy_r;
-  job_idx_t harq_idx_r;
-  logic harq_valid_r;
-  logic harq_lock_en_r;
-  proc_t harq_lock_proc_r;
-  logic [HARQ_PROCS-1:0] lock_r;
-
-  // Core start and the decode stages after it
-  logic go_pend_r;
-  job_idx_t go_idx_r;
-  logic start_valid_r;
-  job_idx_t start_idx_r;
-  logic core_go_r;
-  logic out_valid_r;
-  job_idx_t [DEC_FIFO_DEPTH-1:0] core_fifo_r;
-  logic [DEC_FIFO_W-1:0] core_wr_r;
-  logic [DEC_FIFO_W-1:0] core_rd_r;
-  logic [DEC_CNT_W-1:0] core_cnt_r;
-  job_idx_t [DEC_FIFO_DEPTH-1:0] out_fifo_r;
-  logic [DEC_FIFO_W-1:0] out_wr_r;
-  logic [DEC_FIFO_W-1:0] out_rd_r;
-  logic [DEC_CNT_W-1:0] out_cnt_r;
-
-  // Engine job payloads
   slot_t load_slot_r;
   logic [31:0] load_addr_r;
   logic [31:0] load_len_r;
-  // Each job register keeps the whole descriptor, and its engine takes only the fields it needs
+  logic enc_busy_r;
+  job_idx_t enc_idx_r;
+  logic enc_valid_r;
+  // The encode job register keeps the whole descriptor, and irb_enc takes only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t enc_desc_r;
-  desc_t harq_desc_r;
-  desc_t start_desc_r;
   /* verilator lint_on UNUSEDSIGNAL */
   code_par_t enc_par_r;
-  code_par_t harq_par_r;
-  logic [31:0] harq_base_r;
-  code_par_t start_par_r;
-  chan_par_t [CHAN_PARS-1:0] start_chan_r;
-  logic [COL_W:0] start_info_r;
-  dma_len_t out_len_r;
 
   // ------------------------------------------------------------------
   // Fetch
   // ------------------------------------------------------------------
 
-  ring_idx_t ring_mask;
-  ring_idx_t fetch_next;
+  logic fetch_enable;
   logic fetch_fire;
-  logic pl_fetch_hit;
-  logic rsp_take;
+  ring_idx_t fetch_idx;
+  seq_t fetch_seq;
   logic rsp_last;
-  desc_t fill_desc;
   logic fill_err;
+  desc_t fill_desc;
+  logic all_fetched;
+  logic fetch_busy;
+  logic [QUEUE_CNT_W-1:0] queue_load;
+  logic queue_full;
+
+  irb_host_fetch u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (fetch_enable),
+      .i_base       (i_base),
+      .i_size       (i_size),
+      .i_tail       (i_tail),
+      .i_cfg        (i_cfg),
+      .i_db_valid   (i_db_valid),
+      .i_db_end     (i_db_end),
+      .i_db_seq     (i_db_seq),
+      .o_req_valid  (o_desc_req_valid),
+      .i_req_ready  (i_desc_req_ready),
+      .o_req        (o_desc_req),
+      .i_rsp_valid  (i_desc_rsp_valid),
+      .o_rsp_ready  (o_desc_rsp_ready),
+      .i_rsp        (i_desc_rsp),
+      .o_fire       (fetch_fire),
+      .o_fire_idx   (fetch_idx),
+      .o_fire_seq   (fetch_seq),
+      .o_fill       (rsp_last),
+      .o_fill_err   (fill_err),
+      .o_fill_desc  (fill_desc),
+      .o_head       (o_head_index),
+      .o_log_full   (o_db_log_full),
+      .o_log_valid  (o_log_valid),
+      .o_log_seq    (o_log_seq),
+      .o_all_fetched(all_fetched),
+      .o_busy       (fetch_busy)
+  );
+
+  // Stream jobs in the window and descriptors in flight together stay within the stream queue
+  always_comb begin
+    queue_load = '0;
+    for (int i = 0; i < JOBS; i++) begin
+      queue_load = queue_load + QUEUE_CNT_W'(o_queued[i]) +
+          QUEUE_CNT_W'(ent_valid_r[i] && !ent_filled_r[i]);
+    end
+  end
+
+  assign queue_full = (queue_load >= QUEUE_CNT_W'(STREAM_QUEUE));
+  assign fetch_enable = i_ctrl_en && !i_fatal && (ent_cnt_r != JOB_CNT_W'(JOBS)) && !(URGENT && queue_full);
+  assign o_fetch_fire = fetch_fire;
+  assign o_fetch_idx = fetch_idx;
+
+  // Checks made on the descriptor alone
+  job_idx_t fill_ptr;
   logic [7:0] fill_error;
   logic [7:0] fill_detail;
   logic fill_host_err;
-  job_idx_t fill_ptr;
 
-  assign ring_mask = size_mask(i_bulk_size);
-  assign fetch_next = (fetch_idx_r + 1'b1) & ring_mask;
-  assign fetch_fire = i_ctrl_en && !i_fatal && !req_valid_r && (fetch_idx_r != i_bulk_tail) &&
-      (ent_cnt_r != JOB_CNT_W'(JOBS)) && (log_cnt_r != '0);
-  assign pl_fetch_hit = pl_valid_r[pl_fetch_r] && !pl_fetched_r[pl_fetch_r] &&
-      (pl_index_r[pl_fetch_r] == fetch_idx_r);
-
-  assign o_desc_req_valid = req_valid_r;
-  assign o_desc_req = '{addr: req_addr_r, len: DMA_LEN_W'(DESC_FETCH_BYTES), tag: '0};
-  assign o_desc_rsp_ready = 1'b1;
-
-  assign rsp_take = i_desc_rsp_valid;
-  assign rsp_last = rsp_take && i_desc_rsp.last;
   assign fill_ptr = fill_ptr_r;
-  assign fill_err = i_desc_rsp.err;
-  assign fill_desc = fill_err ? '0 : desc_t'({i_desc_rsp.data[DESC_W-WORDS_LOW-1:0], beat0_r});
 
-  // Checks made on the descriptor alone
   always_comb begin
     fill_error  = ERR_NONE;
     fill_detail = '0;
     if (fill_err) begin
       fill_error  = ERR_READ;
       fill_detail = DETAIL_READ_DESC;
-    end else if ((fill_desc.job_type == JOB_NONE) || (fill_desc.job_type > JOB_LOAD)) begin
+    end else if ((fill_desc.job_type == JOB_NONE) || (fill_desc.job_type > JOB_LOAD) ||
+                 (URGENT && (fill_desc.job_type != JOB_DECODE))) begin
       fill_error  = ERR_JOB_TYPE;
       fill_detail = 8'(fill_desc.job_type);
     end else if (ent_announced_r[fill_ptr] && (fill_desc.job_type != JOB_LOAD)) begin
       fill_error  = ERR_LOAD_DOORBELL;
       fill_detail = DETAIL_LOAD_NOT_LOAD;
-    end else if (ent_announced_r[fill_ptr] &&
-                 (fill_desc.slot != pl_slot_r[ent_load_id_r[fill_ptr]])) begin
+    end else if (ent_announced_r[fill_ptr] && (fill_desc.slot != i_pl_slot[ent_load_id_r[fill_ptr]])) begin
       fill_error  = ERR_LOAD_DOORBELL;
       fill_detail = DETAIL_LOAD_OTHER_SLOT;
     end else if (!ent_announced_r[fill_ptr] && (fill_desc.job_type == JOB_LOAD)) begin
@@ -315,141 +324,32 @@ module irb_host_ring
 
   assign fill_host_err = (fill_error != ERR_NONE);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_idx_r <= '0;
-      head_idx_r  <= '0;
-      req_valid_r <= 1'b0;
-    end else begin
-      if (req_valid_r && i_desc_req_ready) begin
-        req_valid_r <= 1'b0;
-      end
-      if (fetch_fire) begin
-        req_valid_r <= 1'b1;
-        fetch_idx_r <= fetch_next;
-      end
-      if (rsp_last) begin
-        head_idx_r <= (head_idx_r + 1'b1) & ring_mask;
-      end
-      if (i_bulk_cfg) begin
-        fetch_idx_r <= '0;
-        head_idx_r  <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_fire) begin
-      req_addr_r <= i_bulk_base + DMA_ADDR_W'({fetch_idx_r, DESC_SHIFT'(0)});
-    end
-    if (rsp_take && !i_desc_rsp.last) begin
-      beat0_r <= i_desc_rsp.data;
-    end
-  end
-
-  // Doorbell log: one entry per doorbell whose entries are not all fetched
-  logic log_pop;
-  assign log_pop = fetch_fire && (fetch_next == log_end_r[log_rd_r]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      log_wr_r  <= '0;
-      log_rd_r  <= '0;
-      log_cnt_r <= '0;
-    end else if (i_bulk_cfg) begin
-      log_wr_r  <= '0;
-      log_rd_r  <= '0;
-      log_cnt_r <= '0;
-    end else begin
-      if (i_db_valid) begin
-        log_wr_r <= log_wr_r + 1'b1;
-      end
-      if (log_pop) begin
-        log_rd_r <= log_rd_r + 1'b1;
-      end
-      log_cnt_r <= log_cnt_r + LOG_CNT_W'(i_db_valid) - LOG_CNT_W'(log_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_db_valid) begin
-      log_end_r[log_wr_r] <= i_db_end;
-      log_seq_r[log_wr_r] <= i_db_seq;
-    end
-  end
-
-  assign o_bulk_head   = head_idx_r;
-  assign o_db_log_full = (log_cnt_r == LOG_CNT_W'(DB_LOG_DEPTH));
-
-  // ------------------------------------------------------------------
-  // Pending loads
-  // ------------------------------------------------------------------
-
-  logic [LOADS_MAX-1:0] pl_done_set;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pl_valid_r <= '0;
-      pl_fetched_r <= '0;
-      pl_done_r <= '0;
-      pl_wr_r <= '0;
-      pl_rd_r <= '0;
-      pl_fetch_r <= '0;
-      pl_cnt_r <= '0;
-    end else if (i_bulk_cfg) begin
-      // Configuration is refused while busy, so only unfetched loads are dropped here
-      pl_valid_r <= '0;
-      pl_fetched_r <= '0;
-      pl_done_r <= '0;
-      pl_wr_r <= '0;
-      pl_rd_r <= '0;
-      pl_fetch_r <= '0;
-      pl_cnt_r <= '0;
-    end else begin
-      pl_done_r <= pl_done_r | pl_done_set;
-      if (i_db_valid && i_db_load) begin
-        pl_valid_r[pl_wr_r] <= 1'b1;
-        pl_fetched_r[pl_wr_r] <= 1'b0;
-        pl_done_r[pl_wr_r] <= 1'b0;
-        pl_wr_r <= pl_wr_r + 1'b1;
-      end
-      if (fetch_fire && pl_fetch_hit) begin
-        pl_fetched_r[pl_fetch_r] <= 1'b1;
-        pl_fetch_r <= pl_fetch_r + 1'b1;
-      end
-      if (i_load_retired) begin
-        pl_valid_r[pl_rd_r] <= 1'b0;
-        pl_rd_r <= pl_rd_r + 1'b1;
-      end
-      pl_cnt_r <= pl_cnt_r + LOAD_CNT_W'(i_db_valid && i_db_load) - LOAD_CNT_W'(i_load_retired);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_db_valid && i_db_load) begin
-      pl_slot_r[pl_wr_r]  <= i_db_slot;
-      pl_index_r[pl_wr_r] <= i_db_index;
-    end
-  end
-
-  assign o_loads = pl_cnt_r;
-
   // ------------------------------------------------------------------
   // Window state
   // ------------------------------------------------------------------
 
   logic [JOBS-1:0] ent_done;
-  logic [JOBS-1:0] ent_is_dec;
-  logic [JOBS-1:0] ent_blocked;
+  logic [JOBS-1:0] ent_is_stream;
+  logic [JOBS-1:0] ent_deadline;
+  logic [JOBS-1:0] ent_expired;
   logic [JOBS-1:0][JOBS-1:0] ent_older;
   job_idx_t [JOBS-1:0] ent_age;
 
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
       ent_age[i] = job_idx_t'(i) - head_ptr_r;
-      ent_is_dec[i] = (ent_desc_r[i].job_type == JOB_DECODE);
-      ent_done[i] = ent_done_r[i] ||
-          (ent_is_dec[i] && ent_harq_r[i] && (!ent_go_r[i] || (ent_core_r[i] && ent_out_r[i])));
+      ent_done[i] = ent_done_r[i] || ((ent_desc_r[i].job_type == JOB_DECODE) && ent_harq_r[i] &&
+          (!ent_go_r[i] || (ent_core_r[i] && ent_out_r[i])));
+      ent_is_stream[i] = URGENT && ent_desc_r[i].src_stream;
+      o_queued[i] = ent_valid_r[i] && ent_filled_r[i] && !ent_done[i] && ent_is_stream[i] &&
+          !ent_packet_r[i];
+      o_queued_tag[i] = ent_desc_r[i].tag;
+
+      // A stream job whose packet has not reached irb_harq ends at its deadline. The compare is registered,
+      // and the entry is checked again when the result is used.
+      ent_deadline[i] = ent_valid_r[i] && ent_filled_r[i] && ent_is_stream[i] &&
+          (ent_desc_r[i].deadline != '0) && ts_later(i_now, ent_desc_r[i].deadline);
+      ent_expired[i] = ent_expired_r[i] && ent_valid_r[i] && !ent_done[i] && !ent_sent_r[i];
     end
     for (int i = 0; i < JOBS; i++) begin
       for (int j = 0; j < JOBS; j++) begin
@@ -458,21 +358,36 @@ module irb_host_ring
     end
   end
 
-  // Load rules: a load waits for every older job of its bank, a table job for older loads of its bank
+  // Load rules, registered. A load waits for every job of its bank numbered below it in either ring, and a table
+  // job for every pending load of its bank numbered below it. A stale value can only hold an entry one cycle
+  // longer, because new jobs and loads always carry larger numbers than those already waiting.
+  logic [JOBS-1:0] ent_blocked;
+
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
       ent_blocked[i] = 1'b0;
       if (ent_desc_r[i].job_type == JOB_LOAD) begin
         for (int j = 0; j < JOBS; j++) begin
           if (ent_older[i][j] && !ent_done[j] &&
-              (ent_desc_r[j].slot[BANK_BIT] == ent_desc_r[i].slot[BANK_BIT])) begin
+              (!ent_filled_r[j] || (ent_desc_r[j].slot[BANK_BIT] == ent_desc_r[i].slot[BANK_BIT]))) begin
+            ent_blocked[i] = 1'b1;
+          end
+          if (i_other_live[j] && (!i_other_known[j] || (i_other_bank[j] == ent_desc_r[i].slot[BANK_BIT])) &&
+              seq_before(
+                  i_other_seq[j], ent_seq_r[i]
+              )) begin
             ent_blocked[i] = 1'b1;
           end
         end
+        if (i_other_log_valid && seq_before(i_other_log_seq, ent_seq_r[i])) begin
+          ent_blocked[i] = 1'b1;
+        end
       end else begin
         for (int k = 0; k < LOADS_MAX; k++) begin
-          if (ent_mask_r[i][k] && pl_valid_r[k] && !pl_done_r[k] &&
-              (pl_slot_r[k][BANK_BIT] == ent_desc_r[i].slot[BANK_BIT])) begin
+          if (i_pl_valid[k] && !i_pl_done[k] && (i_pl_slot[k][BANK_BIT] == ent_desc_r[i].slot[BANK_BIT]) &&
+              seq_before(
+                  i_pl_seq[k], ent_seq_r[i]
+              )) begin
             ent_blocked[i] = 1'b1;
           end
         end
@@ -480,25 +395,46 @@ module irb_host_ring
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_expired_r <= '0;
+    end else begin
+      ent_expired_r <= ent_deadline;
+    end
+    ent_blocked_r <= ent_blocked;
+  end
+
+  always_comb begin
+    for (int i = 0; i < JOBS; i++) begin
+      o_live[i]  = ent_valid_r[i] && !ent_done[i];
+      o_known[i] = ent_filled_r[i];
+      o_bank[i]  = ent_desc_r[i].slot[BANK_BIT];
+      o_seq[i]   = ent_seq_r[i];
+    end
+  end
+
   // ------------------------------------------------------------------
-  // Dispatch, stage 1: the oldest entry not held
+  // Dispatch, stage 1: the oldest entry, or the oldest not held on the bulk ring
   // ------------------------------------------------------------------
 
   logic disp_fire;
+  logic [JOBS-1:0] ent_pending;
   logic [JOBS-1:0] ent_ready;
   logic cand_found;
   job_idx_t cand_idx;
 
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
-      ent_ready[i] = ent_valid_r[i] && ent_filled_r[i] && !ent_disp_r[i] && !ent_done[i] &&
-          !ent_blocked[i] && !(disp_fire && (cand_idx_r == job_idx_t'(i)));
+      ent_pending[i] = ent_valid_r[i] && !ent_disp_r[i] && !ent_done[i] &&
+          !(disp_fire && (cand_idx_r == job_idx_t'(i)));
+      ent_ready[i] = ent_pending[i] && ent_checked_r[i] && !ent_blocked_r[i] && !ent_expired[i] &&
+          (!ent_is_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
     end
     cand_found = 1'b0;
     cand_idx   = head_ptr_r;
     for (int k = JOBS - 1; k >= 0; k--) begin
-      if (ent_ready[head_ptr_r+job_idx_t'(k)]) begin
-        cand_found = 1'b1;
+      if (URGENT ? ent_pending[head_ptr_r+job_idx_t'(k)] : ent_ready[head_ptr_r+job_idx_t'(k)]) begin
+        cand_found = ent_ready[head_ptr_r+job_idx_t'(k)];
         cand_idx   = head_ptr_r + job_idx_t'(k);
       end
     end
@@ -522,85 +458,58 @@ module irb_host_ring
   // ------------------------------------------------------------------
 
   logic cand_slot_bad;
+  logic cand_live;
   logic disp_slot_err;
   logic disp_load;
   logic disp_enc;
   logic disp_harq;
   logic harq_free;
+  logic [HARQ_PROCS-1:0] lock;
 
   assign cand_slot_bad = (cand_desc_r.job_type != JOB_LOAD) && !i_slot_valid[cand_desc_r.slot];
-  assign harq_free = !harq_busy_r && !go_pend_r && !start_valid_r && !core_go_r &&
-      !(cand_desc_r.harq_en && lock_r[cand_desc_r.harq_proc]);
+  assign cand_live = cand_valid_r && !i_fatal && !ent_expired[cand_idx_r];
+  assign lock = o_lock | i_other_lock;
 
   always_comb begin
     disp_slot_err = 1'b0;
     disp_load = 1'b0;
     disp_enc = 1'b0;
     disp_harq = 1'b0;
-    if (cand_valid_r && !i_fatal) begin
+    if (cand_live) begin
       if (cand_slot_bad) begin
         disp_slot_err = 1'b1;
       end else begin
         unique case (cand_desc_r.job_type)
           JOB_LOAD: disp_load = !load_busy_r;
           JOB_ENCODE: disp_enc = !enc_busy_r;
-          JOB_DECODE: disp_harq = harq_free;
+          JOB_DECODE:
+          disp_harq = harq_free && !i_harq_hold && !(cand_desc_r.harq_en && lock[cand_desc_r.harq_proc]);
           default: ;
         endcase
       end
     end
   end
 
-  assign disp_fire = disp_slot_err || disp_load || disp_enc || disp_harq;
+  assign disp_fire   = disp_slot_err || disp_load || disp_enc || disp_harq;
+  assign o_harq_disp = disp_harq;
 
   // ------------------------------------------------------------------
-  // Engine hand-off
+  // Load and encode engines
   // ------------------------------------------------------------------
 
   logic load_done;
   logic enc_done;
-  logic harq_done;
-  logic harq_go;
-  logic start_load;
-  logic start_take;
-  logic core_stat;
-  logic out_done;
-  logic harq_done_go;
 
   assign load_done = i_load_done_valid;
-  assign enc_done = i_enc_done_valid;
-  assign harq_done = i_harq_done_valid;
-  assign harq_go = i_harq_go_valid;
-  assign core_stat = i_core_stat_valid;
-  assign out_done = i_out_done_valid;
-  assign harq_done_go = ent_go_r[harq_idx_r] || harq_go;
-
-  assign start_load = go_pend_r && !start_valid_r && !out_valid_r &&
-      (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
-  assign start_take = start_valid_r && i_core_start_ready[CTX_BULK];
+  assign enc_done  = i_enc_done_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      load_busy_r <= 1'b0;
+      load_busy_r  <= 1'b0;
       load_valid_r <= 1'b0;
-      enc_busy_r <= 1'b0;
-      enc_valid_r <= 1'b0;
-      harq_busy_r <= 1'b0;
-      harq_valid_r <= 1'b0;
-      harq_lock_en_r <= 1'b0;
-      lock_r <= '0;
-      go_pend_r <= 1'b0;
-      start_valid_r <= 1'b0;
-      core_go_r <= 1'b0;
-      out_valid_r <= 1'b0;
-      core_wr_r <= '0;
-      core_rd_r <= '0;
-      core_cnt_r <= '0;
-      out_wr_r <= '0;
-      out_rd_r <= '0;
-      out_cnt_r <= '0;
+      enc_busy_r   <= 1'b0;
+      enc_valid_r  <= 1'b0;
     end else begin
-      // Loads
       if (load_valid_r && i_load_ready) begin
         load_valid_r <= 1'b0;
       end
@@ -611,7 +520,6 @@ module irb_host_ring
         load_busy_r <= 1'b0;
       end
 
-      // Encodes
       if (enc_valid_r && i_enc_ready) begin
         enc_valid_r <= 1'b0;
       end
@@ -621,69 +529,8 @@ module irb_host_ring
       end else if (enc_done) begin
         enc_busy_r <= 1'b0;
       end
-
-      // Decodes and the HARQ process lock
-      if (harq_valid_r && i_harq_ready) begin
-        harq_valid_r <= 1'b0;
-      end
-      if (disp_harq) begin
-        harq_busy_r <= 1'b1;
-        harq_valid_r <= 1'b1;
-        harq_lock_en_r <= cand_desc_r.harq_en;
-        if (cand_desc_r.harq_en) begin
-          lock_r[cand_desc_r.harq_proc] <= 1'b1;
-        end
-      end else if (harq_done) begin
-        harq_busy_r <= 1'b0;
-        harq_lock_en_r <= 1'b0;
-        if (harq_lock_en_r) begin
-          lock_r[harq_lock_proc_r] <= 1'b0;
-        end
-      end
-
-      // Go from irb_harq becomes the core start, and go follows the accept
-      if (harq_go) begin
-        go_pend_r <= 1'b1;
-      end else if (start_load) begin
-        go_pend_r <= 1'b0;
-      end
-      if (start_load) begin
-        start_valid_r <= 1'b1;
-      end else if (start_take) begin
-        start_valid_r <= 1'b0;
-      end
-      core_go_r <= start_take;
-      if (start_take) begin
-        out_valid_r <= 1'b1;
-      end else if (i_out_ready) begin
-        out_valid_r <= 1'b0;
-      end
-
-      // Decode jobs in the core and in the output writer, in start order
-      if (start_take) begin
-        core_wr_r <= core_wr_r + 1'b1;
-        out_wr_r  <= out_wr_r + 1'b1;
-      end
-      if (core_stat) begin
-        core_rd_r <= core_rd_r + 1'b1;
-      end
-      if (out_done) begin
-        out_rd_r <= out_rd_r + 1'b1;
-      end
-      core_cnt_r <= core_cnt_r + DEC_CNT_W'(start_take) - DEC_CNT_W'(core_stat);
-      out_cnt_r  <= out_cnt_r + DEC_CNT_W'(start_take) - DEC_CNT_W'(out_done);
     end
   end
-
-  // Engine payloads
-  logic [  COL_W:0] start_info;
-  logic [COL_W+3:0] out_bits;
-  logic [COL_W+3:0] out_bytes;
-
-  assign start_info = i_slot_par[ent_desc_r[go_idx_r].slot].k - ent_desc_r[go_idx_r].s[COL_W:0];
-  assign out_bits = (i_slot_par[ent_desc_r[go_idx_r].slot].field == FIELD_GF256) ?
-      {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
-  assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
 
   always_ff @(posedge i_clk) begin
     if (disp_load) begin
@@ -697,35 +544,12 @@ module irb_host_ring
       enc_desc_r <= cand_desc_r;
       enc_par_r  <= i_slot_par[cand_desc_r.slot];
     end
-    if (disp_harq) begin
-      harq_idx_r <= cand_idx_r;
-      harq_desc_r <= cand_desc_r;
-      harq_par_r <= i_slot_par[cand_desc_r.slot];
-      harq_base_r <= i_harq_base[cand_desc_r.harq_proc];
-      harq_lock_proc_r <= cand_desc_r.harq_proc;
-    end
-    if (harq_go) begin
-      go_idx_r <= harq_idx_r;
-    end
-    if (start_load) begin
-      start_idx_r <= go_idx_r;
-      start_desc_r <= ent_desc_r[go_idx_r];
-      start_par_r <= i_slot_par[ent_desc_r[go_idx_r].slot];
-      start_chan_r <= i_slot_chan[ent_desc_r[go_idx_r].slot];
-      start_info_r <= start_info;
-      out_len_r <= DMA_LEN_W'(out_bytes);
-    end
-    if (start_take) begin
-      core_fifo_r[core_wr_r] <= start_idx_r;
-      out_fifo_r[out_wr_r]   <= start_idx_r;
-    end
   end
 
   assign o_load_valid = load_valid_r;
   assign o_load_slot = load_slot_r;
   assign o_load_addr = load_addr_r;
   assign o_load_len = load_len_r;
-  assign o_load_done_ready = 1'b1;
 
   assign o_enc_valid = enc_valid_r;
   assign o_enc_slot = enc_desc_r.slot;
@@ -738,64 +562,101 @@ module irb_host_ring
   assign o_enc_src_addr = enc_desc_r.src_addr;
   assign o_enc_src_len = enc_desc_r.src_len;
   assign o_enc_dst_addr = enc_desc_r.dst_addr;
-  assign o_enc_done_ready = 1'b1;
 
-  assign o_harq_valid = harq_valid_r;
-  assign o_harq_ctx = CTX_BULK;
-  assign o_harq_slot = harq_desc_r.slot;
-  assign o_harq_par = harq_par_r;
-  assign o_harq_s = harq_desc_r.s;
-  assign o_harq_pn = harq_desc_r.pn;
-  assign o_harq_rv = harq_desc_r.rv;
-  assign o_harq_e = harq_desc_r.e;
-  assign o_harq_max_iter = harq_desc_r.max_iter;
-  assign o_harq_src_stream = harq_desc_r.src_stream;
-  assign o_harq_src_addr = harq_desc_r.src_addr;
-  assign o_harq_src_len = harq_desc_r.src_len;
-  assign o_harq_harq_en = harq_desc_r.harq_en;
-  assign o_harq_harq_combine = harq_desc_r.harq_combine;
-  assign o_harq_harq_base = harq_base_r;
-  assign o_harq_done_ready = 1'b1;
+  // ------------------------------------------------------------------
+  // Decode jobs
+  // ------------------------------------------------------------------
 
-  assign o_core_start_valid = start_valid_r;
-  assign o_core_start_ctx = CTX_BULK;
-  assign o_core_start_slot = start_desc_r.slot;
-  assign o_core_start_par = start_par_r;
-  assign o_core_start_max_iter = start_desc_r.max_iter;
-  assign o_core_start_deadline = start_desc_r.deadline;
-  assign o_core_start_info = start_info_r;
-  assign o_core_start_chan_par = start_chan_r;
-  assign o_core_go_valid = core_go_r;
-  assign o_core_go_ctx = CTX_BULK;
-  assign o_core_stat_ready = 1'b1;
+  logic harq_done;
+  logic harq_done_go;
+  job_idx_t harq_idx;
+  logic harq_go;
+  logic core_stat;
+  job_idx_t core_head;
+  logic out_done;
+  job_idx_t out_head;
 
-  assign o_out_valid = out_valid_r;
-  assign o_out_ctx = CTX_BULK;
-  assign o_out_dst_stream = start_desc_r.dst_stream;
-  assign o_out_dst_addr = start_desc_r.dst_addr;
-  assign o_out_len = out_len_r;
-  assign o_out_tag = start_desc_r.tag;
-  assign o_out_done_ready = 1'b1;
+  irb_host_dec u_dec (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_disp               (disp_harq),
+      .i_disp_idx           (cand_idx_r),
+      .i_disp_desc          (cand_desc_r),
+      .i_harq_base          (i_harq_base),
+      .i_slot_par           (i_slot_par),
+      .i_slot_chan          (i_slot_chan),
+      .o_free               (harq_free),
+      .o_claim              (o_harq_claim),
+      .o_lock               (o_lock),
+      .o_ctx_busy           (o_ctx_busy),
+      .o_harq_done          (harq_done),
+      .o_harq_done_go       (harq_done_go),
+      .o_harq_idx           (harq_idx),
+      .o_go                 (harq_go),
+      .o_core_stat          (core_stat),
+      .o_core_idx           (core_head),
+      .o_out_done           (out_done),
+      .o_out_idx            (out_head),
+      .o_harq_valid         (o_harq_valid),
+      .i_harq_ready         (i_harq_ready),
+      .o_harq_slot          (o_harq_slot),
+      .o_harq_par           (o_harq_par),
+      .o_harq_s             (o_harq_s),
+      .o_harq_pn            (o_harq_pn),
+      .o_harq_rv            (o_harq_rv),
+      .o_harq_e             (o_harq_e),
+      .o_harq_max_iter      (o_harq_max_iter),
+      .o_harq_src_stream    (o_harq_src_stream),
+      .o_harq_src_addr      (o_harq_src_addr),
+      .o_harq_src_len       (o_harq_src_len),
+      .o_harq_harq_en       (o_harq_harq_en),
+      .o_harq_harq_combine  (o_harq_harq_combine),
+      .o_harq_harq_base     (o_harq_harq_base),
+      .i_harq_go_valid      (i_harq_go_valid),
+      .i_harq_done_valid    (i_harq_done_valid),
+      .o_core_start_valid   (o_core_start_valid),
+      .i_core_start_ready   (i_core_start_ready),
+      .o_core_start_slot    (o_core_start_slot),
+      .o_core_start_par     (o_core_start_par),
+      .o_core_start_max_iter(o_core_start_max_iter),
+      .o_core_start_deadline(o_core_start_deadline),
+      .o_core_start_info    (o_core_start_info),
+      .o_core_start_chan_par(o_core_start_chan_par),
+      .o_core_go_valid      (o_core_go_valid),
+      .i_core_stat_valid    (i_core_stat_valid),
+      .o_out_valid          (o_out_valid),
+      .i_out_ready          (i_out_ready),
+      .o_out_dst_stream     (o_out_dst_stream),
+      .o_out_dst_addr       (o_out_dst_addr),
+      .o_out_len            (o_out_len),
+      .o_out_tag            (o_out_tag),
+      .i_out_done_valid     (i_out_done_valid)
+  );
+
+  // ------------------------------------------------------------------
+  // Stream queue
+  // ------------------------------------------------------------------
+
+  assign o_head_ptr = head_ptr_r;
+  assign o_match_allow = (|o_queued) && (all_fetched || queue_full || (ent_cnt_r == JOB_CNT_W'(JOBS)));
+  assign o_owner_fwd = ent_sent_r[i_owner_idx];
+  assign o_owner_dead = ent_done[i_owner_idx] && !ent_sent_r[i_owner_idx];
 
   // ------------------------------------------------------------------
   // Window updates
   // ------------------------------------------------------------------
 
-  job_idx_t core_head;
-  job_idx_t out_head;
-  logic head_pop;
+  logic [JOBS-1:0] ent_missing;
 
-  assign core_head = core_fifo_r[core_rd_r];
-  assign out_head  = out_fifo_r[out_rd_r];
-  assign head_pop  = i_head_pop;
+  assign ent_missing = i_missing | ent_expired;
 
   always_comb begin
-    pl_done_set = '0;
+    o_pl_done_set = '0;
     if (load_done) begin
-      pl_done_set[ent_load_id_r[load_idx_r]] = 1'b1;
+      o_pl_done_set[ent_load_id_r[load_idx_r]] = 1'b1;
     end
     if (rsp_last && ent_announced_r[fill_ptr] && fill_host_err) begin
-      pl_done_set[ent_load_id_r[fill_ptr]] = 1'b1;
+      o_pl_done_set[ent_load_id_r[fill_ptr]] = 1'b1;
     end
   end
 
@@ -803,31 +664,37 @@ module irb_host_ring
     if (!i_rst_n) begin
       ent_valid_r <= '0;
       ent_filled_r <= '0;
+      ent_checked_r <= '0;
       ent_disp_r <= '0;
       ent_done_r <= '0;
+      ent_sent_r <= '0;
+      ent_packet_r <= '0;
       ent_harq_r <= '0;
       ent_go_r <= '0;
       ent_core_r <= '0;
       ent_out_r <= '0;
       ent_announced_r <= '0;
-      ent_mask_r <= '0;
       alloc_ptr_r <= '0;
       fill_ptr_r <= '0;
       head_ptr_r <= '0;
       ent_cnt_r <= '0;
     end else begin
+      ent_checked_r <= ent_valid_r & ent_filled_r;
+
       // Allocate at the request
       if (fetch_fire) begin
         ent_valid_r[alloc_ptr_r] <= 1'b1;
         ent_filled_r[alloc_ptr_r] <= 1'b0;
+        ent_checked_r[alloc_ptr_r] <= 1'b0;
         ent_disp_r[alloc_ptr_r] <= 1'b0;
         ent_done_r[alloc_ptr_r] <= 1'b0;
+        ent_sent_r[alloc_ptr_r] <= 1'b0;
+        ent_packet_r[alloc_ptr_r] <= 1'b0;
         ent_harq_r[alloc_ptr_r] <= 1'b0;
         ent_go_r[alloc_ptr_r] <= 1'b0;
         ent_core_r[alloc_ptr_r] <= 1'b0;
         ent_out_r[alloc_ptr_r] <= 1'b0;
-        ent_announced_r[alloc_ptr_r] <= pl_fetch_hit;
-        ent_mask_r[alloc_ptr_r] <= pl_valid_r & pl_fetched_r & ~pl_done_r;
+        ent_announced_r[alloc_ptr_r] <= !URGENT && i_pl_fetch_hit;
         alloc_ptr_r <= alloc_ptr_r + 1'b1;
       end
 
@@ -841,6 +708,9 @@ module irb_host_ring
       if (disp_fire) begin
         ent_disp_r[cand_idx_r] <= 1'b1;
       end
+      if (disp_harq) begin
+        ent_sent_r[cand_idx_r] <= 1'b1;
+      end
       if (disp_slot_err) begin
         ent_done_r[cand_idx_r] <= 1'b1;
       end
@@ -851,10 +721,10 @@ module irb_host_ring
         ent_done_r[enc_idx_r] <= 1'b1;
       end
       if (harq_done) begin
-        ent_harq_r[harq_idx_r] <= 1'b1;
+        ent_harq_r[harq_idx] <= 1'b1;
       end
       if (harq_go) begin
-        ent_go_r[harq_idx_r] <= 1'b1;
+        ent_go_r[harq_idx] <= 1'b1;
       end
       if (core_stat) begin
         ent_core_r[core_head] <= 1'b1;
@@ -863,27 +733,30 @@ module irb_host_ring
         ent_out_r[out_head] <= 1'b1;
       end
 
-      // A retired load no longer holds anyone
-      if (i_load_retired) begin
-        for (int i = 0; i < JOBS; i++) begin
-          ent_mask_r[i][pl_rd_r] <= 1'b0;
+      // Stream jobs leave the queue at their packet or end without one
+      if (i_match) begin
+        ent_packet_r[i_match_idx] <= 1'b1;
+      end
+      for (int i = 0; i < JOBS; i++) begin
+        if (ent_missing[i]) begin
+          ent_done_r[i] <= 1'b1;
         end
       end
 
-      if (head_pop) begin
+      if (i_head_pop) begin
         ent_valid_r[head_ptr_r] <= 1'b0;
         head_ptr_r <= head_ptr_r + 1'b1;
       end
-      ent_cnt_r <= ent_cnt_r + JOB_CNT_W'(fetch_fire) - JOB_CNT_W'(head_pop);
+      ent_cnt_r <= ent_cnt_r + JOB_CNT_W'(fetch_fire) - JOB_CNT_W'(i_head_pop);
     end
   end
 
   // Window payload and results
   always_ff @(posedge i_clk) begin
     if (fetch_fire) begin
-      ent_load_id_r[alloc_ptr_r] <= pl_fetch_r;
-      ent_index_r[alloc_ptr_r] <= fetch_idx_r;
-      ent_seq_r[alloc_ptr_r] <= log_seq_r[log_rd_r];
+      ent_load_id_r[alloc_ptr_r] <= i_pl_fetch_id;
+      ent_index_r[alloc_ptr_r] <= fetch_idx;
+      ent_seq_r[alloc_ptr_r] <= fetch_seq;
       ent_res_r[alloc_ptr_r].error <= ERR_NONE;
       ent_res_r[alloc_ptr_r].detail <= '0;
       ent_out_err_r[alloc_ptr_r] <= 1'b0;
@@ -897,6 +770,16 @@ module irb_host_ring
         ent_res_r[fill_ptr].start_ts <= i_now;
         ent_res_r[fill_ptr].stop_ts <= i_now;
         ent_res_r[fill_ptr].end_ts <= i_now;
+      end
+    end
+
+    for (int i = 0; i < JOBS; i++) begin
+      if (ent_missing[i]) begin
+        ent_res_r[i].error <= ERR_MISSING_PACKET;
+        ent_res_r[i].detail <= i_missing[i] ? DETAIL_MISSING_LATER : DETAIL_MISSING_DEADLINE;
+        ent_res_r[i].start_ts <= i_now;
+        ent_res_r[i].stop_ts <= i_now;
+        ent_res_r[i].end_ts <= i_now;
       end
     end
 
@@ -925,12 +808,12 @@ module irb_host_ring
     end
 
     if (harq_done) begin
-      ent_res_r[harq_idx_r].error  <= i_harq_done_error;
-      ent_res_r[harq_idx_r].detail <= i_harq_done_detail;
+      ent_res_r[harq_idx].error  <= i_harq_done_error;
+      ent_res_r[harq_idx].detail <= i_harq_done_detail;
       if (!harq_done_go) begin
-        ent_res_r[harq_idx_r].start_ts <= i_now;
-        ent_res_r[harq_idx_r].stop_ts  <= i_now;
-        ent_res_r[harq_idx_r].end_ts   <= i_now;
+        ent_res_r[harq_idx].start_ts <= i_now;
+        ent_res_r[harq_idx].stop_ts  <= i_now;
+        ent_res_r[harq_idx].end_ts   <= i_now;
       end
     end
 
@@ -956,45 +839,24 @@ module irb_host_ring
           desc: ent_desc_r[head_ptr_r],
           index: ent_index_r[head_ptr_r],
           seq: ent_seq_r[head_ptr_r],
-          urgent: 1'b0,
+          urgent: URGENT,
           announced: ent_announced_r[head_ptr_r],
           out_err: ent_out_err_r[head_ptr_r],
           result: ent_res_r[head_ptr_r]
       };
 
-  assign o_busy = (ent_cnt_r != '0) || req_valid_r;
-
-  // Descriptor requests are whole beats with tag 0
-  logic unused;
-  assign unused = ^{i_desc_rsp.bytes, i_desc_rsp.tag};
+  assign o_busy = (ent_cnt_r != '0) || fetch_busy;
 
 `ifndef SYNTHESIS
-  a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_req_valid && !i_desc_req_ready |=> o_desc_req_valid && $stable(
-      o_desc_req
-  ));
-
   a_fill_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_take |-> ent_valid_r[fill_ptr] && !ent_filled_r[fill_ptr]);
-
-  a_log_covers_posted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fetch_idx_r != i_bulk_tail) |-> (log_cnt_r != '0));
-
-  a_log_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_db_valid |-> !o_db_log_full);
-
-  a_loads_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_db_valid && i_db_load |-> (pl_cnt_r != LOAD_CNT_W'(LOADS_MAX)));
+      rsp_last |-> ent_valid_r[fill_ptr] && !ent_filled_r[fill_ptr]);
 
   a_cfg_only_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bulk_cfg |-> !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg |-> !o_busy);
 
   a_pop_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pop |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid);
 
   a_load_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1008,45 +870,33 @@ module irb_host_ring
       o_enc_src_addr
   ));
 
-  a_harq_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_harq_valid && !i_harq_ready |=> o_harq_valid && $stable(
-      o_harq_src_addr
-  ));
-
-  a_start_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_core_start_valid && !i_core_start_ready[CTX_BULK] |=> o_core_start_valid);
-
-  a_out_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_out_valid && !i_out_ready |=> o_out_valid && $stable(
-      o_out_dst_addr
-  ));
-
   a_done_when_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (load_done |-> load_busy_r) and (enc_done |-> enc_busy_r) and (harq_done |-> harq_busy_r));
+      (load_done |-> load_busy_r) and (enc_done |-> enc_busy_r));
 
   a_load_done_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_done |-> (i_load_done_slot == load_slot_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_done |-> (i_load_done_slot == load_slot_r));
 
-  a_bulk_context_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (harq_go |-> i_harq_go_ctx == CTX_BULK) and (harq_done |-> i_harq_done_ctx == CTX_BULK) and
-      (core_stat |-> i_core_stat_ctx == CTX_BULK) and (out_done |-> i_out_done_ctx == CTX_BULK));
+  a_harq_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_harq |-> !i_harq_hold);
 
-  a_go_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) harq_go |-> !go_pend_r && harq_busy_r);
+  a_match_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_match |-> o_queued[i_match_idx]);
 
-  a_stat_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (core_stat |-> core_cnt_r != '0) and (out_done |-> out_cnt_r != '0));
+  a_missing_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_missing & ~o_queued) == '0);
 
-  a_lock_free_at_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      disp_harq && cand_desc_r.harq_en |-> !lock_r[cand_desc_r.harq_proc]);
+  if (URGENT) begin : g_urgent_checks
+    a_decode_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !disp_load && !disp_enc);
+
+    a_queue_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(o_queued) <= STREAM_QUEUE);
+
+    a_stream_owner_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        disp_fire && cand_desc_r.src_stream |-> i_owner_valid && (i_owner_idx == cand_idx_r));
+  end
 `endif
 
 endmodule

@@ -31,7 +31,11 @@ rtl/irb_ram_ff.sv
 rtl/irb_dma_pkg.sv
 rtl/irb_host_pkg.sv
 rtl/irb_host_regs.sv
+rtl/irb_host_fetch.sv
+rtl/irb_host_loads.sv
+rtl/irb_host_dec.sv
 rtl/irb_host_ring.sv
+rtl/irb_host_stream.sv
 rtl/irb_host_retire.sv
 rtl/irb_host_irq.sv
 rtl/irb_host.sv

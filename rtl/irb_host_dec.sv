@@ -1,0 +1,315 @@
+// Decode jobs of one ring from dispatch to the end of their output
+//
+// A dispatched decode job goes to irb_harq on the ring's context and takes the HARQ lock of its process. When
+// irb_harq reports the samples in, we start irb_core on the same context and queue the job for the output writer.
+// Two small FIFOs keep the window index of every job in the core and in the output writer, because both report
+// their results in start order.
+module irb_host_dec
+  import irb_pkg::*;
+  import irb_dma_pkg::*;
+  import irb_host_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatch from the job window
+    input logic                                      i_disp,
+    input job_idx_t                                  i_disp_idx,
+    input desc_t                                     i_disp_desc,
+    input logic      [HARQ_PROCS-1:0][         31:0] i_harq_base,
+    input code_par_t [     SLOTS-1:0]                i_slot_par,
+    input chan_par_t [     SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+
+    output logic                  o_free,
+    output logic                  o_claim,
+    output logic [HARQ_PROCS-1:0] o_lock,
+    output logic                  o_ctx_busy,
+
+    // Events for the window, with the index they belong to
+    output logic     o_harq_done,
+    output logic     o_harq_done_go,
+    output job_idx_t o_harq_idx,
+    output logic     o_go,
+    output logic     o_core_stat,
+    output job_idx_t o_core_idx,
+    output logic     o_out_done,
+    output job_idx_t o_out_idx,
+
+    // irb_harq
+    output logic             o_harq_valid,
+    input  logic             i_harq_ready,
+    output slot_t            o_harq_slot,
+    output code_par_t        o_harq_par,
+    output logic      [15:0] o_harq_s,
+    output logic      [15:0] o_harq_pn,
+    output logic      [ 1:0] o_harq_rv,
+    output logic      [15:0] o_harq_e,
+    output iter_t            o_harq_max_iter,
+    output logic             o_harq_src_stream,
+    output logic      [31:0] o_harq_src_addr,
+    output logic      [31:0] o_harq_src_len,
+    output logic             o_harq_harq_en,
+    output logic             o_harq_harq_combine,
+    output logic      [31:0] o_harq_harq_base,
+    input  logic             i_harq_go_valid,
+    input  logic             i_harq_done_valid,
+
+    // irb_core
+    output logic                      o_core_start_valid,
+    input  logic                      i_core_start_ready,
+    output slot_t                     o_core_start_slot,
+    output code_par_t                 o_core_start_par,
+    output iter_t                     o_core_start_max_iter,
+    output ts_t                       o_core_start_deadline,
+    output logic      [      COL_W:0] o_core_start_info,
+    output chan_par_t [CHAN_PARS-1:0] o_core_start_chan_par,
+    output logic                      o_core_go_valid,
+    input  logic                      i_core_stat_valid,
+
+    // Output writer
+    output logic            o_out_valid,
+    input  logic            i_out_ready,
+    output logic            o_out_dst_stream,
+    output logic     [31:0] o_out_dst_addr,
+    output dma_len_t        o_out_len,
+    output logic     [ 7:0] o_out_tag,
+    input  logic            i_out_done_valid
+);
+
+  localparam int unsigned DEC_CNT_W = DEC_FIFO_W + 1;
+
+  logic harq_busy_r;
+  logic harq_valid_r;
+  job_idx_t harq_idx_r;
+  logic harq_lock_en_r;
+  proc_t harq_lock_proc_r;
+  logic [HARQ_PROCS-1:0] lock_r;
+  logic go_seen_r;
+
+  logic go_pend_r;
+  job_idx_t go_idx_r;
+  logic start_valid_r;
+  job_idx_t start_idx_r;
+  logic core_go_r;
+  logic out_valid_r;
+  job_idx_t [DEC_FIFO_DEPTH-1:0] core_fifo_r;
+  logic [DEC_FIFO_W-1:0] core_wr_r;
+  logic [DEC_FIFO_W-1:0] core_rd_r;
+  logic [DEC_CNT_W-1:0] core_cnt_r;
+  job_idx_t [DEC_FIFO_DEPTH-1:0] out_fifo_r;
+  logic [DEC_FIFO_W-1:0] out_wr_r;
+  logic [DEC_FIFO_W-1:0] out_rd_r;
+  logic [DEC_CNT_W-1:0] out_cnt_r;
+
+  // Each job register keeps the whole descriptor, and its engine takes only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t harq_desc_r;
+  desc_t start_desc_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  code_par_t harq_par_r;
+  logic [31:0] harq_base_r;
+  code_par_t start_par_r;
+  chan_par_t [CHAN_PARS-1:0] start_chan_r;
+  logic [COL_W:0] start_info_r;
+  dma_len_t out_len_r;
+
+  logic start_load;
+  logic start_take;
+
+  assign start_load = go_pend_r && !start_valid_r && !out_valid_r &&
+      (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
+  assign start_take = start_valid_r && i_core_start_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      harq_busy_r <= 1'b0;
+      harq_valid_r <= 1'b0;
+      harq_lock_en_r <= 1'b0;
+      lock_r <= '0;
+      go_seen_r <= 1'b0;
+      go_pend_r <= 1'b0;
+      start_valid_r <= 1'b0;
+      core_go_r <= 1'b0;
+      out_valid_r <= 1'b0;
+      core_wr_r <= '0;
+      core_rd_r <= '0;
+      core_cnt_r <= '0;
+      out_wr_r <= '0;
+      out_rd_r <= '0;
+      out_cnt_r <= '0;
+    end else begin
+      // Sample side and the HARQ process lock
+      if (harq_valid_r && i_harq_ready) begin
+        harq_valid_r <= 1'b0;
+      end
+      if (i_disp) begin
+        harq_busy_r <= 1'b1;
+        harq_valid_r <= 1'b1;
+        harq_lock_en_r <= i_disp_desc.harq_en;
+        go_seen_r <= 1'b0;
+        if (i_disp_desc.harq_en) begin
+          lock_r[i_disp_desc.harq_proc] <= 1'b1;
+        end
+      end else if (i_harq_done_valid) begin
+        harq_busy_r <= 1'b0;
+        harq_lock_en_r <= 1'b0;
+        if (harq_lock_en_r) begin
+          lock_r[harq_lock_proc_r] <= 1'b0;
+        end
+      end
+      if (i_harq_go_valid) begin
+        go_seen_r <= 1'b1;
+      end
+
+      // Go from irb_harq becomes the core start, and go follows the accept
+      if (i_harq_go_valid) begin
+        go_pend_r <= 1'b1;
+      end else if (start_load) begin
+        go_pend_r <= 1'b0;
+      end
+      if (start_load) begin
+        start_valid_r <= 1'b1;
+      end else if (start_take) begin
+        start_valid_r <= 1'b0;
+      end
+      core_go_r <= start_take;
+      if (start_take) begin
+        out_valid_r <= 1'b1;
+      end else if (i_out_ready) begin
+        out_valid_r <= 1'b0;
+      end
+
+      // Jobs in the core and in the output writer, in start order
+      if (start_take) begin
+        core_wr_r <= core_wr_r + 1'b1;
+        out_wr_r  <= out_wr_r + 1'b1;
+      end
+      if (i_core_stat_valid) begin
+        core_rd_r <= core_rd_r + 1'b1;
+      end
+      if (i_out_done_valid) begin
+        out_rd_r <= out_rd_r + 1'b1;
+      end
+      core_cnt_r <= core_cnt_r + DEC_CNT_W'(start_take) - DEC_CNT_W'(i_core_stat_valid);
+      out_cnt_r  <= out_cnt_r + DEC_CNT_W'(start_take) - DEC_CNT_W'(i_out_done_valid);
+    end
+  end
+
+  // Payloads
+  logic [  COL_W:0] start_info;
+  logic [COL_W+3:0] out_bits;
+  logic [COL_W+3:0] out_bytes;
+
+  assign start_info = i_slot_par[harq_desc_r.slot].k - harq_desc_r.s[COL_W:0];
+  assign out_bits = (i_slot_par[harq_desc_r.slot].field == FIELD_GF256) ?
+      {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
+  assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
+
+  always_ff @(posedge i_clk) begin
+    if (i_disp) begin
+      harq_idx_r <= i_disp_idx;
+      harq_desc_r <= i_disp_desc;
+      harq_par_r <= i_slot_par[i_disp_desc.slot];
+      harq_base_r <= i_harq_base[i_disp_desc.harq_proc];
+      harq_lock_proc_r <= i_disp_desc.harq_proc;
+    end
+    if (i_harq_go_valid) begin
+      go_idx_r <= harq_idx_r;
+    end
+    if (start_load) begin
+      start_idx_r <= go_idx_r;
+      start_desc_r <= harq_desc_r;
+      start_par_r <= i_slot_par[harq_desc_r.slot];
+      start_chan_r <= i_slot_chan[harq_desc_r.slot];
+      start_info_r <= start_info;
+      out_len_r <= DMA_LEN_W'(out_bytes);
+    end
+    if (start_take) begin
+      core_fifo_r[core_wr_r] <= start_idx_r;
+      out_fifo_r[out_wr_r]   <= start_idx_r;
+    end
+  end
+
+  assign o_free = !harq_busy_r && !go_pend_r && !start_valid_r && !core_go_r;
+  assign o_claim = harq_busy_r;
+  assign o_lock = lock_r;
+  assign o_ctx_busy = (core_cnt_r != '0) || start_valid_r || core_go_r;
+
+  assign o_harq_done = i_harq_done_valid;
+  assign o_harq_done_go = go_seen_r || i_harq_go_valid;
+  assign o_harq_idx = harq_idx_r;
+  assign o_go = i_harq_go_valid;
+  assign o_core_stat = i_core_stat_valid;
+  assign o_core_idx = core_fifo_r[core_rd_r];
+  assign o_out_done = i_out_done_valid;
+  assign o_out_idx = out_fifo_r[out_rd_r];
+
+  assign o_harq_valid = harq_valid_r;
+  assign o_harq_slot = harq_desc_r.slot;
+  assign o_harq_par = harq_par_r;
+  assign o_harq_s = harq_desc_r.s;
+  assign o_harq_pn = harq_desc_r.pn;
+  assign o_harq_rv = harq_desc_r.rv;
+  assign o_harq_e = harq_desc_r.e;
+  assign o_harq_max_iter = harq_desc_r.max_iter;
+  assign o_harq_src_stream = harq_desc_r.src_stream;
+  assign o_harq_src_addr = harq_desc_r.src_addr;
+  assign o_harq_src_len = harq_desc_r.src_len;
+  assign o_harq_harq_en = harq_desc_r.harq_en;
+  assign o_harq_harq_combine = harq_desc_r.harq_combine;
+  assign o_harq_harq_base = harq_base_r;
+
+  assign o_core_start_valid = start_valid_r;
+  assign o_core_start_slot = start_desc_r.slot;
+  assign o_core_start_par = start_par_r;
+  assign o_core_start_max_iter = start_desc_r.max_iter;
+  assign o_core_start_deadline = start_desc_r.deadline;
+  assign o_core_start_info = start_info_r;
+  assign o_core_start_chan_par = start_chan_r;
+  assign o_core_go_valid = core_go_r;
+
+  assign o_out_valid = out_valid_r;
+  assign o_out_dst_stream = start_desc_r.dst_stream;
+  assign o_out_dst_addr = start_desc_r.dst_addr;
+  assign o_out_len = out_len_r;
+  assign o_out_tag = start_desc_r.tag;
+
+`ifndef SYNTHESIS
+  a_harq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_harq_valid && !i_harq_ready |=> o_harq_valid && $stable(
+      o_harq_src_addr
+  ));
+
+  a_start_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_core_start_valid && !i_core_start_ready |=> o_core_start_valid && $stable(
+      o_core_start_deadline
+  ));
+
+  a_out_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid && !i_out_ready |=> o_out_valid && $stable(
+      o_out_dst_addr
+  ));
+
+  a_disp_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp |-> o_free);
+
+  a_lock_free_at_dispatch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_disp && i_disp_desc.harq_en |-> !lock_r[i_disp_desc.harq_proc]);
+
+  a_done_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_harq_done_valid || i_harq_go_valid) |-> harq_busy_r);
+
+  a_go_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_harq_go_valid |-> !go_pend_r && !go_seen_r);
+
+  a_fifo_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_core_stat_valid |-> core_cnt_r != '0) and (i_out_done_valid |-> out_cnt_r != '0));
+`endif
+
+endmodule
