@@ -11,9 +11,8 @@ module irb_enc
   import irb_host_pkg::ERR_FIELD;
   import irb_host_pkg::ERR_LENGTH;
   import irb_dma_pkg::*;
-#(
-    localparam int unsigned POS_W = COL_W + 1
-) (
+  import irb_rm_pkg::*;
+(
     input logic i_clk,
     input logic i_rst_n,
     input ts_t  i_now,
@@ -91,7 +90,6 @@ module irb_enc
   localparam logic [7:0] DETAIL_READ_INFO = 8'd5;
   localparam logic [7:0] DETAIL_WRITE_OUT = 8'd1;
 
-  typedef logic [POS_W-1:0] pos_t;
   typedef logic [ROW_W:0] rows_t;
 
   typedef enum logic [3:0] {
@@ -140,9 +138,9 @@ module irb_enc
   ts_t end_ts_r;
 
   // Checks
+  rm_fault_t rm_fault;
   logic [15:0] info_sent;
   logic [18:0] info_bits;
-  logic [18:0] info_bytes_short;
   logic [31:0] info_bytes;
 
   // Read side
@@ -178,13 +176,8 @@ module irb_enc
   col_t cw_rd_addr;
   sym_t cw_rd_data;
 
-  // Syndrome pipeline
-  rows_t row_req_idx_r;
-  logic synd_valid;
-  row_idx_t synd_row;
-  sym_t coef_a;
-  sym_t coef_b;
-  rows_t synd_done_r;
+  // Syndromes
+  logic synd_done;
 
   // a and b per natural row
   sym_t ab_rd_a;
@@ -249,21 +242,16 @@ module irb_enc
   assign info_sent = 16'(k_r) - s_r;
   assign info_bits = (field_r == FIELD_GF256) ? {info_sent, 3'b000} :
       19'({info_sent, 2'b00}) + 19'({info_sent, 1'b0});
-  assign info_bytes_short = (info_bits + 19'd7) >> 3;
-  assign info_bytes = 32'(info_bytes_short);
+  assign info_bytes = (32'(info_bits) + 32'd7) >> 3;
+
+  assign rm_fault = rm_check(k_r, m_r, s_r, pn_r, e_r);
 
   always_comb begin
     error_nxt  = ERR_NONE;
     detail_nxt = '0;
-    if (s_r >= 16'(k_r)) begin
-      error_nxt  = ERR_FIELD;
-      detail_nxt = 8'd1;
-    end else if (pn_r >= 16'(m_r)) begin
-      error_nxt  = ERR_FIELD;
-      detail_nxt = 8'd2;
-    end else if (e_r == '0) begin
-      error_nxt  = ERR_FIELD;
-      detail_nxt = 8'd3;
+    if (rm_fault.error != ERR_NONE) begin
+      error_nxt  = rm_fault.error;
+      detail_nxt = rm_fault.detail;
     end else if (dst_stream_r) begin
       error_nxt  = ERR_FIELD;
       detail_nxt = 8'd7;
@@ -388,51 +376,33 @@ module irb_enc
       .o_rd_data(cw_rd_data)
   );
 
-  // Row records, in host order
-  assign o_row_req  = i_rst_n && state_r == ENC_SYND && row_req_idx_r != m_r;
-  assign o_row_slot = slot_r;
-  assign o_row_pos  = row_idx_t'(row_req_idx_r);
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) row_req_idx_r <= '0;
-    else if (o_row_req && i_row_ack) row_req_idx_r <= row_req_idx_r + 1'b1;
-  end
-
-  irb_enc_synd u_synd (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_field    (field_r),
-      .i_k        (k_r),
-      .i_info     (info_r),
-      .i_wr_en    (unpack_write),
-      .i_wr_bank  (map_head.bank),
-      .i_wr_addr  (map_head.addr),
-      .i_wr_sym   (unpack_sym),
-      .i_row_valid(i_row_rvalid && state_r == ENC_SYND),
-      .i_row      (i_row_row),
-      .i_cols     (i_row_cols),
-      .o_valid    (synd_valid),
-      .o_row      (synd_row),
-      .o_a        (coef_a),
-      .o_b        (coef_b)
+  // Syndromes
+  irb_enc_parity u_parity (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_field     (field_r),
+      .i_clear     (state_r == ENC_CHECK),
+      .i_slot      (slot_r),
+      .i_k         (k_r),
+      .i_info      (info_r),
+      .i_m         (m_r),
+      .i_synd_run  (state_r == ENC_SYND),
+      .i_wr_en     (unpack_write),
+      .i_wr_bank   (map_head.bank),
+      .i_wr_addr   (map_head.addr),
+      .i_wr_sym    (unpack_sym),
+      .o_row_req   (o_row_req),
+      .i_row_ack   (i_row_ack),
+      .o_row_slot  (o_row_slot),
+      .o_row_pos   (o_row_pos),
+      .i_row_rvalid(i_row_rvalid),
+      .i_row_row   (i_row_row),
+      .i_row_cols  (i_row_cols),
+      .o_done      (synd_done),
+      .i_rd_row    (row_idx_t'(walk_idx_r)),
+      .o_rd_a      (ab_rd_a),
+      .o_rd_b      (ab_rd_b)
   );
-
-  irb_ram_ff #(
-      .DEPTH(M_MAX),
-      .WIDTH(2 * SYM_W)
-  ) u_coef (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_rst_n && synd_valid),
-      .i_wr_addr(synd_row),
-      .i_wr_data({coef_a, coef_b}),
-      .i_rd_addr(row_idx_t'(walk_idx_r)),
-      .o_rd_data({ab_rd_a, ab_rd_b})
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) synd_done_r <= '0;
-    else if (synd_valid) synd_done_r <= synd_done_r + 1'b1;
-  end
 
   // Staircase walk in natural row order
   always_ff @(posedge i_clk) begin
@@ -581,7 +551,37 @@ module irb_enc
     end
   end
 
+  // Timestamps
+  always_ff @(posedge i_clk) begin
+    if (state_r == ENC_CHECK) begin
+      start_ts_r <= i_now;
+      stop_ts_r  <= i_now;
+      end_ts_r   <= i_now;
+    end
+    if (o_rd_req_valid && i_rd_req_ready) start_ts_r <= i_now;
+    if (state_r == ENC_UNPACK && state_nxt == ENC_RESULT) begin
+      stop_ts_r <= i_now;
+      end_ts_r  <= i_now;
+    end
+    if (out_pop) stop_ts_r <= i_now;
+    if (state_r == ENC_WAIT_DONE && i_wr_done) end_ts_r <= i_now;
+  end
+
+  // Result out
+  assign o_done_valid = i_rst_n && state_r == ENC_RESULT;
+  assign o_done_error = error_r;
+  assign o_done_detail = detail_r;
+  assign o_done_start_ts = start_ts_r;
+  assign o_done_stop_ts = stop_ts_r;
+  assign o_done_end_ts = end_ts_r;
+  assign o_busy = state_r != ENC_IDLE;
+
   // Job sequence
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) state_r <= ENC_IDLE;
+    else state_r <= state_nxt;
+  end
+
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
@@ -592,7 +592,7 @@ module irb_enc
           state_nxt = rd_err_r ? ENC_RESULT : ENC_SYND;
         end
       end
-      ENC_SYND: if (synd_done_r == m_r) state_nxt = ENC_STAIR;
+      ENC_SYND: if (synd_done) state_nxt = ENC_STAIR;
       ENC_STAIR: if (stair_done_r == m_r) state_nxt = ENC_RATE;
       ENC_RATE: if (sent_r == e_r && !sym_valid_r) state_nxt = ENC_FLUSH;
       ENC_FLUSH: if (fill_r == '0 && out_empty && !wr_req_pending_r) state_nxt = ENC_WAIT_DONE;
@@ -602,12 +602,7 @@ module irb_enc
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) state_r <= ENC_IDLE;
-    else state_r <= state_nxt;
-  end
-
-  // Result and timestamps
+  // Result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_r  <= ERR_NONE;
@@ -625,29 +620,6 @@ module irb_enc
       end
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) begin
-      start_ts_r <= i_now;
-      stop_ts_r  <= i_now;
-      end_ts_r   <= i_now;
-    end
-    if (o_rd_req_valid && i_rd_req_ready) start_ts_r <= i_now;
-    if (state_r == ENC_UNPACK && state_nxt == ENC_RESULT) begin
-      stop_ts_r <= i_now;
-      end_ts_r  <= i_now;
-    end
-    if (out_pop) stop_ts_r <= i_now;
-    if (state_r == ENC_WAIT_DONE && i_wr_done) end_ts_r <= i_now;
-  end
-
-  assign o_done_valid = i_rst_n && state_r == ENC_RESULT;
-  assign o_done_error = error_r;
-  assign o_done_detail = detail_r;
-  assign o_done_start_ts = start_ts_r;
-  assign o_done_stop_ts = stop_ts_r;
-  assign o_done_end_ts = end_ts_r;
-  assign o_busy = state_r != ENC_IDLE;
 
   // Table constants and status bits we do not need
   logic unused_ok;
@@ -674,20 +646,11 @@ module irb_enc
       o_col_col
   ));
 
-  a_row_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_row_req && !i_row_ack |=> o_row_req && $stable(
-      o_row_pos
-  ));
-
   a_map_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) col_ack_r[COL_LAT-1] |-> !map_full);
 
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !out_full);
-
-  a_rows_only_when_asked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_rvalid |-> state_r == ENC_SYND);
 
   a_stair_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unpack_write && stair_valid));

@@ -1,11 +1,10 @@
-// HARQ write-back: running records packed into beats for the context's DMA write client
+// HARQ write-back: running records packed into beats for one context's DMA write client
 // Records arrive one column per cycle in column order. GF(64) records are 64 bits, so two columns
 // share a beat and an odd last column goes out alone. GF(256) records take a beat each.
 module irb_harq_wb
   import irb_pkg::*;
   import irb_dma_pkg::*;
 #(
-    parameter  int unsigned CTX_N = 2,
     parameter  int unsigned DEPTH = 4,
     localparam int unsigned POS_W = COL_W + 1,
     localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W,
@@ -16,7 +15,6 @@ module irb_harq_wb
     input field_e i_field,
 
     // Job constants
-    input ctx_t                 i_ctx,
     input logic     [     31:0] i_base,
     input dma_len_t             i_len,
     input logic     [POS_W-1:0] i_n,
@@ -30,13 +28,13 @@ module irb_harq_wb
     output logic [CNT_W-1:0] o_count,
     output logic             o_idle,
 
-    // DMA write clients
-    output logic     [CTX_N-1:0]                 o_wr_req_valid,
-    input  logic     [CTX_N-1:0]                 i_wr_req_ready,
-    output dma_req_t [CTX_N-1:0]                 o_wr_req,
-    output logic     [CTX_N-1:0]                 o_wr_data_valid,
-    input  logic     [CTX_N-1:0]                 i_wr_data_ready,
-    output logic     [CTX_N-1:0][DMA_DATA_W-1:0] o_wr_data
+    // DMA write client
+    output logic                      o_wr_req_valid,
+    input  logic                      i_wr_req_ready,
+    output dma_req_t                  o_wr_req,
+    output logic                      o_wr_data_valid,
+    input  logic                      i_wr_data_ready,
+    output logic     [DMA_DATA_W-1:0] o_wr_data
 );
 
   localparam int unsigned REC64_W = 64;
@@ -108,25 +106,21 @@ module irb_harq_wb
       .o_count(o_count)
   );
 
-  assign pop = !empty && i_wr_data_ready[i_ctx];
+  assign pop = !empty && i_wr_data_ready;
 
   // Request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) req_pending_r <= 1'b0;
     else if (i_start) req_pending_r <= 1'b1;
-    else if (i_wr_req_ready[i_ctx]) req_pending_r <= 1'b0;
+    else if (i_wr_req_ready) req_pending_r <= 1'b0;
   end
 
-  always_comb begin
-    for (int c = 0; c < CTX_N; c++) begin
-      o_wr_req_valid[c] = i_rst_n && req_pending_r && i_ctx == ctx_t'(c);
-      o_wr_req[c].addr = i_base;
-      o_wr_req[c].len = i_len;
-      o_wr_req[c].tag = '0;
-      o_wr_data_valid[c] = i_rst_n && !empty && i_ctx == ctx_t'(c);
-      o_wr_data[c] = head;
-    end
-  end
+  assign o_wr_req_valid = i_rst_n && req_pending_r;
+  assign o_wr_req.addr = i_base;
+  assign o_wr_req.len = i_len;
+  assign o_wr_req.tag = '0;
+  assign o_wr_data_valid = i_rst_n && !empty;
+  assign o_wr_data = head;
 
   assign o_idle = empty && !req_pending_r;
 
@@ -134,13 +128,11 @@ module irb_harq_wb
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !full);
 
-  for (genvar c = 0; c < CTX_N; c++) begin : g_sva
-    a_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_wr_req_valid[c] && !i_wr_req_ready[c] |=> o_wr_req_valid[c] && $stable(
-        o_wr_req[c]
-    ));
-  end
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req
+  ));
 `endif
 
 endmodule

@@ -4,6 +4,7 @@
 // column, so the encoder and the de-rate-matcher share one definition.
 module irb_rm_seq
   import irb_pkg::*;
+  import irb_rm_pkg::rm_col_of;
 #(
     localparam int unsigned POS_W = COL_W + 1
 ) (
@@ -50,10 +51,6 @@ module irb_rm_seq
   // floor(rv * Ncb / 4) by shift and add, rv being two bits
   assign rv_ncb = (rv_r[1] ? wide_t'(ncb_r) << 1 : '0) + (rv_r[0] ? wide_t'(ncb_r) : '0);
 
-  function automatic col_t col_of(pos_t pos, pos_t info, pos_t skip);
-    return (pos < info) ? col_t'(pos) : col_t'(pos + skip);
-  endfunction
-
   always_comb begin
     state_nxt = state_r;
     pos_nxt   = pos_r;
@@ -69,7 +66,7 @@ module irb_rm_seq
       default:  state_nxt = SEQ_IDLE;
     endcase
     if (i_init) state_nxt = SEQ_START;
-    col_nxt = col_of(pos_nxt, info_r, skip_r);
+    col_nxt = rm_col_of(pos_nxt, info_r, skip_r);
   end
 
   always_ff @(posedge i_clk) begin

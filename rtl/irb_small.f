@@ -30,6 +30,7 @@ rtl/irb_core.sv
 rtl/irb_ram_ff.sv
 rtl/irb_dma_pkg.sv
 rtl/irb_host_pkg.sv
+rtl/irb_rm_pkg.sv
 rtl/irb_host_regs.sv
 rtl/irb_host_ring.sv
 rtl/irb_host_retire.sv
@@ -44,9 +45,14 @@ rtl/irb_gearbox.sv
 rtl/irb_rm_seq.sv
 rtl/irb_enc_stair.sv
 rtl/irb_enc_synd.sv
+rtl/irb_enc_parity.sv
 rtl/irb_enc.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
+rtl/irb_harq_map.sv
+rtl/irb_harq_src.sv
+rtl/irb_harq_load.sv
+rtl/irb_harq_job.sv
 rtl/irb_harq.sv
 rtl/irb_recip_div.sv
 rtl/irb_code_load.sv

@@ -1,5 +1,6 @@
 # irb_enc: staircase encoding and rate matching against irbmodel, codewords checked with galois
 import json
+import math
 import subprocess
 import sys
 
@@ -351,6 +352,23 @@ async def reset_in_mid_job(dut):
 @cocotb.test()
 async def outputs_low_in_reset(dut):
     await reset_scenario(dut, True)
+
+
+@cocotb.test()
+async def whole_beat_outputs(dut):
+    # E m a multiple of 128, so the last beat is full and there is nothing left to flush
+    eb = await enc_bench(dut, 600)
+    eb.wr.req_ready_p = eb.wr.data_ready_p = 1.0
+    jobs = 0
+    for name in TABLES[eb.lay.build]:
+        table = load_table(CODES / f"{name}.json")
+        m = irb_unit.MBITS[table.q]
+        step = 128 // math.gcd(128, m)
+        for e in (step, 2 * step, 3 * step):
+            await eb.run(eb.job(name, rv=eb.rng.randrange(4), e=e))
+            jobs += 1
+    assert eb.jobs_checked == jobs
+    eb.finish()
 
 
 # An RTL assertion can stop the simulator here, so this test runs last

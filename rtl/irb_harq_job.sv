@@ -1,0 +1,626 @@
+// De-rate-matching engine of one decoding context, with HARQ combining and write-back
+// Every column is first written to the core with its starting record (the stored HARQ record or
+// zero) while the column map is kept. Samples then arrive as bytes, m of them make a transmitted
+// symbol, and each symbol is added into its column's running record and written to the core again,
+// one symbol per cycle, so the core keeps the last write of a column. The write-back reads the
+// running records out in column order.
+module irb_harq_job
+  import irb_pkg::*;
+  import irb_host_pkg::ERR_NONE;
+  import irb_host_pkg::ERR_READ;
+  import irb_host_pkg::ERR_WRITE;
+  import irb_host_pkg::ERR_FIELD;
+  import irb_host_pkg::ERR_LENGTH;
+  import irb_host_pkg::ERR_STREAM_LENGTH;
+  import irb_dma_pkg::*;
+  import irb_rm_pkg::*;
+#(
+    parameter  logic        URGENT = 1'b0,
+    localparam int unsigned STRM_W = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job
+    input  logic             i_job_valid,
+    output logic             o_job_ready,
+    input  slot_t            i_job_slot,
+    input  code_par_t        i_job_par,
+    input  logic      [15:0] i_job_s,
+    input  logic      [15:0] i_job_pn,
+    input  logic      [ 1:0] i_job_rv,
+    input  logic      [15:0] i_job_e,
+    input  iter_t            i_job_max_iter,
+    input  logic             i_job_src_stream,
+    input  logic      [31:0] i_job_src_addr,
+    input  logic      [31:0] i_job_src_len,
+    input  logic             i_job_harq_en,
+    input  logic             i_job_harq_combine,
+    input  logic      [31:0] i_job_harq_base,
+
+    // Samples complete
+    output logic o_go_valid,
+    input  logic i_go_ready,
+
+    // Result
+    output logic       o_done_valid,
+    input  logic       i_done_ready,
+    output logic [7:0] o_done_error,
+    output logic [7:0] o_done_detail,
+
+    // Column map
+    output logic  o_col_req,
+    input  logic  i_col_ack,
+    output slot_t o_col_slot,
+    output col_t  o_col_col,
+    input  bank_t i_col_bank,
+    input  addr_t i_col_addr,
+
+    // Memory reads
+    output logic         o_rd_req_valid,
+    input  logic         i_rd_req_ready,
+    output dma_req_t     o_rd_req,
+    input  logic         i_rd_rsp_valid,
+    output logic         o_rd_rsp_ready,
+    input  dma_rd_beat_t i_rd_rsp,
+
+    // HARQ write-back
+    output logic                      o_wr_req_valid,
+    input  logic                      i_wr_req_ready,
+    output dma_req_t                  o_wr_req,
+    output logic                      o_wr_data_valid,
+    input  logic                      i_wr_data_ready,
+    output logic     [DMA_DATA_W-1:0] o_wr_data,
+    input  logic                      i_wr_done,
+    input  logic                      i_wr_done_err,
+
+    // Input stream
+    input  logic              i_strm_valid,
+    output logic              o_strm_ready,
+    input  logic [STRM_W-1:0] i_strm_data,
+    input  logic              i_strm_last,
+    input  logic              i_strm_hold_last,
+
+    // Core sample load
+    output logic         o_smp_valid,
+    input  logic         i_smp_ready,
+    output bank_t        o_smp_bank,
+    output addr_t        o_smp_addr,
+    output sym_samples_t o_smp_data,
+
+    // Core channel hard decisions
+    output logic o_init_valid,
+    input  logic i_init_ready,
+    input  logic i_init_grant,
+    output col_t o_init_col,
+    output sym_t o_init_sym,
+
+    output logic o_busy
+);
+
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned WB_DEPTH = 4;
+  localparam int unsigned WB_CNT_W = $clog2(WB_DEPTH + 1);
+  localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W;
+  localparam int unsigned SMP_BITS_W = 20;
+  localparam int unsigned STRM_BEATS_W = 18;
+  localparam int unsigned STRM_BYTES = STRM_W / 8;
+
+  localparam logic [7:0] DETAIL_READ_SAMPLES = 8'd3;
+  localparam logic [7:0] DETAIL_READ_HARQ = 8'd4;
+  localparam logic [7:0] DETAIL_WRITE_HARQ = 8'd2;
+
+  typedef enum logic [3:0] {
+    HQ_IDLE,
+    HQ_CHECK,
+    HQ_WAIT_CORE,
+    HQ_INIT,
+    HQ_SAMPLES,
+    HQ_SETTLE,
+    HQ_SKIP_STREAM,
+    HQ_WB,
+    HQ_WB_DONE,
+    HQ_RESULT
+  } harq_state_e;
+
+  harq_state_e state_r;
+  harq_state_e state_nxt;
+
+  // Job registers
+  slot_t slot_r;
+  field_e field_r;
+  pos_t n_r;
+  pos_t k_r;
+  logic [ROW_W:0] m_r;
+  logic [15:0] s_r;
+  logic [15:0] pn_r;
+  logic [1:0] rv_r;
+  logic [15:0] e_r;
+  iter_t max_iter_r;
+  logic stream_r;
+  logic [31:0] src_addr_r;
+  logic [31:0] src_len_r;
+  logic harq_en_r;
+  logic combine_r;
+  logic [31:0] base_r;
+  pos_t info_r;
+
+  logic [7:0] error_r;
+  logic [7:0] detail_r;
+  logic [7:0] check_error;
+  logic [7:0] check_detail;
+  rm_fault_t rm_fault;
+  logic job_take;
+
+  // Sizes
+  logic [SMP_BITS_W-1:0] smp_bytes;
+  logic [STRM_BEATS_W-1:0] strm_beats;
+  logic [SMP_BITS_W-1:0] rec_bytes;
+
+  // Read client of this job
+  logic rd_req_pending_r;
+  logic rd_samples_r;
+  logic rd_valid;
+  logic rd_ready;
+  dma_rd_beat_t rd_beat;
+  logic rd_take;
+  logic rd_last_seen_r;
+  logic rd_err_r;
+
+  // Column map
+  logic map_empty;
+  bank_t place_bank;
+  addr_t place_addr;
+
+  // Stored records
+  logic rec_half_r;
+  harq_rec_t stored_rec;
+  logic rec_avail;
+  logic rec_pop_beat;
+
+  // Operations into the accumulator
+  pos_t init_idx_r;
+  pos_t wb_idx_r;
+  logic [15:0] sent_r;
+  logic init_op;
+  logic add_op;
+  logic read_op;
+  logic op_valid_r;
+  logic op_add_r;
+  logic op_write_r;
+  col_t op_col_r;
+  harq_rec_t op_rec_r;
+  logic [SYM_W-1:0][SAMPLE_W-1:0] op_samples_r;
+  logic [SYM_W-1:0][SAMPLE_W-1:0] symbol_samples;
+  logic acc_valid;
+  col_t acc_col;
+  logic [REC_W-1:0] acc_rec_raw;
+  logic [1:0] in_flight;
+
+  // Sample source
+  logic mem_ready;
+  logic smp_in_valid;
+  logic strm_done;
+  logic strm_last_seen;
+  logic strm_early_last;
+  logic strm_missing_last;
+
+  // Rate-matching walk
+  logic seq_init;
+  logic seq_ready;
+  col_t seq_col;
+  logic [POS_W-1:0] seq_ncb;
+
+  // Core writes
+  logic out_push;
+  logic out_empty;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic op_credit;
+
+  // Write-back
+  logic wb_start;
+  logic [WB_CNT_W-1:0] wb_count;
+  logic wb_idle;
+  logic wb_credit;
+
+  // Job intake
+  assign o_job_ready = i_rst_n && state_r == HQ_IDLE;
+  assign job_take = i_job_valid && o_job_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (job_take) begin
+      slot_r     <= i_job_slot;
+      field_r    <= i_job_par.field;
+      n_r        <= pos_t'(i_job_par.n);
+      k_r        <= pos_t'(i_job_par.k);
+      m_r        <= i_job_par.m;
+      s_r        <= i_job_s;
+      pn_r       <= i_job_pn;
+      rv_r       <= i_job_rv;
+      e_r        <= i_job_e;
+      max_iter_r <= i_job_max_iter;
+      stream_r   <= i_job_src_stream;
+      src_addr_r <= i_job_src_addr;
+      src_len_r  <= i_job_src_len;
+      harq_en_r  <= i_job_harq_en;
+      combine_r  <= i_job_harq_combine;
+      base_r     <= i_job_harq_base;
+    end
+  end
+
+  // Sizes: E m sample bytes, stream beats and record bytes
+  assign smp_bytes = (field_r == FIELD_GF256) ? {1'b0, e_r, 3'b000} :
+      SMP_BITS_W'({e_r, 2'b00}) + SMP_BITS_W'({e_r, 1'b0});
+  assign strm_beats = STRM_BEATS_W'((smp_bytes + SMP_BITS_W'(STRM_BYTES - 1)) >> 3);
+  assign rec_bytes = (field_r == FIELD_GF256) ? SMP_BITS_W'({n_r, 4'b0000}) :
+      SMP_BITS_W'({n_r, 3'b000});
+
+  // Field and length checks
+  assign rm_fault = rm_check(k_r, m_r, s_r, pn_r, e_r);
+
+  always_comb begin
+    check_error  = ERR_NONE;
+    check_detail = '0;
+    if (rm_fault.error != ERR_NONE) begin
+      check_error  = rm_fault.error;
+      check_detail = rm_fault.detail;
+    end else if (max_iter_r == '0) begin
+      check_error  = ERR_FIELD;
+      check_detail = 8'd4;
+    end else if (combine_r && !harq_en_r) begin
+      check_error  = ERR_FIELD;
+      check_detail = 8'd5;
+    end else if (stream_r && !URGENT) begin
+      check_error  = ERR_FIELD;
+      check_detail = 8'd6;
+    end else if (!stream_r && src_len_r != 32'(smp_bytes)) begin
+      check_error  = ERR_LENGTH;
+      check_detail = 8'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == HQ_CHECK) info_r <= pos_t'(16'(k_r) - s_r);
+  end
+
+  // Read client: records first when combining, then samples from memory
+  assign o_rd_req_valid = i_rst_n && rd_req_pending_r;
+  assign o_rd_req.addr = rd_samples_r ? src_addr_r : base_r;
+  assign o_rd_req.len = rd_samples_r ? dma_len_t'(smp_bytes) : dma_len_t'(rec_bytes);
+  assign o_rd_req.tag = '0;
+  assign o_rd_rsp_ready = i_rst_n && rd_ready;
+
+  assign rd_valid = i_rd_rsp_valid;
+  assign rd_beat = i_rd_rsp;
+  assign rd_take = rd_valid && rd_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_pending_r <= 1'b0;
+      rd_samples_r     <= 1'b0;
+      rd_last_seen_r   <= 1'b0;
+      rd_err_r         <= 1'b0;
+    end else begin
+      if (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r) begin
+        rd_req_pending_r <= 1'b1;
+        rd_samples_r     <= 1'b0;
+        rd_last_seen_r   <= 1'b0;
+      end else if (state_r == HQ_INIT && state_nxt == HQ_SAMPLES && !stream_r) begin
+        rd_req_pending_r <= 1'b1;
+        rd_samples_r     <= 1'b1;
+        rd_last_seen_r   <= 1'b0;
+      end else if (i_rd_req_ready) begin
+        rd_req_pending_r <= 1'b0;
+      end
+      if (state_r == HQ_CHECK) rd_err_r <= 1'b0;
+      if (rd_take && rd_beat.last) begin
+        rd_last_seen_r <= 1'b1;
+        rd_err_r       <= rd_err_r || rd_beat.err;
+      end
+    end
+  end
+
+  // Column map of every column, in order, kept for the sample pass
+  irb_harq_map u_map (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (state_r == HQ_CHECK),
+      .i_run     (state_r == HQ_INIT),
+      .i_slot    (slot_r),
+      .i_n       (n_r),
+      .o_col_req (o_col_req),
+      .i_col_ack (i_col_ack),
+      .o_col_slot(o_col_slot),
+      .o_col_col (o_col_col),
+      .i_col_bank(i_col_bank),
+      .i_col_addr(i_col_addr),
+      .o_empty   (map_empty),
+      .i_pop     (init_op),
+      .i_pop_col (col_t'(init_idx_r)),
+      .i_rd_col  (acc_col),
+      .o_rd_bank (place_bank),
+      .o_rd_addr (place_addr)
+  );
+
+  // Stored records, two per beat for GF(64)
+  assign stored_rec = harq_rec_of(field_r, rd_beat.data, rec_half_r);
+
+  assign rec_avail = !combine_r || (rd_valid && !rd_samples_r && !rd_req_pending_r);
+  assign rec_pop_beat = init_op && combine_r &&
+      (field_r == FIELD_GF256 || rec_half_r || init_idx_r == n_r - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == HQ_CHECK) rec_half_r <= 1'b0;
+    else if (init_op && combine_r && field_r == FIELD_GF64) rec_half_r <= !rec_half_r;
+  end
+
+  // Accumulator operations, issued with room for their outputs
+  assign in_flight = 2'(op_valid_r) + 2'(acc_valid);
+  assign op_credit = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
+  assign wb_credit = 32'(wb_count) + 32'(in_flight) < WB_DEPTH;
+
+  assign init_op = state_r == HQ_INIT && init_idx_r != n_r && !map_empty && rec_avail && op_credit;
+  assign add_op = state_r == HQ_SAMPLES && sent_r != e_r && smp_in_valid && seq_ready && op_credit &&
+      !(stream_r && strm_done && error_r != ERR_NONE);
+  assign read_op = state_r == HQ_WB && wb_idx_r != n_r && wb_credit;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == HQ_CHECK) begin
+      init_idx_r <= '0;
+      wb_idx_r   <= '0;
+      sent_r     <= '0;
+    end else begin
+      if (init_op) init_idx_r <= init_idx_r + 1'b1;
+      if (read_op) wb_idx_r <= wb_idx_r + 1'b1;
+      if (add_op) sent_r <= sent_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) op_valid_r <= 1'b0;
+    else op_valid_r <= init_op || add_op || read_op;
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_add_r     <= add_op;
+    op_write_r   <= init_op;
+    op_col_r     <= add_op ? seq_col : (init_op ? col_t'(init_idx_r) : col_t'(wb_idx_r));
+    op_rec_r     <= combine_r ? stored_rec : '0;
+    op_samples_r <= symbol_samples;
+  end
+
+  irb_harq_acc u_acc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_field     (field_r),
+      .i_op_valid  (op_valid_r),
+      .i_op_add    (op_add_r),
+      .i_op_write  (op_write_r),
+      .i_op_col    (op_col_r),
+      .i_op_rec    (op_rec_r),
+      .i_op_samples(op_samples_r),
+      .o_valid     (acc_valid),
+      .o_col       (acc_col),
+      .o_rec       (acc_rec_raw)
+  );
+
+
+  // Sample bytes from memory or from the stream
+  assign rd_ready = (state_r == HQ_INIT && rd_samples_r == 1'b0 && (rec_pop_beat ||
+      init_idx_r == n_r)) || (state_r == HQ_SAMPLES && rd_samples_r && (mem_ready ||
+      sent_r == e_r));
+
+  irb_harq_src #(
+      .PKT_BEATS_W(STRM_BEATS_W)
+  ) u_src (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (state_r == HQ_CHECK),
+      .i_field         (field_r),
+      .i_run           (state_r == HQ_SAMPLES),
+      .i_skip          (state_r == HQ_SKIP_STREAM),
+      .i_stream        (stream_r),
+      .i_beats         (strm_beats),
+      .i_strm_valid    (i_strm_valid),
+      .o_strm_ready    (o_strm_ready),
+      .i_strm_data     (i_strm_data),
+      .i_strm_last     (i_strm_last),
+      .i_strm_hold_last(i_strm_hold_last),
+      .o_done          (strm_done),
+      .o_last_seen     (strm_last_seen),
+      .o_early_last    (strm_early_last),
+      .o_missing_last  (strm_missing_last),
+      .i_mem_valid     (state_r == HQ_SAMPLES && rd_valid && rd_samples_r && sent_r != e_r),
+      .o_mem_ready     (mem_ready),
+      .i_mem_data      (rd_beat.data),
+      .i_mem_bytes     (rd_beat.bytes),
+      .o_valid         (smp_in_valid),
+      .i_take          (add_op),
+      .o_samples       (symbol_samples)
+  );
+
+  // Only a job that passed its checks starts the walk, so its buffer is never empty
+  assign seq_init = state_r == HQ_CHECK && check_error == ERR_NONE;
+
+  irb_rm_seq u_seq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init (seq_init),
+      .i_k    (k_r),
+      .i_m    (pos_t'(m_r)),
+      .i_s    (pos_t'(s_r)),
+      .i_pn   (pos_t'(pn_r)),
+      .i_rv   (rv_r),
+      .o_ready(seq_ready),
+      .i_step (add_op),
+      .o_col  (seq_col),
+      .o_ncb  (seq_ncb)
+  );
+
+  // Core writes: samples and channel hard decision of each updated column
+  assign out_push = acc_valid && state_r != HQ_WB && state_r != HQ_WB_DONE;
+
+  irb_harq_load #(
+      .DEPTH(OUT_DEPTH)
+  ) u_load (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_field     (field_r),
+      .i_info      (info_r),
+      .i_k         (k_r),
+      .i_valid     (out_push),
+      .i_col       (acc_col),
+      .i_bank      (place_bank),
+      .i_addr      (place_addr),
+      .i_rec       (acc_rec_raw),
+      .o_count     (out_count),
+      .o_empty     (out_empty),
+      .o_smp_valid (o_smp_valid),
+      .i_smp_ready (i_smp_ready),
+      .o_smp_bank  (o_smp_bank),
+      .o_smp_addr  (o_smp_addr),
+      .o_smp_data  (o_smp_data),
+      .o_init_valid(o_init_valid),
+      .i_init_ready(i_init_ready),
+      .i_init_grant(i_init_grant),
+      .o_init_col  (o_init_col),
+      .o_init_sym  (o_init_sym)
+  );
+
+  // Write-back
+  assign wb_start = state_r != HQ_WB && state_nxt == HQ_WB;
+
+  irb_harq_wb #(
+      .DEPTH(WB_DEPTH)
+  ) u_wb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_field        (field_r),
+      .i_base         (base_r),
+      .i_len          (dma_len_t'(rec_bytes)),
+      .i_n            (n_r),
+      .i_start        (wb_start),
+      .i_valid        (acc_valid && state_r == HQ_WB),
+      .i_col          (acc_col),
+      .i_rec          (acc_rec_raw),
+      .o_count        (wb_count),
+      .o_idle         (wb_idle),
+      .o_wr_req_valid (o_wr_req_valid),
+      .i_wr_req_ready (i_wr_req_ready),
+      .o_wr_req       (o_wr_req),
+      .o_wr_data_valid(o_wr_data_valid),
+      .i_wr_data_ready(i_wr_data_ready),
+      .o_wr_data      (o_wr_data)
+  );
+
+  // Job sequence
+  logic pipe_empty;
+  logic samples_in;
+
+  assign pipe_empty = !op_valid_r && !acc_valid && out_empty;
+  assign samples_in = stream_r ? (strm_done && (sent_r == e_r || error_r != ERR_NONE)) :
+      (sent_r == e_r && rd_last_seen_r && !rd_req_pending_r);
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      HQ_IDLE: if (job_take) state_nxt = HQ_CHECK;
+      HQ_CHECK: begin
+        if (check_error == ERR_NONE) state_nxt = HQ_WAIT_CORE;
+        else state_nxt = (stream_r && URGENT) ? HQ_SKIP_STREAM : HQ_RESULT;
+      end
+      HQ_WAIT_CORE: if (i_init_ready) state_nxt = HQ_INIT;
+      HQ_INIT: begin
+        if (init_idx_r == n_r && (!combine_r || (rd_last_seen_r && !rd_req_pending_r))) begin
+          if (!rd_err_r) state_nxt = HQ_SAMPLES;
+          else state_nxt = stream_r ? HQ_SKIP_STREAM : HQ_RESULT;
+        end
+      end
+      HQ_SAMPLES: if (samples_in) state_nxt = HQ_SETTLE;
+      HQ_SETTLE: begin
+        if (pipe_empty) begin
+          if (error_r != ERR_NONE || rd_err_r) begin
+            state_nxt = (stream_r && !strm_last_seen) ? HQ_SKIP_STREAM : HQ_RESULT;
+          end else if (i_go_ready) begin
+            state_nxt = harq_en_r ? HQ_WB : HQ_RESULT;
+          end
+        end
+      end
+      HQ_SKIP_STREAM: if (strm_last_seen) state_nxt = HQ_RESULT;
+      HQ_WB: if (wb_idx_r == n_r && pipe_empty && wb_idle) state_nxt = HQ_WB_DONE;
+      HQ_WB_DONE: if (i_wr_done) state_nxt = HQ_RESULT;
+      HQ_RESULT: if (i_done_ready) state_nxt = HQ_IDLE;
+      default: state_nxt = HQ_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) state_r <= HQ_IDLE;
+    else state_r <= state_nxt;
+  end
+
+  // Error code: the first one found
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r  <= ERR_NONE;
+      detail_r <= '0;
+    end else if (state_r == HQ_CHECK) begin
+      error_r  <= check_error;
+      detail_r <= check_detail;
+    end else if (error_r == ERR_NONE) begin
+      if (state_r == HQ_INIT && state_nxt != HQ_INIT && rd_err_r) begin
+        error_r  <= ERR_READ;
+        detail_r <= DETAIL_READ_HARQ;
+      end else if (state_r == HQ_SETTLE && state_nxt != HQ_SETTLE && rd_err_r) begin
+        error_r  <= ERR_READ;
+        detail_r <= DETAIL_READ_SAMPLES;
+      end else if (strm_early_last) begin
+        error_r  <= ERR_STREAM_LENGTH;
+        detail_r <= 8'd1;
+      end else if (strm_missing_last) begin
+        error_r  <= ERR_STREAM_LENGTH;
+        detail_r <= 8'd2;
+      end else if (state_r == HQ_WB_DONE && i_wr_done && i_wr_done_err) begin
+        error_r  <= ERR_WRITE;
+        detail_r <= DETAIL_WRITE_HARQ;
+      end
+    end
+  end
+
+  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err_r;
+
+  assign o_done_valid = i_rst_n && state_r == HQ_RESULT;
+  assign o_done_error = error_r;
+  assign o_done_detail = detail_r;
+  assign o_busy = state_r != HQ_IDLE;
+
+  // Table constants and status bits we do not need
+  logic unused_ok;
+  assign unused_ok = ^{seq_ncb, rd_beat.tag, i_job_par.dc_max, i_job_par.offset, i_job_par.scale};
+
+`ifndef SYNTHESIS
+  a_rd_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+
+  a_one_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({init_op, add_op, read_op}));
+
+  a_go_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_go_valid && !i_go_ready |=> o_go_valid);
+
+  a_go_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go_valid && i_go_ready |=> !o_go_valid);
+
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      o_done_error
+  ));
+`endif
+
+endmodule
