@@ -437,6 +437,49 @@ Sums saturate to -512 and 511 after every addition and counts saturate at 15.
 A shortened symbol is flagged as shortened, and a symbol with count 0 is treated as punctured.
 The HARQ process record of a symbol is 64 bits for GF(64) (sum i in bits 10i + 9 to 10i, the count in bits 63 to 60) and 128 bits for GF(256) (sums in bits 79 to 0, the count in bits 83 to 80, the rest zero).
 
+The encoder and irb_harq take these rules from one place, so they cannot disagree.
+``irb_rm_seq`` walks the circular buffer and gives the column of every transmitted symbol, and the package ``irb_rm_pkg`` holds the column function, the FIELD checks on S, PN and E (DETAIL 1 to 3, in that order) and the layout of a stored HARQ record.
+
+irb_harq
+~~~~~~~~
+
+irb_harq has one de-rate-matching engine per decoding context.
+Bulk decode jobs go to engine 0 and urgent ones to engine 1, so an urgent job never waits behind a bulk job's sample read or HARQ write-back.
+Each engine owns its running sums and counts (N_MAX records in flip-flops), its copy of the column map, one read client and one write client of irb_dma.
+Engine 0 reads on ARID 2 and writes through the bulk queue, and engine 1 reads on ARID 4 and writes through the urgent queue.
+
+An engine runs a job in these steps:
+
+1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails.
+2. It waits until the core can take hard decisions for the context.
+3. It reads the stored HARQ record when the job combines, sweeps the column map, and writes every column to the core with its starting record (the stored record or zero).
+4. It takes the samples, from memory or from the input stream, one transmitted symbol per cycle, adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
+5. Once every write has reached the core it asserts ``o_go`` for the context.
+6. With HARQ_EN it writes all N records back, and it reports the result after the last write's B response.
+
+The engines share four ports, and engine 1 wins each of them.
+
+==================  ==================================================================
+Shared port         Arbitration
+==================  ==================================================================
+column map          granted again every cycle, engine 1 first
+core sample load    engine 1 first, and a write that is not taken keeps its port
+core hard decision  engine 1 first, taken in the cycle it is offered
+go and result       engine 1 first, and a result that is not taken keeps its port
+==================  ==================================================================
+
+An urgent job's stored record is read on ARID 4 in step 3, which starts when the job arrives unless both halves of context 1's decision store are still in use.
+A stream job's packet is let in only after that, in step 4.
+TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E m / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
+A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
+
+The engine takes one symbol per cycle, which is one 64-bit beat per cycle for GF(256) and six bytes of every eight, so three beats in four, for GF(64).
+We keep this rate because the core's sample port takes one symbol per cycle.
+A faster intake would only queue the core writes behind the last beat, and that backlog (E/4 cycles for GF(64)) would come out of the 64-cycle start budget.
+
+A bulk output packet to memory waits for the bulk write queue, which can be busy with a bulk HARQ write-back of up to 384 beats.
+irb_out therefore buffers a whole bulk packet (``ceil(N_MAX m / 128)`` beats), so the core's beat port is free for the urgent packet behind it.
+
 Code table image
 ----------------
 

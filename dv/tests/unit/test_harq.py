@@ -157,7 +157,7 @@ class JobPort:
 
     def reset(self):
         self.job = None
-        self.active = None
+        self.active = {}
         self.done_ready = 0
 
     def drive(self, bench):
@@ -184,15 +184,17 @@ class JobPort:
     def sample(self, bench):
         bus, cycle = bench.bus, bench.cycle
         done = bus.get("o_done_valid")
-        if self.active is None:
-            assert not done, f"cycle {cycle}: o_done_valid without a job"
-        elif done and self.done_ready:
-            self.results.append(dict(job=self.active, cycle=cycle, ctx=bus.get("o_done_ctx"),
-                                     error=bus.get("o_done_error"), detail=bus.get("o_done_detail")))
-            self.active = None
+        if done:
+            ctx = bus.get("o_done_ctx")
+            assert ctx in self.active, f"cycle {cycle}: o_done_valid on context {ctx} without a job"
+            if self.done_ready:
+                self.results.append(dict(job=self.active.pop(ctx), cycle=cycle, ctx=ctx,
+                                         error=bus.get("o_done_error"), detail=bus.get("o_done_detail")))
         if self.job is not None and bus.get("o_job_ready"):
-            self.active, self.job = self.job, None
-            self.core.clear(self.active.ctx)
+            job, self.job = self.job, None
+            assert job.ctx not in self.active, f"cycle {cycle}: second job taken on context {job.ctx}"
+            self.active[job.ctx] = job
+            self.core.clear(job.ctx)
 
 
 class HarqBench:
@@ -516,6 +518,66 @@ async def reset_in_mid_job(dut):
 @cocotb.test()
 async def outputs_low_in_reset(dut):
     await reset_scenario(dut, True)
+
+
+def check_core(hb, job, stored=None):
+    t, m = job.table, job.m
+    sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored)
+    store, decisions = hb.core.samples[job.ctx], hb.core.decisions[job.ctx]
+    for col in range(t.n):
+        got = hb.shapes.unpack_samples(store[t.columns[col]])
+        want = (sums[col] + [0] * (irb_unit.MBITS_MAX - m), counts[col], int(shortened[col]))
+        assert got == want, f"{job}: column {col} samples {got}, expected {want}"
+        hd = 0 if shortened[col] or counts[col] == 0 else sum(1 << i for i in range(m) if sums[col][i] > 0)
+        assert decisions.get(col) == hd, f"{job}: column {col} decision {decisions.get(col)}, expected {hd}"
+    return sums, counts
+
+
+@cocotb.test()
+async def urgent_beside_stalled_bulk(dut):
+    # The bulk write-back is held with WREADY low while a whole urgent job runs on the other engine
+    hb = await harq_bench(dut, 1200)
+    bench = hb.bench
+    names = TABLES[hb.lay.build]
+    for n, stream in enumerate((False, True, True)):
+        bulk = hb.job(names[n % len(names)], ctx=0, slot=0, harq_en=True, combine=True, rv=n)
+        urgent = hb.job(names[(n + 1) % len(names)], ctx=1, slot=1, stream=stream, harq_en=n == 2, rv=3 - n)
+        hb.store_process(bulk)
+        q, rec_bytes = bulk.table.q, record_bits(bulk.table.q) // 8
+        stored = unpack_process(q, process_words(q, hb.memory.read(bulk.base, bulk.table.n * rec_bytes)))
+        hb.tables.update({0: bulk.table, 1: urgent.table})
+        hb.job_now = None
+        count, go_before, writes = len(hb.port.results), len(hb.core.go), len(hb.wr[0].requests)
+
+        hb.wr[0].data_ready_p = 0.0
+        hb.memory.write(bulk.src_addr, signed_bytes(bulk.samples))
+        hb.port.job = bulk
+        await bench.until(lambda: len(hb.wr[0].requests) > writes, JOB_TIMEOUT, f"write-back of {bulk}")
+
+        hb.memory.write(urgent.src_addr, signed_bytes(urgent.samples))
+        if stream:
+            hb.stream.load(urgent)
+        hb.port.job = urgent
+        await bench.until(lambda: len(hb.port.results) > count, JOB_TIMEOUT, f"result of {urgent}")
+        result = hb.port.results[-1]
+        assert result["job"] is urgent and (result["error"], result["detail"]) == (0, 0), f"{urgent}: {result}"
+        assert 0 in hb.port.active and not hb.wr[0].requests[-1].beat_cycles, \
+            f"{bulk}: write-back moved while WREADY was low"
+        assert [c for _, c in hb.core.go[go_before:]] == [0, 1], f"o_go pulses {hb.core.go[go_before:]}"
+        check_core(hb, urgent)
+        if stream:
+            await bench.until(lambda: not hb.stream.beats, 300, f"stream packet of {urgent} consumed")
+            hb.stream.stream_job = False
+
+        # The bulk job then finishes with its own samples and write-back
+        hb.wr[0].data_ready_p = 0.75
+        await bench.until(lambda: len(hb.port.results) > count + 1, JOB_TIMEOUT, f"result of {bulk}")
+        result = hb.port.results[-1]
+        assert result["job"] is bulk and (result["error"], result["detail"]) == (0, 0), f"{bulk}: {result}"
+        sums, counts = check_core(hb, bulk, stored)
+        want = process_bytes(q, pack_process(q, sums, counts))
+        assert bytes(hb.wr[0].requests[-1].data[:len(want)]) == want, f"{bulk}: write-back contents"
+    hb.finish()
 
 
 # An RTL assertion can stop the simulator here, so this test runs last
