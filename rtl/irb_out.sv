@@ -1,9 +1,9 @@
 // Decoder output: packed information symbols to memory or to the output stream
 // The host queues one output job per core start, and the core's packed beats follow in job order per
-// context. A memory job's beats go to the context's DMA write client, with the request raised only once
-// the first beat is here so that it never holds a write queue while the core still decodes. A stream job's
-// beats are split into two 64-bit beats each. Jobs report done in order per context, a memory job after
-// its write's B responses and a stream job when its TLAST beat is taken.
+// context. A memory job's beats go through the context's beat buffer to its DMA write client, with the
+// request raised only once the first beat is buffered so that it never holds a write queue while the core
+// still decodes. A stream job's beats are split into two 64-bit beats each. Jobs report done in order per
+// context, a memory job after its write's B responses and a stream job when its TLAST beat is taken.
 module irb_out
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -76,6 +76,12 @@ module irb_out
     return (32'(ptr) == JOBS - 1) ? '0 : ptr + 1'b1;
   endfunction
 
+  typedef struct packed {
+    dma_data_t data;
+    logic      last;
+    job_ptr_t  job;
+  } buf_beat_t;
+
   // Job slots per context
   // A job is sent when its last beat is taken and retired when the host takes its done, so the slots
   // between retire and send wait for a B response or a TLAST.
@@ -121,23 +127,60 @@ module irb_out
   assign beat_to_mem  = i_beat_valid && head_here && !head_stream;
   assign beat_to_strm = i_beat_valid && head_here && head_stream;
 
-  always_comb begin
-    o_wr_data_valid = '0;
-    o_wr_req_valid  = '0;
-    for (int c = 0; c < CTX_N; c++) begin
-      o_wr_data[c]       = i_beat_data;
-      o_wr_req[c].addr   = job_r[c][send_ptr_r[c]].dst_addr;
-      o_wr_req[c].len    = job_r[c][send_ptr_r[c]].len;
-      o_wr_req[c].tag    = '0;
-      o_wr_req_valid[c]  = beat_to_mem && i_beat_ctx == ctx_t'(c) && !req_sent_r[c];
-      o_wr_data_valid[c] = beat_to_mem && i_beat_ctx == ctx_t'(c);
-    end
+  // Memory beats are buffered per context. The bulk buffer holds a whole packet, so a bulk packet that
+  // waits for its write queue (behind a bulk HARQ write-back, for example) never holds up the core's
+  // urgent packets behind it.
+  localparam int unsigned PACKET_BEATS = (N_MAX * SYM_W + DMA_DATA_W - 1) / DMA_DATA_W;
+  localparam int unsigned URGENT_BEATS = 2;
+
+  logic      [CTX_N-1:0] buf_push;
+  logic      [CTX_N-1:0] buf_pop;
+  logic      [CTX_N-1:0] buf_empty;
+  logic      [CTX_N-1:0] buf_full;
+  buf_beat_t             buf_in;
+  buf_beat_t [CTX_N-1:0] buf_head;
+
+  assign buf_in.data = i_beat_data;
+  assign buf_in.last = i_beat_last;
+  assign buf_in.job  = head_ptr;
+
+  for (genvar c = 0; c < CTX_N; c++) begin : g_buf
+    localparam int unsigned DEPTH = (c == 0) ? PACKET_BEATS : URGENT_BEATS;
+
+    logic [$clog2(DEPTH+1)-1:0] count;
+    logic                       unused_count;
+
+    assign buf_push[c] = beat_to_mem && i_beat_ctx == ctx_t'(c) && !buf_full[c];
+    assign buf_pop[c]  = o_wr_data_valid[c] && i_wr_data_ready[c];
+
+    irb_dma_fifo #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(buf_beat_t))
+    ) u_buf (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (buf_push[c]),
+        .i_data (buf_in),
+        .i_pop  (buf_pop[c]),
+        .o_data (buf_head[c]),
+        .o_empty(buf_empty[c]),
+        .o_full (buf_full[c]),
+        .o_count(count)
+    );
+
+    assign unused_count = ^count;
+    assign o_wr_data[c] = buf_head[c].data;
+    assign o_wr_data_valid[c] = i_rst_n && !buf_empty[c];
+    assign o_wr_req[c].addr = job_r[c][buf_head[c].job].dst_addr;
+    assign o_wr_req[c].len = job_r[c][buf_head[c].job].len;
+    assign o_wr_req[c].tag = '0;
+    assign o_wr_req_valid[c] = i_rst_n && !buf_empty[c] && !req_sent_r[c];
   end
 
   assign strm_take = beat_to_strm && strm_free;
   always_comb begin
     o_beat_ready = 1'b0;
-    if (beat_to_mem) o_beat_ready = i_wr_data_ready[i_beat_ctx];
+    if (beat_to_mem) o_beat_ready = !buf_full[i_beat_ctx];
     else if (beat_to_strm) o_beat_ready = strm_free;
   end
   assign beat_fire = i_beat_valid && o_beat_ready;
@@ -198,7 +241,7 @@ module irb_out
   assign m_axis_tdata  = strm_high_r ? strm_data_r[DMA_DATA_W-1:STRM_W] : strm_data_r[STRM_W-1:0];
   assign m_axis_tlast  = strm_last_r && strm_final;
   assign m_axis_tid    = strm_tag_r;
-  assign o_busy        = strm_valid_r || strm_mid_r;
+  assign o_busy        = strm_valid_r || strm_mid_r || !(&buf_empty);
 
   // Done to the host, urgent context first
   logic     [CTX_N-1:0] ready_done;
@@ -234,7 +277,7 @@ module irb_out
       push[c]     = job_fire && i_job_ctx == ctx_t'(c);
       sent[c]     = beat_fire && i_beat_ctx == ctx_t'(c) && i_beat_last;
       retire[c]   = done_fire && done_ctx == ctx_t'(c);
-      mem_push[c] = sent[c] && !head_stream;
+      mem_push[c] = buf_pop[c] && buf_head[c].last;
     end
   end
 
@@ -278,7 +321,7 @@ module irb_out
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CTX_N; c++) begin
-      if (mem_push[c]) mem_ptr_r[c][mem_tail_r[c]] <= head_ptr;
+      if (mem_push[c]) mem_ptr_r[c][mem_tail_r[c]] <= buf_head[c].job;
     end
   end
 
