@@ -3,7 +3,7 @@ import cocotb
 import pytest
 
 import top_bench
-from top_bench import Bench, load_codes, ts_diff
+from top_bench import Bench, load_codes, ts_diff, urgent_bench
 
 TESTS = ("output_after_stop", "end_timestamp_at_last_beat")
 
@@ -66,7 +66,88 @@ async def end_timestamp_at_last_beat(dut):
     bench.finish()
 
 
+def measured_first_cost(bench, job):
+    """C_1 as run: the planned cost plus what the job's STOP_TS - START_TS adds to its plan."""
+    table = job.table
+    record = job.record
+    cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+    if record.converged or record.iterations == 0:
+        return None
+    planned = min(top_bench.job_model.last_writebacks(table, bench.pipes, record.iterations, offset)[-1]
+                  for offset in range(bench.pipes))
+    return cost + ts_diff(record.stop, record.start) - planned
+
+
+@cocotb.test()
+async def urgent_latency(dut):
+    bench, slots = await urgent_bench(dut, 603)
+    rows = []
+
+    # Each code alone: from the stream to memory and to the stream, and from memory
+    for shape, (table, slot) in slots.items():
+        for source, sink in (("stream", "memory"), ("stream", "stream"), ("memory", "memory")):
+            job = bench.decode_job(f"{table.name} urgent from {source} to {sink}", table, slot, 0.5, 3,
+                                   queue="urgent", from_stream=source == "stream", to_stream=sink == "stream")
+            await bench.run_jobs([job])
+            rows.append((job, None))
+
+    # Two packets back to back, the second one's last beat held while the first decodes
+    table, slot = slots["c64_142"]
+    pair = [bench.decode_job(f"{table.name} back-to-back urgent {n}", table, slot, 0.5, 3, queue="urgent",
+                             from_stream=True) for n in range(2)]
+    await bench.run_jobs(pair)
+    rows += [(pair[0], None), (pair[1], pair[0])]
+
+    # One urgent job behind a running bulk job of the same code
+    bulk = bench.decode_job(f"{table.name} bulk job", table, slot, 0.5, 4)
+    urgent = bench.decode_job(f"{table.name} urgent job preempting it", table, slot, 0.5, 3, queue="urgent",
+                              from_stream=True)
+    urgent.send = False
+    await bench.post([urgent])
+    await bench.post([bulk])
+    await bench.cycles(900)
+    await bench.send_packet(urgent)
+    await bench.collect()
+    await bench.check_all([bulk, urgent])
+    rows.append((urgent, None))
+
+    lines = ["job  iterations  start  output  C  C_1  Q  T  bound"]
+    for job, previous in rows:
+        figures = bench.urgent_figures(job, previous)
+        if figures is None:
+            continue
+        table = job.table
+        cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+        first = measured_first_cost(bench, job)
+        line = f"{job}  {job.record.iterations}  {figures['start']}  {figures['output']}  {cost}  {first}"
+        if job.in_packet is not None and first is not None:
+            packet = job.in_packet
+            held = ts_diff(packet.last, packet.offered)
+            total = ts_diff(figures["out"], packet.offered)
+            queued = 0
+            if previous is not None and top_bench.ts_later(previous.record.stop, packet.offered):
+                queued = ts_diff(previous.record.stop, packet.offered)
+            bound = top_bench.job_model.latency_bound(job.record.iterations, cost, first,
+                                                      top_bench.job_model.row_latency(table), queued=queued)
+            bench.expect(job, total <= bound, f"{total} cycles from the last beat offered to the last output, "
+                         f"bound {bound}")
+            line += f"  {held}  {total}  {bound}"
+        lines.append(line)
+    report = "\n".join(lines) + "\n"
+    out = top_bench.ROOT / "build" / "measure" / f"top_urgent_{bench.build}.txt"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(report)
+    bench.log.info("\n%s", report)
+    bench.finish()
+
+
 @pytest.mark.parametrize("test", TESTS)
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_latency(build, test):
     top_bench.run_top(build, "test_latency", test)
+
+
+@pytest.mark.known_issue(reason="the urgent ring, stream jobs and context 1 are not in the RTL yet")
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_urgent_latency(build):
+    top_bench.run_top(build, "test_latency", "urgent_latency")

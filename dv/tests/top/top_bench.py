@@ -22,20 +22,24 @@ import numpy as np  # noqa: E402
 
 import irb_image  # noqa: E402
 import irb_regs as regs  # noqa: E402
-from irbmodel.codes import load_table  # noqa: E402
-from irbmodel.decoder import decode  # noqa: E402
+from irbmodel import jobs as job_model  # noqa: E402
+from irbmodel.codes import BUILDS as CODE_BUILDS, load_table  # noqa: E402
 from irbmodel.encoder import encode  # noqa: E402
 from irbmodel.params import MBITS  # noqa: E402
-from irbmodel.ratematch import awgn_samples, derate, pack_bits, rate_match, sym_samples  # noqa: E402
+from irbmodel.ratematch import awgn_samples, pack_bits, rate_match  # noqa: E402
 
 BUILDS = ("small", "large")
 CLOCK_NS = 2
 BEAT = 16
 MEM_SIZE = 1 << 24
 BULK_BASE = 0x0001_0000
+URG_BASE = 0x0001_8000
 CPL_BASE = 0x0002_0000
 HEAP_BASE = 0x0010_0000
 GUARD = 48
+
+# The requirements' urgent start and output latency
+URGENT_LIMIT = 64
 
 # Codes each build takes, by the build's limits
 BUILD_CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_large", "c256_106_large"]}
@@ -140,6 +144,12 @@ class Job:
     record: Record = None
     frame: object = None
     last_out_cycle: int = None
+    first_out_cycle: int = None
+    queue: str = "bulk"
+    packet: bytes = None
+    in_packet: object = None
+    harq: tuple = None
+    deadline: int = 0
 
     def __str__(self):
         return self.label
@@ -154,6 +164,9 @@ def descriptor(kind, slot, tag, **fields):
                 | regs.prep("DESC_DST_STREAM", fields.pop("dst_stream", 0))
                 | regs.prep("DESC_SRC_STREAM", fields.pop("src_stream", 0))
                 | regs.prep("DESC_MAX_ITER", fields.pop("max_iter", 0))
+                | regs.prep("DESC_HARQ_EN", fields.pop("harq_en", 0))
+                | regs.prep("DESC_HARQ_COMBINE", fields.pop("harq_combine", 0))
+                | regs.prep("DESC_HARQ_PROC", fields.pop("harq_proc", 0))
                 | regs.prep("DESC_RV", fields.pop("rv", 0)))
     words[1] = regs.prep("DESC_S", fields.pop("S", 0)) | regs.prep("DESC_PN", fields.pop("Pn", 0))
     words[2] = regs.prep("DESC_E", fields.pop("E", 0))
@@ -175,23 +188,22 @@ def frame_samples(table, rng, ebn0, S, Pn, rv, E, info=None):
     return info, codeword, awgn_samples(bits, rng, esn0)
 
 
-def model_decode(table, samples, S, Pn, rv, E, max_iter):
+def model_decode(table, samples, S, Pn, rv, E, max_iter, stored=None):
     """The model's result and its ROWS field."""
-    positions = []
-
-    def trace(iteration, position, run, **_):
-        if run == table.m:
-            positions.append(position)
-
-    result = decode(table, sym_samples(*derate(table, samples, S, Pn, rv, E)), max_iter, trace=trace)
-    if result.converged:
-        rows = (result.iterations - 1) * table.m + positions[0] + 1
-    else:
-        rows = result.iterations * table.m
-    return result, rows
+    result = job_model.decode_job(table, samples, S, Pn, rv, E, max_iter, stored=stored)
+    return result, result.rows
 
 
 # Port monitor
+
+@dataclass
+class InputPacket:
+    tid: int
+    beats: int
+    first: int
+    offered: int
+    last: int
+
 
 RESET_LOW = ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
              "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready",
@@ -208,11 +220,13 @@ class Monitor:
         self.errors = []
         self.h = {name: getattr(dut, name) for name in RESET_LOW + (
             "i_rst_n", "m_axi_rvalid", "m_axi_rlast", "m_axi_bvalid", "m_axi_wready", "m_axi_awready",
-            "m_axi_arready", "m_axi_wlast", "m_axis_tready", "m_axis_tlast", "s_axis_tvalid")}
+            "m_axi_arready", "m_axi_wlast", "m_axis_tready", "m_axis_tlast", "s_axis_tvalid", "s_axis_tlast")}
         self.reset_state()
 
     def reset_state(self):
         self.outstanding = {}
+        self.read_bursts = {}
+        self.r_log = []
         self.peak = 0
         self.peak_bulk = 0
         self.aw_fifo = deque()
@@ -221,6 +235,12 @@ class Monitor:
         self.w_beats = []
         self.b_cycles = []
         self.tlast_cycles = []
+        self.out_packets = []
+        self.out_first = None
+        self.in_packets = []
+        self.in_beats = 0
+        self.in_first = None
+        self.in_offered = None
         self.ar_log = []
         self.aw_log = []
         self.tready_seen = 0
@@ -242,6 +262,7 @@ class Monitor:
             await ReadOnly()
             if not self.bit("i_rst_n"):
                 if self.cycle != -1:
+                    self.beats_at_reset = self.in_beats
                     self.reset_state()
                 self.cycle = -1
                 high = [name for name in RESET_LOW if self.bit(name)]
@@ -255,7 +276,10 @@ class Monitor:
         dut = self.dut
         if self.bit("s_axis_tready"):
             self.tready_seen += 1
-            self.error("s_axis_tready high with no stream job queued")
+            # A packet in progress runs to TLAST even after its job has ended
+            if not self.bench.stream_jobs_open and self.in_first is None:
+                self.error("s_axis_tready high with no stream job queued")
+        self.sample_input()
 
         # Reads
         if self.bit("m_axi_arvalid") and self.bit("m_axi_arready"):
@@ -268,6 +292,8 @@ class Monitor:
                 self.error(f"read response for ID {rid} with nothing outstanding")
             else:
                 self.outstanding[rid] -= 1
+                addr, beats = self.read_bursts[rid].popleft()
+                self.r_log.append((self.cycle, rid, addr, beats))
 
         # Writes
         if self.bit("m_axi_awvalid") and self.bit("m_axi_awready"):
@@ -285,8 +311,32 @@ class Monitor:
                 self.b_cycles.append((self.cycle, addr, beats, int(dut.m_axi_bresp.value)))
 
         # Output stream
-        if self.bit("m_axis_tvalid") and self.bit("m_axis_tready") and self.bit("m_axis_tlast"):
-            self.tlast_cycles.append(self.cycle)
+        if self.bit("m_axis_tvalid") and self.bit("m_axis_tready"):
+            if self.out_first is None:
+                self.out_first = self.cycle
+            if self.bit("m_axis_tlast"):
+                self.tlast_cycles.append(self.cycle)
+                self.out_packets.append((self.out_first, self.cycle, int(dut.m_axis_tid.value)))
+                self.out_first = None
+
+    def sample_input(self):
+        """Logs every input packet: first beat accepted, last beat first offered and accepted."""
+        if not self.bit("s_axis_tvalid"):
+            return
+        if self.bit("s_axis_tlast") and self.in_offered is None:
+            self.in_offered = self.cycle
+        if not self.bit("s_axis_tready"):
+            return
+        self.in_beats += 1
+        if self.in_first is None:
+            self.in_first = self.cycle
+        if self.bit("s_axis_tlast"):
+            packet = InputPacket(int(self.dut.s_axis_tid.value), self.in_beats, self.in_first, self.in_offered,
+                                 self.cycle)
+            self.in_packets.append(packet)
+            self.bench.packet_done(packet)
+            self.in_beats = 0
+            self.in_first = self.in_offered = None
 
     def check_ar(self, rid, addr, length, size, burst, lock, cache, prot):
         self.ar_log.append((self.cycle, rid, addr, length + 1))
@@ -297,6 +347,7 @@ class Monitor:
         if client is not None and client != rid:
             self.error(f"read at 0x{addr:08x} with ARID {rid}, the buffer belongs to ARID {client}")
         self.outstanding[rid] = self.outstanding.get(rid, 0) + 1
+        self.read_bursts.setdefault(rid, deque()).append((addr, length + 1))
         total = sum(self.outstanding.values())
         bulk = total - self.outstanding.get(4, 0)
         self.peak = max(self.peak, total)
@@ -342,6 +393,14 @@ class Monitor:
         cycles = [c for c, addr, beats, _ in self.b_cycles if addr < end and start < addr + BEAT * beats]
         return max(cycles) if cycles else None
 
+    def first_write_cycle(self, start, end):
+        cycles = [c for c, addr, strb in self.w_beats if strb and addr < end and start < addr + BEAT]
+        return min(cycles) if cycles else None
+
+    def last_read_cycle(self, start, end):
+        cycles = [c for c, _, addr, beats in self.r_log if addr < end and start < addr + BEAT * beats]
+        return max(cycles) if cycles else None
+
     def last_aw_cycle(self, addr):
         cycles = [c for c, a, _ in self.aw_log if a == addr]
         return max(cycles) if cycles else None
@@ -364,8 +423,10 @@ class Bench:
 
         self.dut = dut
         self.build = os.environ["IRB_BUILD"]
+        self.pipes = CODE_BUILDS[self.build].pipes
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
+        self.stream_rng = random.Random(seed * 7919 + 1)
         self.log = dut._log
         self.mem = SystemMemory(dut, MEM_SIZE, self.rng)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.i_clk, dut.i_rst_n,
@@ -377,6 +438,7 @@ class Bench:
         for port in (self.axil.write_if, self.axil.read_if, self.sink, self.source):
             port.log.setLevel("WARNING")
         self.monitor = Monitor(dut, self)
+        self.monitor.beats_at_reset = 0
         self.failures = []
         self.check_end_ts = False
         self.heap = HEAP_BASE
@@ -388,6 +450,13 @@ class Bench:
         self.bulk_tail = 0
         self.cpl_head = 0
         self.inflight = deque()
+        self.urgent_inflight = deque()
+        self.urg_size = 0
+        self.urg_tail = 0
+        self.stream_jobs_open = 0
+        self.sent_packets = deque()
+        self.harq_bases = {}
+        self.harq_state = {}
         self.done = []
 
     # Clock and reset
@@ -413,6 +482,18 @@ class Bench:
         self.mem.set_latency(*latency)
         self.sink.set_pause_generator(pauses(self.rng, busy) if busy else None)
 
+    def set_read_traffic(self, busy, latency=(2, 30)):
+        """Back-pressure on the read channels only, the most the urgent latency targets allow."""
+        self.mem.set_pauses(ar=busy, r=busy)
+        self.mem.set_latency(*latency)
+        self.sink.set_pause_generator(None)
+
+    def set_stream_gaps(self, gaps):
+        """Random gaps between input stream beats, drawn apart from the other traffic."""
+        from top_memory import pauses
+
+        self.source.set_pause_generator(pauses(self.stream_rng, gaps) if gaps else None)
+
     async def reset(self, cycles=5, before_release=None):
         """Holds i_rst_n low for `cycles` rising edges and releases it at a falling edge."""
         from cocotb.triggers import FallingEdge
@@ -429,11 +510,30 @@ class Bench:
         self.bulk_size = self.cpl_size = 0
         self.bulk_tail = self.cpl_head = 0
         self.inflight.clear()
+        self.urg_size = self.urg_tail = 0
+        self.urgent_inflight.clear()
+        self.stream_jobs_open = 0
+        self.sent_packets.clear()
+        self.harq_bases.clear()
 
     async def cycles(self, count):
         from cocotb.triggers import ClockCycles
 
         await ClockCycles(self.dut.i_clk, count)
+
+    async def wait_until(self, condition, limit, what):
+        """Waits at falling edges until condition() holds, and fails the test after limit cycles."""
+        from cocotb.triggers import FallingEdge
+
+        for _ in range(limit):
+            if condition():
+                return
+            await FallingEdge(self.dut.i_clk)
+        raise AssertionError(f"{what} not seen within {limit} cycles")
+
+    @property
+    def now(self):
+        return self.monitor.cycle
 
     # Registers
 
@@ -467,7 +567,7 @@ class Bench:
             seen = await self.read(name)
             assert seen == value, f"{name} reads 0x{seen:08x}, expected 0x{value:08x}"
 
-    async def configure(self, bulk_log2=6, cpl_log2=6, irq_thresh=1, irq_timer=0, enable=True):
+    async def configure(self, bulk_log2=6, cpl_log2=6, irq_thresh=1, irq_timer=0, enable=True, urgent_log2=None):
         await self.write("BULK_BASE", BULK_BASE)
         await self.write("BULK_SIZE", bulk_log2)
         await self.write("CPL_BASE", CPL_BASE)
@@ -484,8 +584,42 @@ class Bench:
                             ("CPL_SIZE", cpl_log2), ("BULK_HEAD", 0), ("BULK_TAIL", 0), ("CPL_TAIL", 0)):
             seen = await self.read(name)
             assert seen == value, f"{name} reads 0x{seen:x} after configuration, expected 0x{value:x}"
+        if urgent_log2 is not None:
+            await self.configure_urgent(urgent_log2)
         if enable:
             await self.write("CTRL", 1)
+
+    async def configure_urgent(self, log2):
+        await self.write("URG_BASE", URG_BASE)
+        await self.write("URG_SIZE", log2)
+        self.urg_size = 1 << log2
+        self.urg_tail = 0
+        self.clients.append((URG_BASE, URG_BASE + 64 * self.urg_size, regs.const("ARID_URGENT")))
+        for name, value in (("URG_BASE", URG_BASE), ("URG_SIZE", log2), ("URG_HEAD", 0), ("URG_TAIL", 0)):
+            seen = await self.read(name)
+            assert seen == value, f"{name} reads 0x{seen:x} after configuration, expected 0x{value:x}"
+
+    async def set_harq_base(self, proc, addr):
+        await self.write(0x100 + 4 * proc, addr)
+        self.harq_bases[proc] = addr
+
+    def harq_process(self, table):
+        """A buffer for one HARQ process, cleared to zero sums and counts."""
+        size = table.n * (regs.const("HARQ_RECORD_BYTES_GF64") if table.q == 64
+                          else regs.const("HARQ_RECORD_BYTES_GF256"))
+        addr = self.alloc(size, offset=0, output=True)
+        zeros = [[0] * MBITS[table.q] for _ in range(table.n)], [0] * table.n
+        self.mem.write(addr, job_model.harq_image(table, *zeros))
+        self.harq_state[addr] = (table, zeros)
+        return addr
+
+    def check_processes(self):
+        """Every HARQ process holds the write-back of the last job on it."""
+        for addr, (table, (sums, counts)) in self.harq_state.items():
+            image = job_model.harq_image(table, sums, counts)
+            seen = self.mem.read(addr, len(image))
+            if seen != image:
+                self.fail(f"HARQ process at 0x{addr:08x}: " + self.diff("process", seen, image))
 
     # Buffers
 
@@ -514,25 +648,57 @@ class Bench:
 
     # Posting jobs
 
-    def ring_entry(self, index):
-        return BULK_BASE + 64 * index
+    def ring_entry(self, index, queue="bulk"):
+        return (URG_BASE if queue == "urgent" else BULK_BASE) + 64 * index
 
     def place(self, job):
-        index = self.bulk_tail
-        self.mem.write(self.ring_entry(index), b"".join(w.to_bytes(4, "little") for w in job.words))
+        if job.queue == "urgent":
+            index = self.urg_tail
+            self.urg_tail = (index + 1) % self.urg_size
+            inflight, size = self.urgent_inflight, self.urg_size
+        else:
+            index = self.bulk_tail
+            self.bulk_tail = (index + 1) % self.bulk_size
+            inflight, size = self.inflight, self.bulk_size
+        self.mem.write(self.ring_entry(index, job.queue), b"".join(w.to_bytes(4, "little") for w in job.words))
         job.index = index
-        self.bulk_tail = (index + 1) % self.bulk_size
-        assert len(self.inflight) < self.bulk_size - 1, "bulk ring over-committed by the test"
-        self.inflight.append(job)
+        assert len(inflight) < size - 1, f"{job.queue} ring over-committed by the test"
+        inflight.append(job)
+        if job.packet is not None:
+            self.stream_jobs_open += 1
 
     async def post(self, jobs):
-        """Writes the descriptors at BULK_TAIL and rings the doorbell once for all of them."""
+        """Writes the descriptors at the ring's TAIL and rings its doorbell once for all of them."""
+        queues = {job.queue for job in jobs}
+        assert len(queues) == 1, "one doorbell posts on one ring"
         for job in jobs:
             self.place(job)
-        await self.write("BULK_TAIL", self.bulk_tail)
+        if queues == {"urgent"}:
+            await self.write("URG_TAIL", self.urg_tail)
+        else:
+            await self.write("BULK_TAIL", self.bulk_tail)
         self.seq = (self.seq + 1) & 0xFFFF
         for job in jobs:
             job.seq = self.seq
+
+    # Input stream
+
+    async def send_packet(self, job, data=None, tid=None):
+        """Queues a packet on the input stream, the job's own unless data or tid say otherwise."""
+        from cocotbext.axi import AxiStreamFrame
+
+        data = job.packet if data is None else data
+        tid = job.tag if tid is None else tid
+        self.sent_packets.append(job)
+        await self.source.send(AxiStreamFrame(data, tid=tid))
+
+    def packet_done(self, packet):
+        if not self.sent_packets:
+            self.fail(f"input packet with TID {packet.tid} accepted that the testbench never sent")
+            return
+        job = self.sent_packets.popleft()
+        if job is not None:
+            job.in_packet = packet
 
     async def post_load(self, job, slot=None):
         """Posts one entry through the load doorbell, which names the slot.
@@ -586,15 +752,17 @@ class Bench:
 
     async def collect(self, count=None, limit=200_000):
         """Takes records by interrupt until `count` jobs (default: every posted one) have retired."""
-        count = len(self.inflight) if count is None else count
+        count = len(self.inflight) + len(self.urgent_inflight) if count is None else count
         taken = []
         waited = 0
         while len(taken) < count:
             if not await self.wait_irq(2000):
                 waited += 2000
                 if waited >= limit:
-                    raise AssertionError(f"{count - len(taken)} of {count} records missing after {limit} "
-                                         f"cycles, next job {self.inflight[0] if self.inflight else None}")
+                    raise AssertionError(
+                        f"{count - len(taken)} of {count} records missing after {limit} cycles, next jobs "
+                        f"{self.inflight[0] if self.inflight else None} (bulk), "
+                        f"{self.urgent_inflight[0] if self.urgent_inflight else None} (urgent)")
                 continue
             for record in await self.read_records():
                 self.retire(record)
@@ -602,16 +770,20 @@ class Bench:
         return taken
 
     def retire(self, record):
-        if not self.inflight:
-            self.fail(f"record with no job outstanding: {record}")
+        urgent = record.queue == regs.const("QUEUE_URGENT")
+        inflight = self.urgent_inflight if urgent else self.inflight
+        ring = "urgent" if urgent else "bulk"
+        if not inflight:
+            self.fail(f"record with no job outstanding on the {ring} ring: {record}")
             return
-        job = self.inflight.popleft()
+        job = inflight.popleft()
         job.record = record
         self.done.append(job)
+        if job.packet is not None:
+            self.stream_jobs_open -= 1
         self.log.info("%s: %s", job.label, record)
-        if record.queue != regs.const("QUEUE_BULK") or record.index != job.index:
-            self.fail(f"{job}: record out of ring order, queue {record.queue} index {record.index}, "
-                      f"expected index {job.index}")
+        if record.index != job.index:
+            self.fail(f"{job}: record out of {ring} ring order, index {record.index}, expected index {job.index}")
 
     def fail(self, text):
         self.failures.append(text)
@@ -673,6 +845,48 @@ class Bench:
             self.expect(job, data_b is not None and record_aw is not None and data_b < record_aw,
                         f"record address issued in cycle {record_aw}, last output B response in cycle {data_b}")
 
+    def urgent_figures(self, job, previous=None):
+        """Start and output latency of an urgent job at the ports, checked against 64 cycles.
+
+        The start counts from the last input beat's handshake, or, for samples in memory, from the later of
+        the last sample read beat and the previous urgent job's stop. The output counts from STOP_TS to the
+        last output beat, or to the cycle after the output's last B response.
+        """
+        record = job.record
+        if record is None or record.error:
+            return None
+        if job.packet is not None:
+            if not self.expect(job, job.in_packet is not None, "its input packet was never accepted"):
+                return None
+            ready = job.in_packet.last
+        else:
+            addr = job.words[4]
+            ready = self.monitor.last_read_cycle(addr, addr + job.words[5])
+            if not self.expect(job, ready is not None, "no read of its samples seen"):
+                return None
+            if previous is not None and previous.record is not None and ts_later(previous.record.stop, ready):
+                ready = previous.record.stop
+        start = ts_diff(record.start, ready)
+        if job.to_stream:
+            out = job.last_out_cycle
+        else:
+            last_b = self.last_b_of(job)
+            out = None if last_b is None else last_b + 1
+        if not self.expect(job, out is not None, "no output seen at the ports"):
+            return None
+        output = ts_diff(out, record.stop)
+        if job.to_stream:
+            first_out = job.first_out_cycle
+        else:
+            first_out = self.monitor.first_write_cycle(job.dst[0], job.dst[0] + job.dst[1])
+        record_write = self.monitor.last_aw_cycle(record.at)
+        self.expect(job, start <= URGENT_LIMIT, f"first row issued {start} cycles after its samples were in")
+        self.expect(job, output <= URGENT_LIMIT, f"last output {output} cycles after its stop")
+        self.expect(job, ts_diff(record.end, record.stop) <= URGENT_LIMIT,
+                    f"END_TS - STOP_TS is {ts_diff(record.end, record.stop)}")
+        return {"start": start, "output": output, "ready": ready, "out": out, "first_out": first_out,
+                "record_write": record_write}
+
     def last_b_of(self, job):
         addr, length = job.dst
         return self.monitor.last_b_cycle(addr, addr + length)
@@ -691,10 +905,22 @@ class Bench:
     def check_decode(self, job):
         record = job.record
         result = job.model
+        cut = 0
+        if record.cut and job.deadline:
+            # A cut job is the model decoding exactly the rows the record says were kept
+            cut = 1
+            self.expect(job, record.rows <= job.rows, f"cut after {record.rows} rows, the whole job has {job.rows}")
+            result = job_model.decode_job(job.table, job.samples, *job.params, job.max_iter, stored=job.stored,
+                                          row_limit=record.rows)
+            self.expect(job, not result.converged, f"cut after {record.rows} rows, where the model has converged")
+            job.out_bytes = job_model.info_bytes(job.table, result.decisions, job.params[0])
         seen = (record.iterations, record.converged, record.cut, record.weight, record.rows)
-        want = (result.iterations, int(result.converged), 0, result.syndrome_weight, job.rows)
+        want = (result.iterations, int(result.converged), cut, result.syndrome_weight, result.rows)
         self.expect(job, seen == want, f"(iterations, converged, cut, weight, rows) {seen}, model {want}")
         self.expect(job, not record.converged or record.weight == 0, "converged with a nonzero syndrome")
+        if job.deadline:
+            self.expect(job, not ts_later(record.stop, job.deadline),
+                        f"STOP_TS {record.stop} is after the deadline {job.deadline}")
 
     def check_job(self, job):
         if job.record is None:
@@ -710,25 +936,47 @@ class Bench:
             check(self, job)
 
     def settle_outputs(self, jobs):
-        """Matches stream packets to jobs in ring order and finds each output's last beat."""
+        """Matches stream packets to jobs in each ring's order and finds each output's last beat.
+
+        Packets of one ring leave in that ring's order, and between the rings the order is free, so a
+        packet belongs to the oldest unmatched stream job of one of the rings, by its tag.
+        """
         stream_jobs = [job for job in jobs if job.to_stream and job.expect_error == (0, 0)]
         frames = []
         while not self.sink.empty():
             frames.append(self.sink.recv_nowait())
-        for job, frame in zip(stream_jobs, frames):
-            job.frame = frame
         if len(frames) != len(stream_jobs):
             self.fail(f"{len(frames)} output packets for {len(stream_jobs)} stream jobs")
         last = self.monitor.tlast_cycles[-len(frames):] if frames else []
-        for job, cycle in zip(stream_jobs, last):
+        waiting = {queue: deque(job for job in stream_jobs if job.queue == queue) for queue in ("urgent", "bulk")}
+        for frame, cycle in zip(frames, last):
+            tids = set(frame.tid) if isinstance(frame.tid, list) else {frame.tid}
+            heads = [waiting[queue][0] for queue in ("urgent", "bulk")
+                     if waiting[queue] and {waiting[queue][0].tag} == tids]
+            if not heads:
+                self.fail(f"output packet with TID {sorted(tids)} ending in cycle {cycle} is not the next "
+                          "packet of either ring")
+                continue
+            job = waiting[heads[0].queue].popleft()
+            job.frame = frame
             job.last_out_cycle = cycle
+            job.first_out_cycle = next((first for first, last, _ in self.monitor.out_packets if last == cycle), None)
         for job in jobs:
             if job.dst is not None and not job.to_stream:
                 addr, length = job.dst
                 job.last_out_cycle = self.monitor.last_write_cycle(addr, addr + length)
 
+    async def submit(self, group):
+        await self.post(group)
+        for job in group:
+            if job.packet is not None and job.send:
+                await self.send_packet(job)
+
     async def run_jobs(self, jobs, batch=None):
-        """Posts the jobs in batches (loads through their doorbell), collects and checks every record."""
+        """Posts the jobs in batches (loads through their doorbell), collects and checks every record.
+
+        A batch ends where the ring changes, and stream jobs get their packets right after their doorbell.
+        """
         batch = batch or max(1, self.bulk_size // 2)
         pending = list(jobs)
         while pending:
@@ -737,18 +985,25 @@ class Bench:
                 job = pending.pop(0)
                 if job.kind == "load" and job.expect_error[0] != regs.const("ERROR_LOAD_DOORBELL"):
                     if group:
-                        await self.post(group)
+                        await self.submit(group)
                         group = []
                     await self.post_load(job)
                 else:
+                    if group and group[-1].queue != job.queue:
+                        await self.submit(group)
+                        group = []
                     group.append(job)
             if group:
-                await self.post(group)
+                await self.submit(group)
             await self.collect()
+        await self.check_all(jobs)
+
+    async def check_all(self, jobs):
         await self.cycles(20)
         self.settle_outputs(jobs)
         for job in jobs:
             self.check_job(job)
+        self.check_processes()
 
     async def expect_register(self, name, value):
         seen = await self.read(name)
@@ -788,25 +1043,59 @@ class Bench:
                     f"error {record.error:#x}/{record.detail:#x}, expected TABLE with one of "
                     f"{sorted(hex(a) for a in allowed)}")
 
+    def unique_tag(self):
+        """Tags of urgent jobs count up from 128, so they never meet among the queued stream jobs."""
+        self.tag_counter = getattr(self, "tag_counter", 127) % 255 + 1
+        return 128 | self.tag_counter % 128
+
     def decode_job(self, label, table, slot, ebn0, max_iter, S=0, Pn=0, rv=0, E=None, to_stream=False,
-                   offsets=(None, None), tag=None):
+                   offsets=(None, None), tag=None, queue="bulk", from_stream=False, harq=None, deadline=0,
+                   info=None):
+        """A decode job of one AWGN frame, with its expected result from the model.
+
+        harq is (process, combine), on a process whose base set_harq_base has written. Jobs on one process
+        are expected to combine in the order they are built.
+        """
         m = MBITS[table.q]
         ncb = table.k - S + table.m - Pn
         E = ncb if E is None else E
-        info, codeword, samples = frame_samples(table, self.np_rng, ebn0, S, Pn, rv, E)
-        src = self.alloc(E * m, offset=offsets[0], client=2)
-        self.mem.write(src, signed_bytes(samples))
+        info, codeword, samples = frame_samples(table, self.np_rng, ebn0, S, Pn, rv, E, info=info)
+        urgent = queue == "urgent"
+        src = src_len = 0
+        if not from_stream:
+            src_len = E * m
+            src = self.alloc(src_len, offset=offsets[0],
+                             client=regs.const("ARID_URGENT") if urgent else regs.const("ARID_SAMPLES"))
+            self.mem.write(src, signed_bytes(samples))
         out_len = -(-(table.k - S) * m // 8)
-        tag = self.rng.randrange(256) if tag is None else tag
+        if tag is None:
+            tag = self.unique_tag() if urgent else self.rng.randrange(128)
         dst = 0
         if not to_stream:
             dst = self.alloc(out_len, offset=offsets[1], output=True)
-        words = descriptor("decode", slot, tag, dst_stream=int(to_stream), max_iter=max_iter, rv=rv, S=S, Pn=Pn,
-                           E=E, src=src, src_len=E * m, dst=dst)
-        job = Job("decode", label, slot, tag, words, table=table, to_stream=to_stream)
-        job.model, job.rows = model_decode(table, samples, S, Pn, rv, E, max_iter)
+        stored = None
+        harq_fields = {}
+        if harq is not None:
+            proc, combine = harq
+            base = self.harq_bases[proc]
+            if combine:
+                stored = self.harq_state[base][1]
+            harq_fields = {"harq_en": 1, "harq_combine": int(combine), "harq_proc": proc}
+        words = descriptor("decode", slot, tag, dst_stream=int(to_stream), src_stream=int(from_stream),
+                           max_iter=max_iter, rv=rv, S=S, Pn=Pn, E=E, src=src, src_len=src_len, dst=dst,
+                           deadline=deadline, **harq_fields)
+        job = Job("decode", label, slot, tag, words, table=table, to_stream=to_stream, queue=queue,
+                  deadline=deadline)
+        job.model, job.rows = model_decode(table, samples, S, Pn, rv, E, max_iter, stored=stored)
+        if harq is not None:
+            self.harq_state[base] = (table, (job.model.sums, job.model.counts))
+            job.harq = (proc, bool(combine), base)
+        job.samples, job.params, job.max_iter, job.stored = samples, (S, Pn, rv, E), max_iter, stored
         job.out_bytes = pack_symbols(job.model.decisions[:table.k - S], m)
         job.info = info
+        job.send = True
+        if from_stream:
+            job.packet = job_model.stream_packet(samples)
         if not to_stream:
             job.dst = (dst, out_len)
             job.guards = self.guards(dst, out_len)
@@ -906,6 +1195,14 @@ def run_top(build, module, test, seed=1):
 
 
 # Code slots
+
+async def urgent_bench(dut, seed, busy=0.0, urgent_log2=5, cpl_log2=6):
+    """A bench with both rings configured and every code of the build loaded."""
+    bench = Bench(dut, seed)
+    await bench.start(busy=busy)
+    await bench.configure(urgent_log2=urgent_log2, cpl_log2=cpl_log2)
+    slots = await load_codes(bench)
+    return bench, slots
 
 def shape_of(name):
     return name.rsplit("_", 1)[0]

@@ -1,0 +1,137 @@
+"""Decode jobs as a whole: what the record, the output and the HARQ process of one job should hold."""
+
+from dataclasses import dataclass
+
+from .decoder import decode
+from .harq import pack_process, process_bytes
+from .params import MBITS, T_ROW, l_row
+from .planner import plan
+from .ratematch import derate, pack_bits, sym_samples
+
+
+@dataclass
+class JobResult:
+    decisions: list
+    iterations: int
+    converged: bool
+    syndrome_weight: int
+    rows: int
+    hard: list
+    sums: list
+    counts: list
+
+
+def decode_job(table, samples, S, Pn, rv, E, max_iter, stored=None, row_limit=None):
+    """Decodes one job alone, from its samples and the stored process it combines with.
+
+    row_limit cuts the job after that many kept row write-backs, as a deadline does.
+    """
+    sums, counts, shortened = derate(table, samples, S, Pn, rv, E, stored=stored)
+    positions = []
+
+    def trace(iteration, position, run, **_):
+        if run == table.m:
+            positions.append(position)
+
+    result = decode(table, sym_samples(sums, counts, shortened), max_iter, trace=trace, row_limit=row_limit)
+    if result.converged:
+        rows = (result.iterations - 1) * table.m + positions[0] + 1
+    elif row_limit is not None:
+        rows = min(row_limit, max_iter * table.m)
+    else:
+        rows = result.iterations * table.m
+    return JobResult(result.decisions, result.iterations, result.converged, result.syndrome_weight, rows,
+                     result.hard_decisions, sums, counts)
+
+
+def info_bytes(table, decisions, S):
+    """Packed information symbols that are not shortened, m bits each, least significant bit first."""
+    m = MBITS[table.q]
+    bits = []
+    for symbol in decisions[:table.k - S]:
+        bits.extend((symbol >> i) & 1 for i in range(m))
+    return pack_bits(bits)
+
+
+def harq_image(table, sums, counts):
+    """Memory image of a HARQ process after a job's write-back."""
+    return process_bytes(table.q, pack_process(table.q, sums, counts))
+
+
+def stream_packet(samples):
+    """Input stream packet of a job: eight samples a beat, the last beat padded with zeros."""
+    data = bytes(s & 0xFF for s in samples)
+    return data + bytes(-len(data) % 8)
+
+
+def row_latency(table):
+    return l_row(table.q, table.dc_max)
+
+
+def iteration_cost(table, pipes):
+    """Cycles per iteration, the largest over the pipeline offsets a job can start with."""
+    return max(max(plan(table, pipes, offset, 3, row_latency(table), T_ROW[table.q]).cost)
+               for offset in range(pipes))
+
+
+def last_writebacks(table, pipes, iterations, offset=0):
+    """W_t of iterations 1 up, in cycles from the job's first row issue."""
+    return plan(table, pipes, offset, iterations, row_latency(table), T_ROW[table.q]).last_wb
+
+
+def first_iteration_cost(table, pipes, other_row_lat=0):
+    """C_1 when rows of the other context with a larger L_row are in flight at the job's start.
+
+    The first iteration runs at the larger L_row, and the next iteration's first row waits until its
+    write-back falls after that of the job's last row of the first iteration.
+    """
+    own = row_latency(table)
+    longer = max(own, other_row_lat)
+    worst = 0
+    for offset in range(pipes):
+        timing = plan(table, pipes, offset, 1, longer, T_ROW[table.q])
+        cost = timing.cost[0]
+        if longer > own:
+            cost = max(cost, timing.issue[0][-1] + longer - own + 1 - timing.first_issue[0])
+        worst = max(worst, cost)
+    return worst
+
+
+def switch_writebacks(table, pipes, offset, iterations, longer):
+    """W_t of a job that starts while rows of L_row `longer` are in flight, in cycles from its first issue.
+
+    The first iteration runs at the longer L_row, which holds when the other context's rows have written
+    back before it ends, and the next iteration's first row waits until its write-back falls after the
+    job's previous one.
+    """
+    own = row_latency(table)
+    t_row = T_ROW[table.q]
+    column_free = {}
+    pipe_last = [None] * pipes
+    previous = -1
+    last_wb = None
+    writebacks = []
+    for t in range(iterations):
+        latency = max(longer, own) if t == 0 else own
+        for i, row in enumerate(table.rows):
+            pipe = (i + offset) % pipes
+            earliest = previous + 1
+            if pipe_last[pipe] is not None:
+                earliest = max(earliest, pipe_last[pipe] + t_row)
+            if t == 1 and i == 0:
+                earliest = max(earliest, last_wb - own + 1)
+            cycle = max([earliest] + [column_free.get(col, 0) for col in row.cols])
+            for col in row.cols:
+                column_free[col] = cycle + latency
+            pipe_last[pipe] = cycle
+            previous = cycle
+            last_wb = cycle + latency
+        writebacks.append(last_wb)
+    return writebacks
+
+
+def latency_bound(iterations, cost, first_cost, row_lat, queued=0, start=64, output=64):
+    """Last input beat offered to last output beat: T = Q + 64 + C_1 + (I - 1) C + L_row + 64."""
+    if iterations == 0:
+        return queued + start + output
+    return queued + start + first_cost + (iterations - 1) * cost + row_lat + output

@@ -1,0 +1,157 @@
+# Deadlines of waiting, suspended and running decode jobs in both contexts
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, Timer
+
+import irb_regs as regs
+import top_bench
+from top_bench import ts_diff, urgent_bench
+
+TESTS = ("suspended_job_deadline", "deadline_at_decision_point")
+
+URGENT_PENDING = "the urgent path and the deadline check of suspended jobs are not in the RTL yet"
+
+READ_LATENCY = 8
+
+# The requirements allow a deadline to be overrun by the output write-back only
+OVERRUN_LIMIT = 64
+
+
+async def sync(bench):
+    """Moves to just after a falling edge, where the monitor's cycle count has already advanced."""
+    await FallingEdge(bench.dut.i_clk)
+    await Timer(1, unit="ps")
+
+
+def expect_cut(iterations, rows):
+    def check(bench, job):
+        record = job.record
+        seen = (record.cut, record.iterations, record.rows)
+        bench.expect(job, seen == (1, iterations, rows), f"(cut, iterations, rows) {seen}, expected "
+                     f"{(1, iterations, rows)} from the deadline")
+    return check
+
+
+@cocotb.test()
+async def suspended_job_deadline(dut):
+    bench, slots = await urgent_bench(dut, 901)
+    table, slot = slots["c64_142"]
+    cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+
+    # The bulk job's deadline falls in its second iteration, long before the urgent job ends
+    urgent = bench.decode_job("long urgent job", table, slot, 0.5, 10, queue="urgent", from_stream=True)
+    assert urgent.model.iterations == 10 and not urgent.model.converged, "the urgent frame converges"
+    urgent.send = False
+    await bench.post([urgent])
+    now = await bench.read("TIMESTAMP")
+    bulk = bench.decode_job("suspended bulk job", table, slot, 0.5, 10, deadline=(now + 400 + cost + cost // 2) % 2**32)
+    bulk.checks.append(lambda b, j: b.expect(j, j.record.cut == 1, "not cut by its deadline"))
+    await bench.post([bulk])
+    await bench.wait_until(lambda: any(rid == 2 for _, rid, _, _ in bench.monitor.r_log), 20_000,
+                           "bulk sample reads")
+    await bench.cycles(200)
+    await bench.send_packet(urgent)
+    await bench.collect()
+    await bench.check_all([bulk, urgent])
+    bench.urgent_figures(urgent)
+
+    if bulk.record is not None and urgent.record is not None:
+        record = bulk.record
+        bench.expect(bulk, top_bench.ts_later(urgent.record.stop, bulk.deadline),
+                     "the urgent job ended before the bulk deadline, so the bulk job was not suspended across it")
+        overrun = ts_diff(record.end, bulk.deadline) if top_bench.ts_later(record.end, bulk.deadline) else 0
+        bench.log.info("bulk job cut after %d rows, END_TS %d cycles after its deadline", record.rows, overrun)
+        bench.expect(bulk, overrun <= OVERRUN_LIMIT, f"output ended {overrun} cycles after the deadline")
+    await bench.expect_register("CUT_COUNT", 1)
+    bench.finish()
+
+
+async def calibrate_bulk(bench, table, slot, iterations):
+    job = bench.decode_job("bulk calibration", table, slot, 0.5, iterations)
+    await sync(bench)
+    posted = bench.now
+    await bench.post([job])
+    await bench.collect()
+    await bench.check_all([job])
+    return job, posted
+
+
+async def calibrate_urgent(bench, table, slot, iterations, wait):
+    job = bench.decode_job("urgent calibration", table, slot, 0.5, iterations, queue="urgent", from_stream=True)
+    job.send = False
+    await sync(bench)
+    posted = bench.now
+    await bench.post([job])
+    await bench.wait_until(lambda: bench.now >= posted + wait, wait + 10, "send time")
+    await bench.send_packet(job)
+    await bench.collect()
+    await bench.check_all([job])
+    return job, posted
+
+
+def planned_offset(bench, job, table):
+    """The pipeline offset whose plan gives the calibration job's STOP_TS - START_TS."""
+    record = job.record
+    assert record is not None and not record.converged, f"{job} did not run to max iterations"
+    cost = ts_diff(record.stop, record.start)
+    for offset in range(bench.pipes):
+        if top_bench.job_model.last_writebacks(table, bench.pipes, record.iterations, offset)[-1] == cost:
+            return offset
+    raise AssertionError(f"{job}: STOP_TS - START_TS is {cost}, which no pipeline offset of the planner gives")
+
+
+@cocotb.test()
+async def deadline_at_decision_point(dut):
+    bench, slots = await urgent_bench(dut, 902)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+    wait = 200
+    lines = ["context  iteration  deadline - planned W_t  iterations  rows  cut"]
+
+    for context in ("bulk", "urgent"):
+        if context == "bulk":
+            reference, posted = await calibrate_bulk(bench, table, slot, 3)
+        else:
+            reference, posted = await calibrate_urgent(bench, table, slot, 3, wait)
+        start_at = ts_diff(reference.record.start, posted)
+        offset = planned_offset(bench, reference, table)
+        writebacks = top_bench.job_model.last_writebacks(table, bench.pipes, 3, offset)
+
+        for iteration in (1, 2):
+            for delta in (-1, 0, 1):
+                await sync(bench)
+                posted = bench.now
+                deadline = (posted + start_at + writebacks[iteration - 1] + delta) % 2**32
+                label = f"{context} deadline {delta:+d} at W_{iteration}"
+                job = bench.decode_job(label, table, slot, 0.5, iteration + 1, queue=context,
+                                       from_stream=context == "urgent", deadline=deadline)
+                assert not job.model.converged, f"{label}: the frame converges"
+                runs = iteration if delta >= 0 else iteration - 1
+                job.checks.append(expect_cut(runs, runs * table.m))
+                if runs:
+                    job.checks.append(lambda b, j, at=(posted + start_at) % 2**32: b.expect(
+                        j, j.record.start == at, f"START_TS {j.record.start}, the calibration gives {at}"))
+                job.send = False
+                await bench.post([job])
+                if context == "urgent":
+                    await bench.wait_until(lambda: bench.now >= posted + wait, wait + 10, "send time")
+                    await bench.send_packet(job)
+                await bench.collect()
+                await bench.check_all([job])
+                if job.record is not None:
+                    lines.append(f"{context}  {iteration}  {delta:+d}  {job.record.iterations}  {job.record.rows}  "
+                                 f"{job.record.cut}")
+    bench.log.info("\n%s", "\n".join(lines))
+    cuts = await bench.read("CUT_COUNT")
+    if cuts != 12:
+        bench.fail(f"CUT_COUNT reads {cuts}, expected 12")
+    if regs.get("STATUS_BUSY", await bench.read("STATUS")):
+        bench.fail("STATUS.BUSY set after every job retired")
+    bench.finish()
+
+
+@pytest.mark.known_issue(reason=URGENT_PENDING)
+@pytest.mark.parametrize("test", TESTS)
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_deadline(build, test):
+    top_bench.run_top(build, "test_deadline", test)

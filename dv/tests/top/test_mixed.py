@@ -1,0 +1,95 @@
+# Random mixed urgent and bulk traffic on fixed seeds
+import cocotb
+import pytest
+
+import top_bench
+from top_bench import ts_diff, ts_later, urgent_bench
+
+TESTS = ("random_mixed_run",)
+
+URGENT_PENDING = "the urgent ring, stream jobs and urgent preemption are not in the RTL yet"
+
+SEEDS = {"small": 1101, "large": 1102}
+JOBS = 24
+
+
+def pick_code(bench, slots, urgent):
+    names = ["c64_142"] if urgent else sorted(slots)
+    if urgent and "c256_106" in slots and bench.rng.random() < 0.25:
+        names = ["c256_106"]
+    return slots[bench.rng.choice(names)]
+
+
+def make_job(bench, slots, n, now):
+    rng = bench.rng
+    urgent = rng.random() < 0.4
+    table, slot = pick_code(bench, slots, urgent)
+    if not urgent and rng.random() < 0.15:
+        return bench.encode_job(f"bulk encode {n}", table, slot, E=rng.randrange(40, table.n + 40))
+    ebn0 = rng.choice((0.5, 1.5, 2.5, 3.5, 5.0))
+    max_iter = rng.randrange(2, 7)
+    deadline = 0
+    if not urgent and rng.random() < 0.25:
+        deadline = (now + rng.randrange(1500, 9000)) % 2**32
+    kind = "urgent" if urgent else "bulk"
+    return bench.decode_job(f"{kind} decode {n}", table, slot, ebn0, max_iter, queue=kind,
+                            from_stream=urgent and rng.random() < 0.7, to_stream=rng.random() < 0.4,
+                            deadline=deadline)
+
+
+@cocotb.test()
+async def random_mixed_run(dut):
+    bench, slots = await urgent_bench(dut, SEEDS[top_bench.os.environ["IRB_BUILD"]])
+
+    # Read back-pressure and stream gaps only, because the latency targets assume AW, W and TREADY free
+    bench.set_read_traffic(0.3)
+    bench.set_stream_gaps(0.25)
+    jobs = []
+    for n in range(JOBS):
+        now = await bench.read("TIMESTAMP")
+        job = make_job(bench, slots, n, now)
+        jobs.append(job)
+        await bench.submit([job])
+        await bench.cycles(bench.rng.randrange(0, 1500))
+        if len(bench.inflight) > 12 or len(bench.urgent_inflight) > 12:
+            await bench.collect(count=4)
+    await bench.collect()
+    await bench.check_all(jobs)
+
+    # Every urgent job against its latency targets, and stream jobs against the bound T
+    longest_bulk = max(top_bench.job_model.row_latency(table) for table, _ in slots.values())
+    previous = None
+    lines = ["job  iterations  start  output  Q  T  bound"]
+    for job in (job for job in jobs if job.queue == "urgent"):
+        figures = bench.urgent_figures(job, previous)
+        if figures is None:
+            previous = job
+            continue
+        table = job.table
+        line = f"{job}  {job.record.iterations}  {figures['start']}  {figures['output']}"
+        if job.in_packet is not None:
+            packet = job.in_packet
+            queued = 0
+            if previous is not None and previous.record and ts_later(previous.record.stop, packet.offered):
+                queued = ts_diff(previous.record.stop, packet.offered)
+            cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+            first = max(cost, top_bench.job_model.first_iteration_cost(table, bench.pipes, longest_bulk))
+            bound = top_bench.job_model.latency_bound(job.record.iterations, cost, first,
+                                                      top_bench.job_model.row_latency(table), queued=queued)
+            total = ts_diff(figures["out"], packet.offered)
+            bench.expect(job, total <= bound, f"{total} cycles from its last beat offered to its last output, "
+                         f"bound {bound}")
+            line += f"  {queued}  {total}  {bound}"
+        lines.append(line)
+        previous = job
+    bench.log.info("\n%s", "\n".join(lines))
+    kinds = {(job.kind, job.queue) for job in jobs}
+    assert {("decode", "urgent"), ("decode", "bulk")} <= kinds, f"the run lacks a job kind: {kinds}"
+    bench.finish()
+
+
+@pytest.mark.known_issue(reason=URGENT_PENDING)
+@pytest.mark.parametrize("test", TESTS)
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_mixed(build, test):
+    top_bench.run_top(build, "test_mixed", test)

@@ -1,0 +1,268 @@
+# Urgent jobs preempting bulk decoding at every phase of the bulk job
+import cocotb
+import pytest
+
+import top_bench
+from top_bench import ts_diff, urgent_bench
+from irbmodel.params import T_ROW
+
+TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during_bulk_writes",
+         "switch_from_longer_rows")
+
+URGENT_PENDING = "urgent preemption of bulk decoding (context 1 in the core, urgent ring) is not in the RTL yet"
+
+# Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
+READ_LATENCY = 8
+
+
+class Timeline:
+    """Where a bulk job is, by the planner, from its record's START_TS."""
+
+    def __init__(self, table, pipes, iterations, offset=0):
+        timing = top_bench.job_model.plan(table, pipes, offset, iterations,
+                                          top_bench.job_model.row_latency(table), T_ROW[table.q])
+        self.issue = [cycle for rows in timing.issue for cycle in rows]
+        self.first_issue = timing.first_issue
+        self.t_row = T_ROW[table.q]
+
+    def phase(self, bulk, cycle):
+        record = bulk.record
+        at = ts_diff(cycle, record.start) if not top_bench.ts_later(record.start, cycle) else -1
+        if at < 0:
+            return "loading"
+        if at > self.issue[-1]:
+            if top_bench.ts_later(record.stop, cycle):
+                return "drain"
+            return "packing" if ts_diff(cycle, record.stop) <= 64 else "after"
+        if any(abs(at - first) <= 2 * self.t_row for first in self.first_issue[1:]):
+            return "iteration boundary"
+        return "first iteration" if at < self.first_issue[1] else "mid-iteration"
+
+    def issued_before(self, bulk, cycle):
+        at = ts_diff(cycle, bulk.record.start)
+        return sum(1 for issue in self.issue if issue < at)
+
+
+async def post_and_time(bench, jobs):
+    await bench.post(jobs)
+    return bench.now
+
+
+async def calibrate(bench, bulk, urgent):
+    """Offsets of a bulk job's START_TS and STOP_TS after its doorbell, and of an urgent start after its send."""
+    posted = await post_and_time(bench, [bulk])
+    await bench.collect()
+    urgent.send = False
+    await bench.post([urgent])
+    await bench.cycles(200)
+    sent = bench.now
+    await bench.send_packet(urgent)
+    await bench.collect()
+    await bench.check_all([bulk, urgent])
+    assert bulk.record and urgent.record, "calibration jobs did not complete"
+    return ts_diff(bulk.record.start, posted), ts_diff(bulk.record.stop, posted), ts_diff(urgent.record.start, sent)
+
+
+async def preempt(bench, bulk, urgent, urgent_at, send_delay):
+    """Posts the bulk job and sends the urgent packet so that the urgent job should start `urgent_at` cycles
+    after the bulk doorbell. The urgent descriptor is posted first and waits for its packet."""
+    urgent.send = False
+    await bench.post([urgent])
+    await bench.cycles(200)
+    lead = urgent_at - send_delay
+    if lead < 0:
+        await bench.send_packet(urgent)
+        await bench.cycles(-lead)
+        await bench.post([bulk])
+    else:
+        posted = await post_and_time(bench, [bulk])
+        await bench.wait_until(lambda: ts_diff(bench.now, posted) >= lead, lead + 10, "send time")
+        await bench.send_packet(urgent)
+    await bench.collect()
+
+
+@cocotb.test()
+async def urgent_every_phase(dut):
+    bench, slots = await urgent_bench(dut, 801)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+    row_lat = top_bench.job_model.row_latency(table)
+    iterations = 4
+    timeline = Timeline(table, bench.pipes, iterations)
+
+    def bulk_job(label):
+        job = bench.decode_job(label, table, slot, 1.0, iterations)
+        assert not job.model.converged, f"{label} converges"
+        return job
+
+    def urgent_job(label):
+        return bench.decode_job(label, table, slot, 4.0, 10, queue="urgent", from_stream=True, to_stream=True)
+
+    start_at, stop_at, send_delay = await calibrate(bench, bulk_job("calibration bulk"), urgent_job("calibration urgent"))
+    bench.log.info("bulk starts %d and stops %d cycles after its doorbell, urgent starts %d after its send",
+                   start_at, stop_at, send_delay)
+    first = timeline.first_issue
+    targets = {
+        "loading": start_at - 60,
+        "first iteration": start_at + first[1] // 2,
+        "mid-iteration": start_at + (first[1] + first[2]) // 2,
+        "iteration boundary": start_at + first[2],
+        "drain": stop_at - row_lat // 2,
+        "packing": stop_at + 4,
+    }
+    pairs = []
+    for phase, urgent_at in targets.items():
+        bulk = bulk_job(f"bulk preempted in {phase}")
+        urgent = urgent_job(f"urgent in {phase}")
+        await preempt(bench, bulk, urgent, urgent_at, send_delay)
+        pairs.append((phase, bulk, urgent))
+    await bench.check_all([job for _, bulk, urgent in pairs for job in (bulk, urgent)])
+
+    lines = ["phase  urgent START_TS - bulk START_TS  start latency  output latency"]
+    for phase, bulk, urgent in pairs:
+        figures = bench.urgent_figures(urgent)
+        if bulk.record is None or urgent.record is None or figures is None:
+            continue
+        seen = timeline.phase(bulk, urgent.record.start)
+        bench.expect(urgent, seen == phase, f"started in the bulk job's {seen} phase, not in {phase}")
+        lines.append(f"{phase}  {ts_diff(urgent.record.start, bulk.record.start)}  {figures['start']}  "
+                     f"{figures['output']}")
+    bench.log.info("\n%s", "\n".join(lines))
+    bench.finish()
+
+
+@cocotb.test()
+async def preempt_near_convergence(dut):
+    bench, slots = await urgent_bench(dut, 802)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+    timeline = Timeline(table, bench.pipes, 10)
+    start_at, _, send_delay = await calibrate(
+        bench, bench.decode_job("calibration bulk", table, slot, 1.0, 3),
+        bench.decode_job("calibration urgent", table, slot, 4.0, 10, queue="urgent", from_stream=True))
+
+    # Bulk frames that converge in their second or third iteration
+    frames = []
+    for ebn0 in (2.0, 2.25, 2.5, 2.75, 3.0, 2.0, 2.25, 2.5, 2.75, 3.0, 2.0, 2.5):
+        job = bench.decode_job("candidate", table, slot, ebn0, 10)
+        if job.model.converged and job.model.iterations in (2, 3):
+            frames.append(job)
+    assert len(frames) >= 5, f"only {len(frames)} frames converge in their second or third iteration"
+
+    distances = (0, 1, 3, 12, table.m // 2, table.m - 1)
+    achieved = []
+    pairs = []
+    for distance, bulk in zip(distances, frames):
+        bulk.label = f"bulk {distance} rows short of converging"
+        urgent = bench.decode_job(f"urgent {distance} rows before the bulk job converges", table, slot, 3.0, 10,
+                                  queue="urgent", from_stream=True)
+        converging_row = bulk.rows - 1
+        urgent_at = start_at + timeline.issue[converging_row - distance] - 1
+        await preempt(bench, bulk, urgent, urgent_at, send_delay)
+        pairs.append((distance, bulk, urgent))
+    await bench.check_all([job for _, bulk, urgent in pairs for job in (bulk, urgent)])
+
+    for distance, bulk, urgent in pairs:
+        bench.urgent_figures(urgent)
+        if bulk.record and urgent.record:
+            short = bulk.rows - timeline.issued_before(bulk, urgent.record.start)
+            achieved.append(short)
+            bench.log.info("aimed at %d rows short of converging, preempted %d rows short", distance, short)
+    if not any(0 <= short <= 2 for short in achieved) or not any(short >= table.m // 2 for short in achieved):
+        bench.fail(f"preemption distances {achieved} miss the rows next to convergence or far from it")
+    bench.finish()
+
+
+@cocotb.test()
+async def urgent_output_during_bulk_writes(dut):
+    bench, slots = await urgent_bench(dut, 803)
+    table, slot = slots["c64_142"]
+
+    # Long bulk encode outputs keep the write queue busy
+    encodes = [bench.encode_job(f"long bulk encode {n}", table, slot, E=4000) for n in range(3)]
+    await bench.post(encodes)
+    outputs = [job.dst for job in encodes]
+    await bench.wait_until(lambda: any(bench.monitor.last_write_cycle(a, a + n) for a, n in outputs), 50_000,
+                           "bulk encode output")
+    urgent = [bench.decode_job(f"urgent to memory during bulk writes {n}", table, slot, 4.0, 10, queue="urgent",
+                               from_stream=True) for n in range(2)]
+    await bench.submit(urgent)
+    await bench.collect()
+
+    # The same against bulk packets on the output stream
+    bulk = [bench.decode_job(f"bulk to the stream {n}", table, slot, 6.0, 10, to_stream=True) for n in range(6)]
+    late = [bench.decode_job(f"urgent to the stream during bulk packets {n}", table, slot, 4.0, 10, queue="urgent",
+                             from_stream=True, to_stream=True) for n in range(2)]
+    await bench.submit(bulk)
+    await bench.cycles(300)
+    await bench.submit(late)
+    await bench.collect()
+    everything = encodes + urgent + bulk + late
+    await bench.check_all(everything)
+
+    overlapped = 0
+    for job in urgent:
+        figures = bench.urgent_figures(job)
+        if figures is None:
+            continue
+        beats = [c for c, addr, strb in bench.monitor.w_beats
+                 if strb and any(a <= addr < a + n for a, n in outputs)
+                 and top_bench.ts_later(c, job.record.stop) and not top_bench.ts_later(c, figures["out"])]
+        overlapped += bool(beats)
+    for job in late:
+        bench.urgent_figures(job)
+    if not overlapped:
+        bench.fail("no urgent job stopped while bulk encode data was being written")
+    bench.finish()
+
+
+@cocotb.test()
+async def switch_from_longer_rows(dut):
+    bench, slots = await urgent_bench(dut, 804)
+    if bench.build != "large":
+        bench.log.info("only the large build has rows of two fields")
+        bench.finish()
+        return
+
+    # GF(256) rows of weight 8 (L_row 160) are in flight when the GF(64) urgent job of weight 4 (L_row 104) starts
+    name = "c256_w8_large"
+    long_slot = 3
+    await bench.run_jobs([bench.load_job(f"load {name} into slot {long_slot}", long_slot,
+                                         top_bench.irb_image.read_hex(name))])
+    long_table = top_bench.code_table(name)
+    table, slot = slots["c64_142"]
+    longer = top_bench.job_model.row_latency(long_table)
+    bulk = bench.decode_job("GF(256) bulk job of row weight 8", long_table, long_slot, 0.5, 4)
+    urgent = bench.decode_job("GF(64) urgent job behind it", table, slot, 0.5, 3, queue="urgent",
+                              from_stream=True)
+    assert not urgent.model.converged, "the urgent frame converges"
+    urgent.send = False
+    await bench.post([urgent])
+    await bench.post([bulk])
+    await bench.wait_until(lambda: any(rid == 2 for _, rid, _, _ in bench.monitor.r_log), 20_000,
+                           "bulk sample reads")
+    await bench.cycles(600)
+    await bench.send_packet(urgent)
+    await bench.collect()
+    await bench.check_all([bulk, urgent])
+    figures = bench.urgent_figures(urgent)
+
+    # The urgent job's first iteration runs at the longer L_row, which the planner includes
+    if urgent.record and bulk.record:
+        bench.expect(urgent, top_bench.ts_later(urgent.record.start, bulk.record.start),
+                     "started before the bulk job, so no longer rows were in flight")
+        cost = ts_diff(urgent.record.stop, urgent.record.start)
+        planned = [top_bench.job_model.switch_writebacks(table, bench.pipes, offset, 3, longer)[-1]
+                   for offset in range(bench.pipes)]
+        bench.expect(urgent, cost in planned,
+                     f"STOP_TS - START_TS is {cost}, the switch rule plans one of {sorted(set(planned))}")
+        bench.log.info("start latency %s, STOP_TS - START_TS %d, planned %s", figures and figures["start"], cost,
+                       sorted(set(planned)))
+    bench.finish()
+
+
+@pytest.mark.known_issue(reason=URGENT_PENDING)
+@pytest.mark.parametrize("test", TESTS)
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_preempt(build, test):
+    top_bench.run_top(build, "test_preempt", test)
