@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Code compiler for the team's three codes.
+"""Code compiler for the team's codes.
 
 Every code has a staircase parity part and information columns placed at
 random (fixed seeds) without 4-cycles. Each build gets its own bank
@@ -22,6 +22,15 @@ rows that share a column are about L_row apart in time on every build. A
 weight-3 column closes a triangle of rows, which costs at least 3 L_row per
 iteration whatever the order. That is 384 cycles for C256[106,53], still
 under its 450-cycle target.
+
+The test codes of row weight 6 to 8 fill every posterior bank with one row,
+which greedy colouring rarely manages, so their banks are part of the
+construction. Parity columns alternate over banks 0 and 1, and each other
+bank takes one information column of every row, of weight 3 (a few of 4).
+These codes have no cost target. The _inorder tables keep the natural row
+order, in which each row waits for the write-back of the row before it, so
+one iteration takes exactly M L_row and the top-level test reads L_row from
+the record's timestamps.
 """
 
 import argparse
@@ -61,6 +70,7 @@ class Code:
     offset: int
     scale: int
     seed: int
+    banked: bool = False
 
     @property
     def m(self):
@@ -71,6 +81,10 @@ CODES = {
     "c64_142": Code(q=64, n=142, k=71, row_weight=4, p=8, dmax=40, offset=8, scale=29, seed=142),
     "c64_378": Code(q=64, n=378, k=197, row_weight=4, p=8, dmax=40, offset=1, scale=29, seed=378),
     "c256_106": Code(q=256, n=106, k=53, row_weight=4, p=9, dmax=70, offset=3, scale=29, seed=106),
+    "c64_w6": Code(q=64, n=112, k=64, row_weight=6, p=8, dmax=40, offset=8, scale=29, seed=606, banked=True),
+    "c64_w7": Code(q=64, n=105, k=65, row_weight=7, p=8, dmax=40, offset=8, scale=29, seed=707, banked=True),
+    "c64_w8": Code(q=64, n=118, k=78, row_weight=8, p=8, dmax=40, offset=8, scale=29, seed=808, banked=True),
+    "c256_w8": Code(q=256, n=92, k=60, row_weight=8, p=9, dmax=70, offset=3, scale=29, seed=2568, banked=True),
 }
 
 # Table name, code, build and iteration cost target
@@ -79,7 +93,17 @@ TABLES = [
     ("c64_142_large", "c64_142", "large", None),
     ("c64_378_large", "c64_378", "large", 1000),
     ("c256_106_large", "c256_106", "large", 450),
+    ("c64_w6_small", "c64_w6", "small", None),
+    ("c64_w6_inorder_small", "c64_w6", "small", None),
+    ("c64_w7_large", "c64_w7", "large", None),
+    ("c64_w8_large", "c64_w8", "large", None),
+    ("c64_w8_inorder_large", "c64_w8", "large", None),
+    ("c256_w8_large", "c256_w8", "large", None),
+    ("c256_w8_inorder_large", "c256_w8", "large", None),
 ]
+
+# Tables left in the natural row order, where every row shares a parity column with the row before it
+IN_ORDER = {"c64_w6_inorder_small", "c64_w8_inorder_large", "c256_w8_inorder_large"}
 
 
 def place_info(code, rng):
@@ -165,6 +189,82 @@ def build_code(code):
     return natural, h, hinv
 
 
+def group_rows(rows, sizes, linked, far, rng):
+    """Splits rows into groups of the given sizes, no two linked and every pair far apart."""
+    groups = [[] for _ in sizes]
+    order = list(rows)
+    rng.shuffle(order)
+    order.sort(key=lambda row: -len(linked[row]))
+    for row in order:
+        fits = [n for n, group in enumerate(groups) if len(group) < sizes[n]
+                and all(row not in linked[other] and far(row, other) for other in group)]
+        if not fits:
+            return None
+        groups[rng.choice(fits)].append(row)
+    for group in groups:
+        for row in group:
+            linked[row].update(other for other in group if other != row)
+    return groups
+
+
+def build_banked_code(code):
+    """A code whose rows fill every bank: parity columns alternate over banks 0 and 1 and every other bank
+    holds one information column of each row. Row 0 has no extra information edge, so it is one lighter."""
+    rng = random.Random(code.seed)
+    field = galois.GF(code.q)
+    m = code.m
+    stride = stride_of(m)
+    fours = m % 3
+    sizes = [4] * fours + [3] * ((m - 4 * fours) // 3)
+
+    def far(a, b):
+        distance = (a - b) * stride % m
+        return min(distance, m - distance) >= 0.1 * m
+
+    for _ in range(PLACE_ATTEMPTS):
+        linked = [set() for _ in range(m)]
+        for row in range(1, m):
+            linked[row].add(row - 1)
+            linked[row - 1].add(row)
+        groups = []
+        for bank in range(2, code.row_weight):
+            for _ in range(PLACE_ATTEMPTS):
+                placed = group_rows(range(m), sizes, linked, far, rng)
+                if placed is not None:
+                    break
+            if placed is None:
+                break
+            groups += [(bank, rows) for rows in placed]
+        else:
+            break
+    else:
+        raise RuntimeError("no 4-cycle-free banked placement found")
+    if len(groups) != code.k:
+        raise RuntimeError(f"{len(groups)} information columns, the code names {code.k}")
+
+    natural = [[] for _ in range(m)]
+    for col, (_, rows) in enumerate(groups):
+        for row in rows:
+            natural[row].append(col)
+    for row in range(m):
+        natural[row] += [code.k + row - 1, code.k + row] if row else [code.k]
+        natural[row].sort()
+    col_bank = [bank for bank, _ in groups] + [row % 2 for row in range(m)]
+
+    h = [[rng.randrange(1, code.q) for _ in cols] for cols in natural]
+    hinv = [[int(field(x) ** -1) for x in coeffs] for coeffs in h]
+    return natural, h, hinv, col_bank
+
+
+def addresses(col_bank, banks):
+    next_addr = [0] * banks
+    columns = []
+    for bank in col_bank:
+        columns.append((bank, next_addr[bank]))
+        next_addr[bank] += 1
+    return columns
+
+
 def assign_banks(natural, n, build, rng):
     peers = [set() for _ in range(n)]
     for cols in natural:
@@ -227,7 +327,7 @@ def order_rows(natural, build, l_row, t_row, rng):
     return best[1]
 
 
-def make_table(name, code_name, build_name, natural, h, hinv):
+def make_table(name, code_name, build_name, natural, h, hinv, col_bank=None):
     code = CODES[code_name]
     build = codes.BUILDS[build_name]
     rng = random.Random(name)
@@ -235,8 +335,14 @@ def make_table(name, code_name, build_name, natural, h, hinv):
     dv_max = max(sum(col in cols for cols in natural) for col in range(code.n))
     t_row, l_row = params.T_ROW[code.q], params.l_row(code.q, dc_max)
 
-    columns = assign_banks(natural, code.n, build, rng)
-    order = order_rows(natural, build, l_row, t_row, rng)
+    if col_bank is None:
+        columns = assign_banks(natural, code.n, build, rng)
+    else:
+        columns = addresses(col_bank, build.banks)
+    if name in IN_ORDER:
+        order = list(range(code.m))
+    else:
+        order = order_rows(natural, build, l_row, t_row, rng)
 
     return {
         "generated_by": GENERATED_BY,
@@ -364,11 +470,14 @@ def format_hex(table, name):
 def generate():
     outputs = {}
     for code_name, code in CODES.items():
-        natural, h, hinv = build_code(code)
+        if code.banked:
+            natural, h, hinv, col_bank = build_banked_code(code)
+        else:
+            (natural, h, hinv), col_bank = build_code(code), None
         for name, table_code, build, _ in TABLES:
             if table_code != code_name:
                 continue
-            data = make_table(name, code_name, build, natural, h, hinv)
+            data = make_table(name, code_name, build, natural, h, hinv, col_bank)
             table = codes.table_from_dict(data)
             errors = check_table(table)
             if errors:
