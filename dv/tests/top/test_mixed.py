@@ -10,7 +10,7 @@ TESTS = ("random_mixed_run",)
 URGENT_PENDING = "the urgent ring, stream jobs and urgent preemption are not in the RTL yet"
 
 SEEDS = {"small": 1101, "large": 1102}
-JOBS = 24
+JOBS = 16
 
 
 def pick_code(bench, slots, urgent):

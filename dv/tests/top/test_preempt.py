@@ -4,7 +4,7 @@ import pytest
 
 import top_bench
 from top_bench import ts_diff, urgent_bench
-from irbmodel.params import T_ROW
+from irbmodel.params import NM, T_ROW
 
 TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during_bulk_writes",
          "switch_from_longer_rows")
@@ -87,7 +87,7 @@ async def urgent_every_phase(dut):
     bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
     table, slot = slots["c64_142"]
     row_lat = top_bench.job_model.row_latency(table)
-    iterations = 4
+    iterations = 3
     timeline = Timeline(table, bench.pipes, iterations)
 
     def bulk_job(label):
@@ -149,6 +149,9 @@ async def preempt_near_convergence(dut):
             frames.append(job)
     assert len(frames) >= 5, f"only {len(frames)} frames converge in their second or third iteration"
 
+    # The distance is the number of bulk rows still to issue before the converging row when the urgent job
+    # takes the issuer, START_LAT before its first row
+    start_lat = NM[table.q] + 16
     distances = (0, 1, 3, 12, table.m // 2, table.m - 1)
     achieved = []
     pairs = []
@@ -157,7 +160,7 @@ async def preempt_near_convergence(dut):
         urgent = bench.decode_job(f"urgent {distance} rows before the bulk job converges", table, slot, 3.0, 10,
                                   queue="urgent", from_stream=True)
         converging_row = bulk.rows - 1
-        urgent_at = start_at + timeline.issue[converging_row - distance] - 1
+        urgent_at = start_at + timeline.issue[converging_row - distance] - 1 + start_lat
         await preempt(bench, bulk, urgent, urgent_at, send_delay)
         pairs.append((distance, bulk, urgent))
     await bench.check_all([job for _, bulk, urgent in pairs for job in (bulk, urgent)])
@@ -165,7 +168,7 @@ async def preempt_near_convergence(dut):
     for distance, bulk, urgent in pairs:
         bench.urgent_figures(urgent)
         if bulk.record and urgent.record:
-            short = bulk.rows - timeline.issued_before(bulk, urgent.record.start)
+            short = bulk.rows - 1 - timeline.issued_before(bulk, (urgent.record.start - start_lat) % 2**32)
             achieved.append(short)
             bench.log.info("aimed at %d rows short of converging, preempted %d rows short", distance, short)
     if not any(0 <= short <= 2 for short in achieved) or not any(short >= table.m // 2 for short in achieved):

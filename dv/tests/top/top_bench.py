@@ -1199,6 +1199,7 @@ def run_top(build, module, test, seed=1):
 async def urgent_bench(dut, seed, busy=0.0, urgent_log2=5, cpl_log2=6):
     """A bench with both rings configured and every code of the build loaded."""
     bench = Bench(dut, seed)
+    bench.check_end_ts = True
     await bench.start(busy=busy)
     await bench.configure(urgent_log2=urgent_log2, cpl_log2=cpl_log2)
     slots = await load_codes(bench)
