@@ -6,6 +6,7 @@ import cocotb
 import pytest
 from cocotb.triggers import FallingEdge
 
+import ecn_rounds
 import irb_unit
 from irb_unit import NM, VMAX
 from irbmodel.cnu import scale_msg
@@ -198,6 +199,19 @@ async def run_rows(dut, q, rows, seed, reset_row=None):
     assert len(done_due) >= total - 2
 
 
+def duplicate_meetings(rows, q):
+    """Duplicate meetings over the rows, from a replay of the bubble walk that must agree with the model."""
+    total = ecn_rounds.Rounds()
+    for n, row in enumerate(rows):
+        a, b = row["a"], row["b"]
+        rounds = ecn_rounds.walk(a.entries, b.entries, q, row["a_vis"], row["b_vis"], 0, a.bound_value(),
+                                 b.bound_value())
+        out, _ = ecn(a, b, q, row["a_vis"], row["b_vis"], 0)
+        assert rounds.entries == out.entries, f"row {n}: the walk replay disagrees with the model"
+        total.add(rounds)
+    return total
+
+
 def describe(row):
     return (f"A {irb_unit.as_pair(row['a'])} visible {row['a_vis']}, "
             f"B {irb_unit.as_pair(row['b'])} visible {row['b_vis']}, scale {row['scale']}")
@@ -226,7 +240,31 @@ async def gf64_duplicate_rounds(dut):
         b = flat if n % 4 == 1 else subspace_list(rng, 64, rng.choice([4, 8, 16]))
         vis = "full" if n % 2 else "producer"
         rows.append(dict(a=a, b=b, a_vis=arrival_steps(rng, len(a), NM[64], vis), b_vis=[0] * len(b)))
+
+    # The stimulus must make duplicates meet in one step and inside the flag lookup's forwarding window
+    meetings = duplicate_meetings(rows, 64)
+    dut._log.info("duplicates: %d steps with two candidates on one symbol, %d dropped, %d of them forwarded",
+                  meetings.same_round, meetings.dropped, meetings.forwarded)
+    assert meetings.same_round >= 50 and meetings.forwarded >= 50, "too few duplicate meetings"
     await run_rows(dut, 64, rows, 5)
+
+
+@cocotb.test(skip=256 not in irb_unit.sim_fields())
+async def gf256_duplicate_rounds(dut):
+    # The same ties over GF(256), where a flat list is 24 entries long
+    rng = random.Random(6)
+    flat = Msg([(s, VMAX[256]) for s in range(NM[256])], VMAX[256])
+    rows = []
+    for n in range(120):
+        a = flat if n % 3 == 0 else subspace_list(rng, 256, rng.choice([2, 4, 8, 16]))
+        b = flat if n % 3 == 1 else subspace_list(rng, 256, rng.choice([8, 16, 32]))
+        vis = "full" if n % 2 else "producer"
+        rows.append(dict(a=a, b=b, a_vis=arrival_steps(rng, len(a), NM[256], vis), b_vis=[0] * len(b)))
+    meetings = duplicate_meetings(rows, 256)
+    dut._log.info("duplicates: %d steps with two candidates on one symbol, %d dropped, %d of them forwarded",
+                  meetings.same_round, meetings.dropped, meetings.forwarded)
+    assert meetings.same_round >= 30 and meetings.forwarded >= 30, "too few duplicate meetings"
+    await run_rows(dut, 256, rows, 6)
 
 
 @cocotb.test()
