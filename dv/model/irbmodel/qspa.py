@@ -1,5 +1,7 @@
 """Floating-point QSPA with flooding, the accuracy reference."""
 
+from functools import lru_cache
+
 import numpy as np
 
 from .gf import mul_table
@@ -8,20 +10,26 @@ from .params import CHAN_AMP, MBITS
 PROB_MIN = 1e-30
 
 
+@lru_cache(maxsize=None)
+def sylvester(size):
+    bits = np.arange(size)
+    parity = np.bitwise_count(bits[:, None] & bits[None, :]) & 1
+    return 1.0 - 2.0 * parity
+
+
 def walsh_hadamard(x):
-    """Unnormalized transform over the last axis, whose length is a power of two."""
+    """Unnormalized transform over the last axis, whose length is a power of two.
+
+    The transform of size q = a b is done as one of size b on the low bits and
+    one of size a on the high bits, each as a single matrix product.
+    """
     q = x.shape[-1]
-    y = np.array(x, dtype=float)
-    lead = y.shape[:-1]
-    h = 1
-    while h < q:
-        y = y.reshape(*lead, q // (2 * h), 2, h)
-        a = y[..., 0, :].copy()
-        b = y[..., 1, :]
-        y[..., 0, :] = a + b
-        y[..., 1, :] = a - b
-        h *= 2
-    return y.reshape(*lead, q)
+    lead = x.shape[:-1]
+    a = 1 << ((q.bit_length() - 1) // 2)
+    b = q // a
+    y = np.asarray(x, dtype=float).reshape(-1, b) @ sylvester(b)
+    y = y.reshape(-1, a, b).swapaxes(1, 2).reshape(-1, a) @ sylvester(a)
+    return y.reshape(-1, b, a).swapaxes(1, 2).reshape(*lead, q)
 
 
 def symbol_bits(q):
@@ -69,16 +77,19 @@ class Graph:
         self.slot = np.array(slot)
         product = np.array(mul_table(q))
         self.perm = product[np.array(h)]
+        self.unperm = np.argsort(self.perm, axis=1)
+
+        # Column sums of edge messages as one matrix product
+        self.incidence = np.zeros((self.n, len(cols)))
+        self.incidence[self.cols, np.arange(len(cols))] = 1.0
 
 
 def check_update(graph, prob):
     """Check-to-variable probabilities (frames, edges, q) from variable-to-check ones."""
     nf, ne, q = prob.shape
-    rows = np.arange(ne)[:, None]
 
-    # Permute into the check domain
-    u = np.zeros_like(prob)
-    u[:, rows, graph.perm] = prob
+    # Permute into the check domain, where symbol h * x takes x's probability
+    u = np.take_along_axis(prob, graph.unperm[None], axis=2)
 
     # Leave-one-out products of the spectra, by prefix and suffix
     spectra = np.ones((nf, graph.m * graph.dc, q))
@@ -98,7 +109,17 @@ def check_update(graph, prob):
     out /= out.sum(axis=2, keepdims=True)
 
     # Back to the variable domain
-    return out[:, rows, graph.perm]
+    return np.take_along_axis(out, graph.perm[None], axis=2)
+
+
+def syndrome_zero(graph, hard):
+    """Per frame, whether every row is satisfied by the decisions (frames, N)."""
+    nf = hard.shape[0]
+    products = graph.perm[np.arange(len(graph.cols))[None], hard[:, graph.cols]]
+    check = np.zeros((nf, graph.m * graph.dc), dtype=np.int64)
+    check[:, graph.slot] = products
+    syndrome = np.bitwise_xor.reduce(check.reshape(nf, graph.m, graph.dc), axis=2)
+    return ~syndrome.any(axis=1)
 
 
 def decode_qspa(table, sym_samples, sigma2, max_iter=30):
@@ -106,7 +127,8 @@ def decode_qspa(table, sym_samples, sigma2, max_iter=30):
 
     sym_samples is one frame's list of (sums, count, shortened) or a list of
     such frames. Returns hard decisions (frames, N) and the iteration at which
-    each frame's syndrome first became zero (0 when it never did).
+    each frame's syndrome first became zero (0 when it never did). A frame
+    stops at that iteration, and only the frames still running are computed.
     """
     frames = sym_samples if isinstance(sym_samples[0], list) else [sym_samples]
     graph = Graph(table)
@@ -117,31 +139,27 @@ def decode_qspa(table, sym_samples, sigma2, max_iter=30):
     c2v = np.zeros((nf, ne, q))
     done = np.zeros(nf, dtype=int)
     decisions = np.argmax(chan, axis=2)
+    live = np.arange(nf)
 
     for iteration in range(1, max_iter + 1):
-        # Posterior and variable-to-check messages
-        post = chan.copy()
-        np.add.at(post, (slice(None), graph.cols), c2v)
-        v2c = post[:, graph.cols] - c2v
+        # Variable-to-check messages of the running frames
+        chan_live = chan[live]
+        post = chan_live + np.matmul(graph.incidence, c2v[live])
+        v2c = post[:, graph.cols] - c2v[live]
         v2c -= v2c.max(axis=2, keepdims=True)
         prob = np.exp(v2c)
         prob /= prob.sum(axis=2, keepdims=True)
 
-        c2v = np.log(check_update(graph, prob))
+        c2v[live] = np.log(check_update(graph, prob))
 
         # Decisions and syndrome
-        post = chan.copy()
-        np.add.at(post, (slice(None), graph.cols), c2v)
+        post = chan_live + np.matmul(graph.incidence, c2v[live])
         hard = np.argmax(post, axis=2)
-        live = done == 0
-        decisions[live] = hard[live]
-        check = np.zeros((nf, graph.m * graph.dc), dtype=int)
-        check[:, graph.slot] = np.take_along_axis(
-            graph.perm[None].repeat(nf, 0), hard[:, graph.cols, None], axis=2)[..., 0]
-        syndrome = np.bitwise_xor.reduce(check.reshape(nf, graph.m, graph.dc), axis=2)
-        satisfied = ~syndrome.any(axis=1)
-        done[live & satisfied] = iteration
-        if done.all():
+        decisions[live] = hard
+        satisfied = syndrome_zero(graph, hard)
+        done[live[satisfied]] = iteration
+        live = live[~satisfied]
+        if len(live) == 0:
             break
 
     return decisions, done

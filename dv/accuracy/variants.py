@@ -1,0 +1,59 @@
+"""Decoder variants of the accuracy harness, as kernel options per code table."""
+
+import dataclasses
+
+from irbmodel.params import NM, VMAX
+
+from kernel import Options, product_options
+
+# Values in 1/2^16 of a possibility unit and a top value far from any saturation
+FRAC_BITS = 16
+WIDE_VMAX = 1 << 50
+
+
+def _float_full(table):
+    return Options(nm=table.q, vmax=WIDE_VMAX, p=table.p, dmax=table.dmax, chan_float=True,
+                   frac_bits=FRAC_BITS, mu_enable=False, offset=table.offset << FRAC_BITS,
+                   scale=32, ecn_exact=True, floor_mode="exact")
+
+
+def _change(options, **fields):
+    return dataclasses.replace(options, **fields)
+
+
+def steps(table):
+    """The product arithmetic built up one switch at a time, in (name, options) order."""
+    out = [("float_full", _float_full(table))]
+    out.append(("list_caps", _change(out[-1][1], nm=NM[table.q])))
+    out.append(("mu_rule", _change(out[-1][1], mu_enable=True)))
+    out.append(("bubble_cn", _change(out[-1][1], ecn_exact=False)))
+    out.append(("out_of_list", _change(out[-1][1], floor_mode="product")))
+    out.append(("integer_chan", _change(out[-1][1], chan_float=False, frac_bits=0, offset=table.offset)))
+    out.append(("widths", _change(out[-1][1], vmax=VMAX[table.q])))
+    out.append(("scaling", _change(out[-1][1], scale=table.scale)))
+    assert out[-1][1] == product_options(table)
+    return out
+
+
+def candidates(table):
+    """Changes to the free parameters, each on top of the product arithmetic."""
+    base = product_options(table)
+    vmax = VMAX[table.q]
+    out = [
+        ("floor_min_minus_2", _change(base, floor_mode="last_minus", floor_delta=2)),
+        ("floor_min_minus_8", _change(base, floor_mode="last_minus", floor_delta=8)),
+        ("floor_min_minus_16", _change(base, floor_mode="last_minus", floor_delta=16)),
+        ("post_floor_dropped", _change(base, post_floor_mode="dropped")),
+        ("bubbles_3x3", _change(base, bubble_rows=3, bubble_cols=3)),
+        ("steps_plus_8", _change(base, extra_steps=8)),
+        ("vmax_x2", _change(base, vmax=2 * vmax + 1)),
+        ("floor_exact", _change(base, floor_mode="exact")),
+    ]
+    return out
+
+
+def all_variants(table):
+    named = {"model": product_options(table)}
+    named.update(steps(table))
+    named.update(candidates(table))
+    return named

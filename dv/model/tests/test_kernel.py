@@ -1,0 +1,111 @@
+# Compiled accuracy kernel against the bit-accurate model
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+from irbmodel.codes import load_table
+from irbmodel.decoder import decode
+from irbmodel.encoder import encode
+from irbmodel.ratematch import circular_buffer, received_symbols
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "accuracy"))
+
+from kernel import Kernel, product_options  # noqa: E402
+
+CODES = ["c64_142_small", "c256_106_large"]
+
+
+def model_run(table, samples, max_iter):
+    """The model's result and its final posterior per column and message per edge."""
+    posteriors = {}
+    messages = {}
+
+    def trace(iteration, position, row, lanes, run):
+        for lane, (col, entry) in enumerate(zip(row.cols, lanes)):
+            posteriors[col] = entry[3]
+            messages[(position, lane)] = entry[4]
+
+    result = decode(table, samples, max_iter, trace=trace)
+    return result, posteriors, messages
+
+
+def stored(msg):
+    return [int(msg.floor)] + [value for entry in msg.entries for value in entry]
+
+
+def kernel_msg(row_of_state):
+    length = int(row_of_state[0])
+    return [int(row_of_state[1])] + [int(x) for x in row_of_state[2:2 + 2 * length]]
+
+
+def check_same(table, kern, samples, max_iter):
+    expect, posteriors, messages = model_run(table, samples, max_iter)
+    got = kern.decode(samples, max_iter, product_options(table), state=True)
+    assert got.decisions == expect.decisions
+    assert got.hard_decisions == expect.hard_decisions
+    assert got.iterations == expect.iterations
+    assert got.converged == expect.converged
+    assert got.syndrome_weight == expect.syndrome_weight
+    for col, msg in posteriors.items():
+        assert kernel_msg(got.posteriors[col]) == stored(msg), f"posterior of column {col}"
+    edge = 0
+    for position, row in enumerate(table.rows):
+        for lane in range(len(row.cols)):
+            if (position, lane) in messages:
+                assert kernel_msg(got.messages[edge]) == stored(messages[(position, lane)]), \
+                    f"message of row {position} lane {lane}"
+            edge += 1
+    return expect
+
+
+@pytest.fixture(scope="module", params=CODES)
+def setup(request):
+    table = load_table(ROOT / "dv" / "codes" / f"{request.param}.json")
+    return table, Kernel(table)
+
+
+def test_random_frames_match(setup):
+    """Frames from FER near one to clean ones, so both converged and failed decodes are compared."""
+    table, kern = setup
+    rng = np.random.default_rng(table.q + table.n)
+    outcomes = set()
+    for ebn0_db in (0.5, 1.5, 2.0, 2.5, 3.5):
+        for _ in range(5):
+            cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
+            samples = received_symbols(table, cw, rng, ebn0_db=ebn0_db)
+            result = check_same(table, kern, samples, 15)
+            outcomes.add((result.converged, result.decisions == cw))
+    assert (True, True) in outcomes and (False, False) in outcomes
+
+
+def test_state_after_each_iteration_matches(setup):
+    """Stopping after 1, 2 and 3 iterations compares every message as it was at that point."""
+    table, kern = setup
+    rng = np.random.default_rng(7)
+    cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
+    samples = received_symbols(table, cw, rng, ebn0_db=1.0)
+    for max_iter in (1, 2, 3):
+        check_same(table, kern, samples, max_iter)
+
+
+def test_combined_punctured_and_shortened_symbols_match(setup):
+    """Receive counts above one, punctured parity and shortened information reach every channel path."""
+    table, kern = setup
+    rng = np.random.default_rng(11)
+    shorten = 5
+    punctured = 4
+    info = [int(x) for x in rng.integers(0, table.q, table.k - shorten)] + [0] * shorten
+    cw = encode(table, info)
+    length = len(circular_buffer(table, shorten, punctured))
+    first = received_symbols(table, cw, rng, ebn0_db=0.5, S=shorten, Pn=punctured, rv=0, E=length // 2)
+    sums = [list(s) for s, _, _ in first]
+    counts = [k for _, k, _ in first]
+    samples = received_symbols(table, cw, rng, ebn0_db=0.5, S=shorten, Pn=punctured, rv=1, E=length,
+                               stored=(sums, counts))
+    counts_seen = {k for _, k, _ in samples}
+    assert {0, 1, 2} <= counts_seen
+    assert any(short for _, _, short in samples)
+    check_same(table, kern, samples, 15)
