@@ -54,7 +54,7 @@ struct IrbCode {
 
 namespace {
 
-enum FloorMode { FLOOR_PRODUCT = 0, FLOOR_EXACT = 1, FLOOR_LAST_MINUS = 2 };
+enum FloorMode { FLOOR_PRODUCT = 0, FLOOR_EXACT = 1, FLOOR_LAST_MINUS = 2, FLOOR_FULL_MINUS = 3 };
 enum PostFloorMode { POST_FLOOR_SUM = 0, POST_FLOOR_DROPPED = 1 };
 
 struct Msg {
@@ -261,8 +261,17 @@ struct Decoder {
     full_vector(a, a.bound_value(), va);
     full_vector(b, b.bound_value(), vb);
     for (int s = 0; s < q; s++) out[s] = INT64_MIN;
-    for (int x = 0; x < q; x++)
-      for (int y = 0; y < q; y++) out[x ^ y] = std::max(out[x ^ y], va[x] + vb[y]);
+    if (a.len + b.len >= q) {
+      for (int x = 0; x < q; x++)
+        for (int y = 0; y < q; y++) out[x ^ y] = std::max(out[x ^ y], va[x] + vb[y]);
+    } else {
+      // A pair with neither symbol listed reaches every output symbol, so only listed rows and columns are walked
+      for (int s = 0; s < q; s++) out[s] = a.bound_value() + b.bound_value();
+      for (int e = 0; e < a.len; e++)
+        for (int s = 0; s < q; s++) out[s] = std::max(out[s], a.val[e] + vb[s ^ a.sym[e]]);
+      for (int e = 0; e < b.len; e++)
+        for (int s = 0; s < q; s++) out[s] = std::max(out[s], va[s ^ b.sym[e]] + b.val[e]);
+    }
     for (int s = 0; s < q; s++) out[s] = std::max<i64>(out[s] - vmax, 0);
   }
 
@@ -351,6 +360,9 @@ struct Decoder {
       }
       case FLOOR_LAST_MINUS:
         out.floor = std::max(smallest - opt.floor_delta, bound);
+        break;
+      case FLOOR_FULL_MINUS:
+        out.floor = out.len == nm ? std::max(smallest - opt.floor_delta, bound) : bound;
         break;
       default:
         out.floor = out.len == nm ? smallest : bound;

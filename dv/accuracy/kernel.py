@@ -15,7 +15,7 @@ BUILD_DIR = pathlib.Path(__file__).resolve().parents[2] / "build" / "accuracy"
 LIBRARY = BUILD_DIR / "libirbkernel.so"
 COMPILE = ["g++", "-O2", "-std=c++17", "-shared", "-fPIC", "-Wall", "-Wextra", "-Werror"]
 
-FLOOR_MODES = {"product": 0, "exact": 1, "last_minus": 2}
+FLOOR_MODES = {"product": 0, "exact": 1, "last_minus": 2, "full_minus": 3}
 POST_FLOOR_MODES = {"sum": 0, "dropped": 1}
 
 

@@ -122,6 +122,29 @@ def syndrome_zero(graph, hard):
     return ~syndrome.any(axis=1)
 
 
+def flooding_iteration(graph, chan, c2v):
+    """One flooding iteration: new check messages (log domain) and the posteriors they give."""
+    post = chan + np.matmul(graph.incidence, c2v)
+    v2c = post[:, graph.cols] - c2v
+    v2c -= v2c.max(axis=2, keepdims=True)
+    prob = np.exp(v2c)
+    prob /= prob.sum(axis=2, keepdims=True)
+    c2v = np.log(check_update(graph, prob))
+    return c2v, chan + np.matmul(graph.incidence, c2v)
+
+
+def log_posteriors(table, sym_samples, sigma2, iterations):
+    """Normalized log posteriors (frames, N, q) after a fixed number of iterations, without stopping."""
+    frames = sym_samples if isinstance(sym_samples[0], list) else [sym_samples]
+    graph = Graph(table)
+    chan = np.stack([channel_llr(graph.q, f, sigma2) for f in frames])
+    c2v = np.zeros((len(frames), len(graph.cols), graph.q))
+    for _ in range(iterations):
+        c2v, post = flooding_iteration(graph, chan, c2v)
+    top = post.max(axis=2, keepdims=True)
+    return post - top - np.log(np.exp(post - top).sum(axis=2, keepdims=True))
+
+
 def decode_qspa(table, sym_samples, sigma2, max_iter=30):
     """Flooding QSPA of one or more frames.
 
@@ -142,18 +165,7 @@ def decode_qspa(table, sym_samples, sigma2, max_iter=30):
     live = np.arange(nf)
 
     for iteration in range(1, max_iter + 1):
-        # Variable-to-check messages of the running frames
-        chan_live = chan[live]
-        post = chan_live + np.matmul(graph.incidence, c2v[live])
-        v2c = post[:, graph.cols] - c2v[live]
-        v2c -= v2c.max(axis=2, keepdims=True)
-        prob = np.exp(v2c)
-        prob /= prob.sum(axis=2, keepdims=True)
-
-        c2v[live] = np.log(check_update(graph, prob))
-
-        # Decisions and syndrome
-        post = chan_live + np.matmul(graph.incidence, c2v[live])
+        c2v[live], post = flooding_iteration(graph, chan[live], c2v[live])
         hard = np.argmax(post, axis=2)
         decisions[live] = hard
         satisfied = syndrome_zero(graph, hard)

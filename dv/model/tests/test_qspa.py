@@ -6,7 +6,8 @@ import pytest
 
 from irbmodel.encoder import encode
 from irbmodel.gf import inv, mul
-from irbmodel.qspa import Graph, check_update, decode_qspa, sigma2_of, walsh_hadamard
+from irbmodel.qspa import (Graph, channel_llr, check_update, decode_qspa, log_posteriors, sigma2_of,
+                           walsh_hadamard)
 from irbmodel.ratematch import received_symbols
 from small_codes import Row, Table, staircase_code
 
@@ -68,3 +69,42 @@ def test_corrects_noisy_frames_at_high_snr():
     assert hard != cws
     assert (decisions == np.array(cws)).all()
     assert done.all()
+
+
+def test_posteriors_on_a_tree_equal_exact_marginals():
+    """Two rows sharing one column form a tree, where two iterations give the exact symbol marginals."""
+    q = 64
+    rng = np.random.default_rng(q + 1)
+    h = [[int(x) for x in rng.integers(1, q, 3)] for _ in range(2)]
+    rows = [Row(0, [0, 1, 2], h[0], [inv(q, x) for x in h[0]]),
+            Row(1, [2, 3, 4], h[1], [inv(q, x) for x in h[1]])]
+    table = Table("tree", q, 5, 3, 2, 8, 40, 8, 29, 3, 2, rows=rows)
+    sigma2 = 0.8
+    samples = [([int(x) for x in rng.integers(-60, 61, MBITS[q])], 1, False) for _ in range(5)]
+    got = log_posteriors(table, samples, sigma2, 3)[0]
+
+    # Every codeword from the free symbols 0, 1 and 3, weighted by its channel likelihood
+    llr = channel_llr(q, samples, sigma2)
+    x0, x1, x3 = np.meshgrid(np.arange(q), np.arange(q), np.arange(q), indexing="ij")
+    x0, x1, x3 = x0.ravel(), x1.ravel(), x3.ravel()
+    product = np.array([[mul(q, a, b) for b in range(q)] for a in range(q)])
+    x2 = product[inv(q, h[0][2]), product[h[0][0], x0] ^ product[h[0][1], x1]]
+    x4 = product[inv(q, h[1][2]), product[h[1][0], x2] ^ product[h[1][1], x3]]
+    words = np.stack([x0, x1, x2, x3, x4], axis=1)
+    weight = sum(llr[j, words[:, j]] for j in range(5))
+    weight = np.exp(weight - weight.max())
+    for j in range(5):
+        marginal = np.bincount(words[:, j], weights=weight, minlength=q)
+        assert np.allclose(np.exp(got[j]), marginal / marginal.sum(), rtol=1e-6, atol=1e-12)
+
+
+def test_channel_llr_is_the_gaussian_log_likelihood():
+    """Differences between symbols equal the squared-distance differences over 2 sigma^2."""
+    rng = np.random.default_rng(3)
+    sigma2 = 0.6
+    sums = [int(x) for x in rng.integers(-100, 100, 6)]
+    llr = channel_llr(64, [(sums, 1, False)], sigma2)[0]
+    y = np.array(sums) / 32.0
+    points = 2.0 * ((np.arange(64)[:, None] >> np.arange(6)) & 1) - 1.0
+    exact = -((y[None] - points) ** 2).sum(axis=1) / (2 * sigma2)
+    assert np.allclose(llr - llr[0], exact - exact[0])
