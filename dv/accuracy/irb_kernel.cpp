@@ -38,6 +38,8 @@ struct IrbOptions {
   i64 bubble_cols;
   i64 extra_steps;
   i64 post_floor_mode;
+  i64 post_floor_delta;
+  i64 chan_floor_delta;
 };
 
 struct IrbCode {
@@ -55,7 +57,7 @@ struct IrbCode {
 namespace {
 
 enum FloorMode { FLOOR_PRODUCT = 0, FLOOR_EXACT = 1, FLOOR_LAST_MINUS = 2, FLOOR_FULL_MINUS = 3 };
-enum PostFloorMode { POST_FLOOR_SUM = 0, POST_FLOOR_DROPPED = 1 };
+enum PostFloorMode { POST_FLOOR_SUM = 0, POST_FLOOR_DROPPED = 1, POST_FLOOR_KEPT_MINUS = 2 };
 
 struct Msg {
   int len = 0;
@@ -195,6 +197,7 @@ struct Decoder {
       out.val[e] = values[e] + shift;
     }
     out.floor = int(patterns.size()) > listed ? values[listed] + shift : out.val[listed - 1];
+    out.floor = std::max<i64>(out.floor - opt.chan_floor_delta, 0);
     return hd;
   }
 
@@ -440,6 +443,8 @@ struct Decoder {
 
     i64 raw_floor = ext.floor + new_msg.floor;
     if (opt.post_floor_mode == POST_FLOOR_DROPPED && count > kept) raw_floor = std::max(raw_floor, uni[kept].val);
+    if (opt.post_floor_mode == POST_FLOOR_KEPT_MINUS && count > kept)
+      raw_floor = std::max(raw_floor, uni[kept - 1].val - opt.post_floor_delta);
     i64 shift = vmax - uni[0].val;
     post.len = kept;
     for (int e = 0; e < kept; e++) {

@@ -2,6 +2,8 @@
 
 import ctypes
 import dataclasses
+import hashlib
+import os
 import pathlib
 import subprocess
 
@@ -12,11 +14,10 @@ from irbmodel.params import MBITS, NM, VMAX
 
 SOURCE = pathlib.Path(__file__).resolve().with_name("irb_kernel.cpp")
 BUILD_DIR = pathlib.Path(__file__).resolve().parents[2] / "build" / "accuracy"
-LIBRARY = BUILD_DIR / "libirbkernel.so"
 COMPILE = ["g++", "-O2", "-std=c++17", "-shared", "-fPIC", "-Wall", "-Wextra", "-Werror"]
 
 FLOOR_MODES = {"product": 0, "exact": 1, "last_minus": 2, "full_minus": 3}
-POST_FLOOR_MODES = {"sum": 0, "dropped": 1}
+POST_FLOOR_MODES = {"sum": 0, "dropped": 1, "kept_minus": 2}
 
 
 @dataclasses.dataclass
@@ -39,6 +40,8 @@ class Options:
     bubble_cols: int = 2
     extra_steps: int = 0
     post_floor_mode: str = "sum"
+    post_floor_delta: int = 0
+    chan_floor_delta: int = 0
 
     def packed(self):
         fields = dataclasses.astuple(self)
@@ -68,14 +71,20 @@ class _Code(ctypes.Structure):
 
 
 def build():
-    """Compile the kernel when the library is missing or older than its source."""
-    if LIBRARY.exists() and LIBRARY.stat().st_mtime >= SOURCE.stat().st_mtime:
-        return LIBRARY
+    """Compile the kernel unless a library of this exact source exists.
+
+    The library is named after the source's hash, so a run in progress keeps
+    the library it started with when the source changes.
+    """
+    digest = hashlib.sha256(SOURCE.read_bytes()).hexdigest()[:16]
+    library = BUILD_DIR / f"libirbkernel-{digest}.so"
+    if library.exists():
+        return library
     BUILD_DIR.mkdir(parents=True, exist_ok=True)
-    scratch = LIBRARY.with_suffix(f".{id(LIBRARY)}.tmp")
+    scratch = library.with_suffix(f".{os.getpid()}.tmp")
     subprocess.run(COMPILE + ["-o", str(scratch), str(SOURCE)], check=True)
-    scratch.replace(LIBRARY)
-    return LIBRARY
+    scratch.replace(library)
+    return library
 
 
 def _pointer(array):

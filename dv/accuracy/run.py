@@ -137,9 +137,10 @@ def crossing(points):
     return None
 
 
-def curve(pool, processes, code, decoder, min_errors, max_frames, log):
+def curve(pool, processes, code, decoder, min_errors, max_frames, log, start=None):
     """Grid points from the start value, up or down, until two of them bracket TARGET_FER."""
-    start = START_DB.get((code, decoder), DEFAULT_START_DB)
+    if start is None:
+        start = START_DB.get((code, decoder), DEFAULT_START_DB)
     points = {}
     ebn0_db = start
     for _ in range(20):
@@ -156,11 +157,41 @@ def curve(pool, processes, code, decoder, min_errors, max_frames, log):
     return sorted(points.values(), key=lambda point: point["ebn0_db"])
 
 
+def fixed_point(args, log):
+    """FER of every decoder on one set of frames, a screening measure that gives no crossing."""
+    began = time.time()
+    chunks = -(-args.frames // CHUNK)
+    results = {"processes": args.processes, "ebn0_db": args.fixed_db, "frames": chunks * CHUNK, "codes": {}}
+    log(f"screening run: {chunks * CHUNK} frames at {args.fixed_db:.2f} dB, no FER 1e-2 crossing")
+    with multiprocessing.Pool(args.processes) as pool:
+        for code in args.codes:
+            results["codes"][code] = {}
+            for decoder in args.decoders:
+                tasks = [(code, decoder, args.fixed_db, chunk) for chunk in range(chunks)]
+                counts = pool.map(run_chunk, tasks)
+                errors = sum(found for found, _ in counts)
+                iterations = sum(used for _, used in counts)
+                frames_run = chunks * CHUNK
+                results["codes"][code][decoder] = {"errors": errors, "fer": errors / frames_run,
+                                                   "mean_iterations": iterations / frames_run}
+                log(f"  {code} {decoder:22s} {errors:5d}/{frames_run:6d}  FER {errors / frames_run:.2e}  "
+                    f"it {iterations / frames_run:.2f}")
+    results["seconds"] = round(time.time() - began)
+    log(f"{results['seconds']} s on {args.processes} processes")
+    args.output.parent.mkdir(parents=True, exist_ok=True)
+    args.output.write_text(json.dumps(results, indent=1))
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--codes", nargs="+", default=list(CODES), choices=CODES)
     parser.add_argument("--decoders", nargs="+", default=["qspa", "model"])
     parser.add_argument("--processes", type=int, default=3)
+    parser.add_argument("--start-db", type=float, help="first Eb/N0 tried for every decoder")
+    parser.add_argument("--fixed-db", type=float,
+                        help="measure every decoder at this Eb/N0 on the same --frames frames instead")
+    parser.add_argument("--frames", type=int, default=1000)
     parser.add_argument("--min-errors", type=int, default=50)
     parser.add_argument("--max-frames", type=int, default=400000)
     parser.add_argument("--output", type=pathlib.Path, default=ROOT / "build" / "accuracy" / "results.json")
@@ -173,6 +204,9 @@ def main():
     def log(text):
         print(text, flush=True)
 
+    if args.fixed_db is not None:
+        return fixed_point(args, log)
+
     screening = args.min_errors < 50
     if screening:
         log(f"screening run: {args.min_errors} frame errors per point, below the required 50")
@@ -180,7 +214,8 @@ def main():
         for code in args.codes:
             per_code = {}
             for decoder in args.decoders:
-                points = curve(pool, args.processes, code, decoder, args.min_errors, args.max_frames, log)
+                points = curve(pool, args.processes, code, decoder, args.min_errors, args.max_frames, log,
+                               args.start_db)
                 per_code[decoder] = {"points": points, "ebn0_at_target": crossing(points)}
             results["codes"][code] = per_code
 

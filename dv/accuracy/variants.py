@@ -35,23 +35,33 @@ def steps(table):
     return out
 
 
+def floor_offsets(table):
+    """Out-of-list values lowered below the last listed value, in steps that grow with p.
+
+    A full check-node output gets max(smallest value - 2^(p-5), bound) as its
+    floor, whatever its length, and a channel list gets its floor pattern's
+    value minus 2^(p-4): 8 and 16 for GF(64), 16 and 32 for GF(256).
+    """
+    return _change(product_options(table), floor_mode="last_minus", floor_delta=1 << (table.p - 5),
+                   chan_floor_delta=1 << (table.p - 4))
+
+
 def candidates(table):
     """Changes to the free parameters, each on top of the product arithmetic."""
     base = product_options(table)
     vmax = VMAX[table.q]
+    delta = 1 << (table.p - 5)
     out = [
-        ("floor_min_minus_2", _change(base, floor_mode="last_minus", floor_delta=2)),
-        ("floor_min_minus_8", _change(base, floor_mode="last_minus", floor_delta=8)),
-        ("floor_min_minus_16", _change(base, floor_mode="last_minus", floor_delta=16)),
-        ("floor_min_minus_32", _change(base, floor_mode="last_minus", floor_delta=32)),
-        ("floor_min_minus_64", _change(base, floor_mode="last_minus", floor_delta=64)),
-        ("floor_full_minus_8", _change(base, floor_mode="full_minus", floor_delta=8)),
-        ("floor_full_minus_32", _change(base, floor_mode="full_minus", floor_delta=32)),
+        ("floor_offsets", floor_offsets(table)),
+        ("cn_floor_minus", _change(base, floor_mode="last_minus", floor_delta=delta)),
+        ("cn_full_floor_minus", _change(base, floor_mode="full_minus", floor_delta=delta)),
+        ("chan_floor_minus", _change(base, chan_floor_delta=2 * delta)),
+        ("cn_floor_exact", _change(base, floor_mode="exact")),
         ("post_floor_dropped", _change(base, post_floor_mode="dropped")),
         ("bubbles_3x3", _change(base, bubble_rows=3, bubble_cols=3)),
         ("steps_plus_8", _change(base, extra_steps=8)),
         ("vmax_x2", _change(base, vmax=2 * vmax + 1)),
-        ("floor_exact", _change(base, floor_mode="exact")),
+        ("floor_offsets_scale_30", _change(floor_offsets(table), scale=30)),
     ]
     return out
 
