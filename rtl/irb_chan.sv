@@ -26,6 +26,7 @@ module irb_chan
   localparam int unsigned KMAG_W = COUNT_W + MAG_W;
   localparam int unsigned PSUM_W = KMAG_W + $clog2(MBITS_GF256);
   localparam int unsigned RANK_W = $clog2(BITS);
+  localparam int unsigned BIT_INDEX_W = $clog2(BITS);
   localparam int unsigned COST_SHIFT = $clog2(4 * CHAN_AMP);
   localparam int unsigned AMP_SHIFT = $clog2(CHAN_AMP);
   localparam int unsigned RECIP_LO_W = RECIP_W / 2;
@@ -85,7 +86,6 @@ module irb_chan
   diff_t diff_nxt[BITS];
 
   logic s2_valid_r;
-  sq_t s2_sq_r[BITS];
   kmag_t s2_kmag_r[BITS];
   rank_t s2_rank_r[BITS];
   logic [BITS-1:0] s2_spare_r;
@@ -93,16 +93,12 @@ module irb_chan
   logic [MAG_W:0] rank_key[BITS];
 
   logic s3_valid_r;
-  dhd_t s3_dhd_half_r[2];
   psum_t s3_step_cost_r[BITS];
   sym_t s3_step_bit_r[BITS];
   logic [BITS-1:0] s3_step_skip_r;
-  dhd_t dhd_half_nxt[2];
   psum_t step_cost_nxt[BITS];
   sym_t step_bit_nxt[BITS];
   logic [BITS-1:0] step_skip_nxt;
-
-  dhd_t s4_dhd_r;
 
   sum_t [MBITS_GF256-1:0] sums;
 
@@ -151,7 +147,6 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       for (int i = 0; i < BITS; i++) begin
-        s2_sq_r[i] <= sq_t'(s1_diff_r[i] * s1_diff_r[i]);
         s2_kmag_r[i] <= kmag_t'(s1_symbol_r.count) * kmag_t'(s1_mag_r[i]);
         s2_rank_r[i] <= rank_nxt[i];
         s2_spare_r[i] <= !bit_used(s1_symbol_r.field, i);
@@ -159,7 +154,7 @@ module irb_chan
     end
   end
 
-  // Costs in rank order, and the distance sum in halves
+  // Costs in rank order
   always_comb begin
     for (int r = 0; r < BITS; r++) begin
       step_cost_nxt[r] = '0;
@@ -173,12 +168,6 @@ module irb_chan
         end
       end
     end
-    for (int h = 0; h < 2; h++) begin
-      dhd_half_nxt[h] = '0;
-      for (int i = h * BITS / 2; i < (h + 1) * BITS / 2; i++) begin
-        if (!s2_spare_r[i]) dhd_half_nxt[h] = dhd_half_nxt[h] + dhd_t'(s2_sq_r[i]);
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -186,12 +175,48 @@ module irb_chan
       s3_step_cost_r <= step_cost_nxt;
       s3_step_bit_r  <= step_bit_nxt;
       s3_step_skip_r <= step_skip_nxt;
-      s3_dhd_half_r  <= dhd_half_nxt;
+    end
+  end
+
+  // Hard-decision distance, one bit per cycle through a single squarer.
+  // The back end takes the sum 13 cycles after i_valid and the next symbol comes a T_row later,
+  // so the BITS + 2 cycles of the serial sum fit and the stream timing is unchanged.
+  logic square_run_r;
+  logic square_run;
+  logic square_more;
+  logic [BIT_INDEX_W-1:0] square_bit_r;
+  logic [BIT_INDEX_W-1:0] square_bit;
+  sq_t square_r;
+  logic square_keep_r;
+  logic square_first_r;
+  dhd_t dhd_r;
+
+  assign square_run = s1_valid_r || square_run_r;
+  assign square_bit = s1_valid_r ? '0 : square_bit_r;
+  assign square_more = square_run && square_bit != BIT_INDEX_W'(BITS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      square_run_r <= 1'b0;
+      square_bit_r <= '0;
+      square_keep_r <= 1'b0;
+      square_first_r <= 1'b0;
+    end else begin
+      square_run_r <= square_more;
+      square_bit_r <= square_more ? square_bit + 1'b1 : '0;
+      square_keep_r <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
+      square_first_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) s4_dhd_r <= s3_dhd_half_r[0] + s3_dhd_half_r[1];
+    if (square_run) square_r <= sq_t'(s1_diff_r[square_bit] * s1_diff_r[square_bit]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (square_keep_r || square_first_r) begin
+      dhd_r <= (square_first_r ? '0 : dhd_r) + (square_keep_r ? dhd_t'(square_r) : '0);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -304,7 +329,7 @@ module irb_chan
       back_tag_r.hd        <= s1_symbol_r.hd;
       back_dmax_r          <= s1_symbol_r.dmax;
       back_recip_r         <= s1_symbol_r.recip;
-      back_dhd_r           <= s4_dhd_r;
+      back_dhd_r           <= dhd_r;
     end
   end
 
