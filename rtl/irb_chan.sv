@@ -23,8 +23,8 @@ module irb_chan
   localparam int unsigned DIFF_W = SUM_W + 1;
   localparam int unsigned SQ_W = 2 * SUM_W - 1;
   localparam int unsigned DHD_W = SQ_W + $clog2(MBITS_GF256);
-  localparam int unsigned KMAG_W = COUNT_W + MAG_W;
-  localparam int unsigned PSUM_W = KMAG_W + $clog2(MBITS_GF256);
+  localparam int unsigned PSUM_W = MAG_W + $clog2(MBITS_GF256);
+  localparam int unsigned FLIP_W = COUNT_W + PSUM_W;
   localparam int unsigned RANK_W = $clog2(BITS);
   localparam int unsigned BIT_INDEX_W = $clog2(BITS);
   localparam int unsigned COST_SHIFT = $clog2(4 * CHAN_AMP);
@@ -35,17 +35,17 @@ module irb_chan
   localparam int unsigned POSS_W = PROD_W - RECIP_FRAC;
   localparam int unsigned KMAX = NM_MAX + 1;
 
-  // Fixed latency without the list length is 10 cycles plus one per merge stage, so we hold
+  // Fixed latency without the list length is 11 cycles plus one per merge stage, so we hold
   // the stream start back by the rest of CHAN_EXTRA.
-  localparam int unsigned CORE_EXTRA = 10 + BITS;
+  localparam int unsigned CORE_EXTRA = 11 + BITS;
   localparam int unsigned HOLD = CHAN_EXTRA - CORE_EXTRA;
 
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [SQ_W-1:0] sq_t;
   typedef logic [DHD_W-1:0] dhd_t;
-  typedef logic [KMAG_W-1:0] kmag_t;
   typedef logic [PSUM_W-1:0] psum_t;
+  typedef logic [FLIP_W-1:0] flip_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [POSS_W-1:0] poss_t;
   typedef logic [LEN_W-1:0] index_t;
@@ -86,7 +86,6 @@ module irb_chan
   diff_t diff_nxt[BITS];
 
   logic s2_valid_r;
-  kmag_t s2_kmag_r[BITS];
   rank_t s2_rank_r[BITS];
   logic [BITS-1:0] s2_spare_r;
   rank_t rank_nxt[BITS];
@@ -147,14 +146,15 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       for (int i = 0; i < BITS; i++) begin
-        s2_kmag_r[i] <= kmag_t'(s1_symbol_r.count) * kmag_t'(s1_mag_r[i]);
         s2_rank_r[i] <= rank_nxt[i];
         s2_spare_r[i] <= !bit_used(s1_symbol_r.field, i);
       end
     end
   end
 
-  // Costs in rank order
+  // Magnitudes in rank order. Every flip cost is k times its magnitude, so the merge chain sums
+  // magnitudes and the back end multiplies the sum by k once. With k of 1 or more the order and the
+  // ties are the same, and a list with k of 0 is replaced whatever its order.
   always_comb begin
     for (int r = 0; r < BITS; r++) begin
       step_cost_nxt[r] = '0;
@@ -162,7 +162,7 @@ module irb_chan
       step_skip_nxt[r] = 1'b0;
       for (int i = 0; i < BITS; i++) begin
         if (s2_rank_r[i] == rank_t'(r)) begin
-          step_cost_nxt[r]   = step_cost_nxt[r] | psum_t'(s2_kmag_r[i]);
+          step_cost_nxt[r]   = step_cost_nxt[r] | psum_t'(s1_mag_r[i]);
           step_bit_nxt[r][i] = 1'b1;
           step_skip_nxt[r]   = step_skip_nxt[r] | s2_spare_r[i];
         end
@@ -315,6 +315,7 @@ module irb_chan
   // The front keeps a symbol's registers for a whole T_row, and the back end copies them as
   // the stream enters the last merge stage, before the next symbol arrives.
   tag_t   back_tag_r;
+  count_t back_count_r;
   dist_t  back_dmax_r;
   recip_t back_recip_r;
   dhd_t   back_dhd_r;
@@ -327,6 +328,7 @@ module irb_chan
       back_tag_r.shortened <= s1_symbol_r.shortened;
       back_tag_r.punctured <= s1_symbol_r.punctured;
       back_tag_r.hd        <= s1_symbol_r.hd;
+      back_count_r         <= s1_symbol_r.count;
       back_dmax_r          <= s1_symbol_r.dmax;
       back_recip_r         <= s1_symbol_r.recip;
       back_dhd_r           <= dhd_r;
@@ -340,6 +342,21 @@ module irb_chan
     else if (stream_valid[BITS]) pattern_index_r <= pattern_index;
   end
 
+  // Flip cost of the pattern
+  logic   flip_valid_r;
+  logic   flip_first_r;
+  index_t flip_index_r;
+  sym_t   flip_mask_r;
+  flip_t  flip_cost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stream_valid[BITS]) begin
+      flip_index_r <= pattern_index;
+      flip_mask_r  <= stream_mask[BITS];
+      flip_cost_r  <= flip_t'(back_count_r) * flip_t'(stream_sum[BITS]);
+    end
+  end
+
   // Distance
   logic   e0_valid_r;
   logic   e0_first_r;
@@ -351,13 +368,13 @@ module irb_chan
   dist_t  e0_dist_r;
 
   always_ff @(posedge i_clk) begin
-    if (stream_valid[BITS]) begin
-      e0_index_r <= pattern_index;
+    if (flip_valid_r) begin
+      e0_index_r <= flip_index_r;
       e0_tag_r   <= back_tag_r;
       e0_dmax_r  <= back_dmax_r;
       e0_recip_r <= back_recip_r;
-      e0_mask_r  <= stream_mask[BITS];
-      e0_dist_r  <= dist_t'(back_dhd_r) + (dist_t'(stream_sum[BITS]) << COST_SHIFT);
+      e0_mask_r  <= flip_mask_r;
+      e0_dist_r  <= dist_t'(back_dhd_r) + (dist_t'(flip_cost_r) << COST_SHIFT);
     end
   end
 
@@ -448,6 +465,8 @@ module irb_chan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      flip_valid_r <= 1'b0;
+      flip_first_r <= 1'b0;
       e0_valid_r <= 1'b0;
       e0_first_r <= 1'b0;
       e1_valid_r <= 1'b0;
@@ -458,8 +477,10 @@ module irb_chan
       e3_first_r <= 1'b0;
       e4_valid_r <= 1'b0;
     end else begin
-      e0_valid_r <= stream_valid[BITS];
-      e0_first_r <= stream_valid[BITS] && stream_first[BITS];
+      flip_valid_r <= stream_valid[BITS];
+      flip_first_r <= stream_valid[BITS] && stream_first[BITS];
+      e0_valid_r <= flip_valid_r;
+      e0_first_r <= flip_first_r;
       e1_valid_r <= e0_valid_r;
       e1_first_r <= e0_first_r;
       e2_valid_r <= e1_valid_r;
