@@ -2,9 +2,9 @@
 // The ECNs sit on DC_MAX - 2 levels, four per level at most: a forward unit, a backward unit and the
 // merges that finish on that level. A row of weight d_c is shifted by dc_max - d_c levels so that its
 // last level is always the deepest one in use, which keeps every unit on a fixed level and the latency
-// a function of dc_max only. Inputs are held in a ring of row slots, each ECN streams into its consumers
-// through banked output lists and bounds, and the output ECNs write scaled lists that are read out at
-// o_valid.
+// a function of dc_max only. Each level keeps its own copy of the row's input lists, which moves down
+// a level with the row, each ECN streams into its consumers through banked output lists and bounds,
+// and the output ECNs write scaled lists that are read out at o_valid.
 module irb_cnu
   import irb_pkg::*;
 (
@@ -40,13 +40,9 @@ module irb_cnu
   localparam int unsigned BANKS = banks_needed();
   localparam int unsigned BANK_SEL_W = $clog2(BANKS);
 
-  // Input ring: a row's lists stay until its deepest level has read them
-  localparam int unsigned RING = (ECN_LAG * (DC_MAX - 3) + NM_GF64 + 3) / T_ROW_MIN + 1;
-  localparam int unsigned SLOT_SEL_W = $clog2(RING);
   localparam int unsigned DELAY = ECN_LAG * (DC_MAX - DC_MIN) + NM_MAX + CNU_EXTRA;
 
   typedef logic [BANK_SEL_W-1:0] bank_sel_t;
-  typedef logic [SLOT_SEL_W-1:0] slot_sel_t;
 
   typedef struct packed {
     logic      valid;
@@ -54,7 +50,6 @@ module irb_cnu
     dc_t       dc;
     dc_t       dc_max;
     scale_t    scale;
-    slot_sel_t slot;
     bank_sel_t bank;
   } row_desc_t;
 
@@ -69,10 +64,7 @@ module irb_cnu
 
   // Row intake
   row_desc_t in_desc;
-  slot_sel_t slot_r;
   bank_sel_t bank_r;
-  // Packed so that synthesis keeps the ring in flip-flops: every lane reads it at once
-  list_t [RING-1:0][DC_MAX-1:0] ring_r;
 
   assign in_desc = '{
           valid: i_valid,
@@ -80,23 +72,14 @@ module irb_cnu
           dc: i_dc,
           dc_max: i_dc_max,
           scale: i_scale,
-          slot: slot_r,
           bank: bank_r
       };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r <= '0;
       bank_r <= '0;
     end else if (i_valid) begin
-      slot_r <= (slot_r == slot_sel_t'(RING - 1)) ? '0 : slot_r + slot_sel_t'(1);
       bank_r <= (bank_r == bank_sel_t'(BANKS - 1)) ? '0 : bank_r + bank_sel_t'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      ring_r[slot_r] <= i_lists;
     end
   end
 
@@ -121,14 +104,12 @@ module irb_cnu
     desc_r[0].dc     <= in_desc.dc;
     desc_r[0].dc_max <= in_desc.dc_max;
     desc_r[0].scale  <= in_desc.scale;
-    desc_r[0].slot   <= in_desc.slot;
     desc_r[0].bank   <= in_desc.bank;
     for (int k = 1; k < DELAY; k++) begin
       desc_r[k].field  <= desc_r[k-1].field;
       desc_r[k].dc     <= desc_r[k-1].dc;
       desc_r[k].dc_max <= desc_r[k-1].dc_max;
       desc_r[k].scale  <= desc_r[k-1].scale;
-      desc_r[k].slot   <= desc_r[k-1].slot;
       desc_r[k].bank   <= desc_r[k-1].bank;
     end
   end
@@ -172,14 +153,32 @@ module irb_cnu
       level_r[p].dc     <= level_nxt[p].dc;
       level_r[p].dc_max <= level_nxt[p].dc_max;
       level_r[p].scale  <= level_nxt[p].scale;
-      level_r[p].slot   <= level_nxt[p].slot;
       level_r[p].bank   <= level_nxt[p].bank;
     end
   end
 
+  // Level copies of the input lists. A row's first level takes them from the intake and every
+  // later level from the level above, which still holds the row because a level takes a new row
+  // only every T_row and the next level follows ECN_LAG later.
+  list_t [LEVELS-1:0][DC_MAX-1:0] level_lists_r;
+
+  for (genvar p = 0; p < LEVELS; p++) begin : g_level_lists
+    if (p == 0) begin : g_intake
+      always_ff @(posedge i_clk) begin
+        if (level_nxt[p].valid) level_lists_r[p] <= i_lists;
+      end
+    end else begin : g_move
+      always_ff @(posedge i_clk) begin
+        if (level_nxt[p].valid) begin
+          level_lists_r[p] <= level_hits[p][0] ? i_lists : level_lists_r[p-1];
+        end
+      end
+    end
+  end
+
   // The check node's own inputs take their floor as the bound
-  function automatic link_t raw(slot_sel_t slot, int unsigned lane);
-    return '{list: ring_r[slot][lane], bound: ring_r[slot][lane].floor_val};
+  function automatic link_t raw(int unsigned level, int unsigned lane);
+    return '{list: level_lists_r[level][lane], bound: level_lists_r[level][lane].floor_val};
   endfunction
 
   function automatic link_t chained(banks_t lists, bounds_t bounds, bank_sel_t bank);
@@ -213,8 +212,8 @@ module irb_cnu
     assign dc = int'(level_r[p].dc);
 
     if (p == 0) begin : g_head
-      assign forward_chain  = raw(level_r[p].slot, 0);
-      assign backward_chain = raw(level_r[p].slot, 0);
+      assign forward_chain  = raw(p, 0);
+      assign backward_chain = raw(p, 0);
     end else begin : g_tail
       assign forward_chain  = chained(forward_out[p-1], forward_bound[p-1], level_r[p].bank);
       assign backward_chain = chained(backward_out[p-1], backward_bound[p-1], level_r[p].bank);
@@ -223,20 +222,20 @@ module irb_cnu
     // The first level of a row takes U_0 and U_{dc-1}, later ones the chain
     always_comb begin
       forward_a  = forward_chain;
-      forward_b  = raw(level_r[p].slot, 0);
+      forward_b  = raw(p, 0);
       backward_a = backward_chain;
       for (int d = DC_MAX - p; d <= DC_MAX; d++) begin
         if (dc == d) begin
           if (p + d == DC_MAX) begin
-            forward_a  = raw(level_r[p].slot, 0);
-            backward_a = raw(level_r[p].slot, d - 1);
+            forward_a  = raw(p, 0);
+            backward_a = raw(p, d - 1);
           end
-          forward_b = raw(level_r[p].slot, p + 1 + d - DC_MAX);
+          forward_b = raw(p, p + 1 + d - DC_MAX);
         end
       end
     end
 
-    assign backward_b = raw(level_r[p].slot, DC_MAX - 2 - p);
+    assign backward_b = raw(p, DC_MAX - 2 - p);
 
     irb_ecn #(
         .BANKS (BANKS),
@@ -297,8 +296,8 @@ module irb_cnu
     assign dc = int'(level_r[P].dc);
 
     always_comb begin
-      merge_a = raw(level_r[P].slot, 0);
-      merge_b = raw(level_r[P].slot, 0);
+      merge_a = raw(P, 0);
+      merge_b = raw(P, 0);
       for (int d = 2 * j + 3; d <= DC_MAX; d++) begin
         if (dc == d) begin
           if (j > 0) begin
@@ -306,7 +305,7 @@ module irb_cnu
                 chained(forward_out[j+DC_MAX-d-1], forward_bound[j+DC_MAX-d-1], level_r[P].bank);
           end
           if (d == j + 3) begin
-            merge_b = raw(level_r[P].slot, d - 1);
+            merge_b = raw(P, d - 1);
           end else begin
             merge_b =
                 chained(backward_out[DC_MAX-4-j], backward_bound[DC_MAX-4-j], level_r[P].bank);
@@ -350,11 +349,11 @@ module irb_cnu
     assign merge_a = chained(forward_out[P-1], forward_bound[P-1], level_r[P].bank);
 
     always_comb begin
-      merge_b = raw(level_r[P].slot, 0);
+      merge_b = raw(P, 0);
       for (int d = 2 * j + 4; d <= DC_MAX; d++) begin
         if (dc == d) begin
           if (j == 0) begin
-            merge_b = raw(level_r[P].slot, d - 1);
+            merge_b = raw(P, d - 1);
           end else begin
             merge_b =
                 chained(backward_out[DC_MAX-1-d+j], backward_bound[DC_MAX-1-d+j], level_r[P].bank);
