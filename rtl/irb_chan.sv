@@ -23,9 +23,10 @@ module irb_chan
   localparam int unsigned DIFF_W = SUM_W + 1;
   localparam int unsigned SQ_W = 2 * SUM_W - 1;
   localparam int unsigned DHD_W = SQ_W + $clog2(MBITS_GF256);
-  localparam int unsigned KMAG_W = COUNT_W + MAG_W;
-  localparam int unsigned PSUM_W = KMAG_W + $clog2(MBITS_GF256);
+  localparam int unsigned PSUM_W = MAG_W + $clog2(MBITS_GF256);
+  localparam int unsigned FLIP_W = COUNT_W + PSUM_W;
   localparam int unsigned RANK_W = $clog2(BITS);
+  localparam int unsigned BIT_INDEX_W = $clog2(BITS);
   localparam int unsigned COST_SHIFT = $clog2(4 * CHAN_AMP);
   localparam int unsigned AMP_SHIFT = $clog2(CHAN_AMP);
   localparam int unsigned RECIP_LO_W = RECIP_W / 2;
@@ -34,17 +35,17 @@ module irb_chan
   localparam int unsigned POSS_W = PROD_W - RECIP_FRAC;
   localparam int unsigned KMAX = NM_MAX + 1;
 
-  // Fixed latency without the list length is 10 cycles plus one per merge stage, so we hold
+  // Fixed latency without the list length is 11 cycles plus one per merge stage, so we hold
   // the stream start back by the rest of CHAN_EXTRA.
-  localparam int unsigned CORE_EXTRA = 10 + BITS;
+  localparam int unsigned CORE_EXTRA = 11 + BITS;
   localparam int unsigned HOLD = CHAN_EXTRA - CORE_EXTRA;
 
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [SQ_W-1:0] sq_t;
   typedef logic [DHD_W-1:0] dhd_t;
-  typedef logic [KMAG_W-1:0] kmag_t;
   typedef logic [PSUM_W-1:0] psum_t;
+  typedef logic [FLIP_W-1:0] flip_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [POSS_W-1:0] poss_t;
   typedef logic [LEN_W-1:0] index_t;
@@ -85,24 +86,18 @@ module irb_chan
   diff_t diff_nxt[BITS];
 
   logic s2_valid_r;
-  sq_t s2_sq_r[BITS];
-  kmag_t s2_kmag_r[BITS];
   rank_t s2_rank_r[BITS];
   logic [BITS-1:0] s2_spare_r;
   rank_t rank_nxt[BITS];
   logic [MAG_W:0] rank_key[BITS];
 
   logic s3_valid_r;
-  dhd_t s3_dhd_half_r[2];
   psum_t s3_step_cost_r[BITS];
   sym_t s3_step_bit_r[BITS];
   logic [BITS-1:0] s3_step_skip_r;
-  dhd_t dhd_half_nxt[2];
   psum_t step_cost_nxt[BITS];
   sym_t step_bit_nxt[BITS];
   logic [BITS-1:0] step_skip_nxt;
-
-  dhd_t s4_dhd_r;
 
   sum_t [MBITS_GF256-1:0] sums;
 
@@ -151,15 +146,15 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       for (int i = 0; i < BITS; i++) begin
-        s2_sq_r[i] <= sq_t'(s1_diff_r[i] * s1_diff_r[i]);
-        s2_kmag_r[i] <= kmag_t'(s1_symbol_r.count) * kmag_t'(s1_mag_r[i]);
         s2_rank_r[i] <= rank_nxt[i];
         s2_spare_r[i] <= !bit_used(s1_symbol_r.field, i);
       end
     end
   end
 
-  // Costs in rank order, and the distance sum in halves
+  // Magnitudes in rank order. Every flip cost is k times its magnitude, so the merge chain sums
+  // magnitudes and the back end multiplies the sum by k once. With k of 1 or more the order and the
+  // ties are the same, and a list with k of 0 is replaced whatever its order.
   always_comb begin
     for (int r = 0; r < BITS; r++) begin
       step_cost_nxt[r] = '0;
@@ -167,16 +162,10 @@ module irb_chan
       step_skip_nxt[r] = 1'b0;
       for (int i = 0; i < BITS; i++) begin
         if (s2_rank_r[i] == rank_t'(r)) begin
-          step_cost_nxt[r]   = step_cost_nxt[r] | psum_t'(s2_kmag_r[i]);
+          step_cost_nxt[r]   = step_cost_nxt[r] | psum_t'(s1_mag_r[i]);
           step_bit_nxt[r][i] = 1'b1;
           step_skip_nxt[r]   = step_skip_nxt[r] | s2_spare_r[i];
         end
-      end
-    end
-    for (int h = 0; h < 2; h++) begin
-      dhd_half_nxt[h] = '0;
-      for (int i = h * BITS / 2; i < (h + 1) * BITS / 2; i++) begin
-        if (!s2_spare_r[i]) dhd_half_nxt[h] = dhd_half_nxt[h] + dhd_t'(s2_sq_r[i]);
       end
     end
   end
@@ -186,12 +175,48 @@ module irb_chan
       s3_step_cost_r <= step_cost_nxt;
       s3_step_bit_r  <= step_bit_nxt;
       s3_step_skip_r <= step_skip_nxt;
-      s3_dhd_half_r  <= dhd_half_nxt;
+    end
+  end
+
+  // Hard-decision distance, one bit per cycle through a single squarer.
+  // The back end takes the sum 13 cycles after i_valid and the next symbol comes a T_row later,
+  // so the BITS + 2 cycles of the serial sum fit and the stream timing is unchanged.
+  logic square_run_r;
+  logic square_run;
+  logic square_more;
+  logic [BIT_INDEX_W-1:0] square_bit_r;
+  logic [BIT_INDEX_W-1:0] square_bit;
+  sq_t square_r;
+  logic square_keep_r;
+  logic square_first_r;
+  dhd_t dhd_r;
+
+  assign square_run = s1_valid_r || square_run_r;
+  assign square_bit = s1_valid_r ? '0 : square_bit_r;
+  assign square_more = square_run && square_bit != BIT_INDEX_W'(BITS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      square_run_r <= 1'b0;
+      square_bit_r <= '0;
+      square_keep_r <= 1'b0;
+      square_first_r <= 1'b0;
+    end else begin
+      square_run_r <= square_more;
+      square_bit_r <= square_more ? square_bit + 1'b1 : '0;
+      square_keep_r <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
+      square_first_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) s4_dhd_r <= s3_dhd_half_r[0] + s3_dhd_half_r[1];
+    if (square_run) square_r <= sq_t'(s1_diff_r[square_bit] * s1_diff_r[square_bit]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (square_keep_r || square_first_r) begin
+      dhd_r <= (square_first_r ? '0 : dhd_r) + (square_keep_r ? dhd_t'(square_r) : '0);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -290,6 +315,7 @@ module irb_chan
   // The front keeps a symbol's registers for a whole T_row, and the back end copies them as
   // the stream enters the last merge stage, before the next symbol arrives.
   tag_t   back_tag_r;
+  count_t back_count_r;
   dist_t  back_dmax_r;
   recip_t back_recip_r;
   dhd_t   back_dhd_r;
@@ -302,9 +328,10 @@ module irb_chan
       back_tag_r.shortened <= s1_symbol_r.shortened;
       back_tag_r.punctured <= s1_symbol_r.punctured;
       back_tag_r.hd        <= s1_symbol_r.hd;
+      back_count_r         <= s1_symbol_r.count;
       back_dmax_r          <= s1_symbol_r.dmax;
       back_recip_r         <= s1_symbol_r.recip;
-      back_dhd_r           <= s4_dhd_r;
+      back_dhd_r           <= dhd_r;
     end
   end
 
@@ -313,6 +340,21 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pattern_index_r <= '0;
     else if (stream_valid[BITS]) pattern_index_r <= pattern_index;
+  end
+
+  // Flip cost of the pattern
+  logic   flip_valid_r;
+  logic   flip_first_r;
+  index_t flip_index_r;
+  sym_t   flip_mask_r;
+  flip_t  flip_cost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stream_valid[BITS]) begin
+      flip_index_r <= pattern_index;
+      flip_mask_r  <= stream_mask[BITS];
+      flip_cost_r  <= flip_t'(back_count_r) * flip_t'(stream_sum[BITS]);
+    end
   end
 
   // Distance
@@ -326,13 +368,13 @@ module irb_chan
   dist_t  e0_dist_r;
 
   always_ff @(posedge i_clk) begin
-    if (stream_valid[BITS]) begin
-      e0_index_r <= pattern_index;
+    if (flip_valid_r) begin
+      e0_index_r <= flip_index_r;
       e0_tag_r   <= back_tag_r;
       e0_dmax_r  <= back_dmax_r;
       e0_recip_r <= back_recip_r;
-      e0_mask_r  <= stream_mask[BITS];
-      e0_dist_r  <= dist_t'(back_dhd_r) + (dist_t'(stream_sum[BITS]) << COST_SHIFT);
+      e0_mask_r  <= flip_mask_r;
+      e0_dist_r  <= dist_t'(back_dhd_r) + (dist_t'(flip_cost_r) << COST_SHIFT);
     end
   end
 
@@ -423,6 +465,8 @@ module irb_chan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      flip_valid_r <= 1'b0;
+      flip_first_r <= 1'b0;
       e0_valid_r <= 1'b0;
       e0_first_r <= 1'b0;
       e1_valid_r <= 1'b0;
@@ -433,8 +477,10 @@ module irb_chan
       e3_first_r <= 1'b0;
       e4_valid_r <= 1'b0;
     end else begin
-      e0_valid_r <= stream_valid[BITS];
-      e0_first_r <= stream_valid[BITS] && stream_first[BITS];
+      flip_valid_r <= stream_valid[BITS];
+      flip_first_r <= stream_valid[BITS] && stream_first[BITS];
+      e0_valid_r <= flip_valid_r;
+      e0_first_r <= flip_first_r;
       e1_valid_r <= e0_valid_r;
       e1_first_r <= e0_first_r;
       e2_valid_r <= e1_valid_r;
