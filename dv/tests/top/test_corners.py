@@ -1,0 +1,296 @@
+# Corner cases of the requirements at the top level, each against the model
+from collections import Counter
+
+import cocotb
+import pytest
+from cocotbext.axi import AxiResp
+
+import irb_image
+import irb_regs as regs
+import top_bench
+from corner_bench import CornerBench, ecn_rounds, sample_job, sharp_samples, trace_job, variant
+from irbmodel.params import NM, VMAX
+from top_bench import ts_later
+
+TESTS = ("reload_both_banks_queued", "one_entry_lists", "punctured_all_equal", "duplicates_in_decode",
+         "fifth_load_refused")
+KNOWN = ("urgent_behind_long_bulk_queue",)
+
+# Tables for bank 0 and bank 1, and the table each bank is reloaded with
+RELOADS = {
+    "small": (("c64_142_small", "c64_w6_small"), ("c64_w6_small", "c64_142_small")),
+    "large": (("c64_142_large", "c256_106_large"), ("c256_106_large", "c64_142_large")),
+}
+EBN0 = {64: 3.5, 256: 3.0}
+
+
+def table_of(name):
+    return top_bench.code_table(name)
+
+
+async def load_tables(bench, slots):
+    jobs = [bench.load_job(f"load {name} into slot {slot}", slot, irb_image.read_hex(name))
+            for slot, name in slots.items()]
+    await bench.run_jobs(jobs)
+    assert not bench.failures, "code tables did not load:\n" + "\n".join(bench.failures)
+
+
+def decode(bench, label, name, slot, max_iter=6):
+    table = table_of(name)
+    return bench.decode_job(f"{label}, slot {slot} with {name}", table, slot, EBN0[table.q], max_iter)
+
+
+def started_after(bench, later, earlier, what):
+    bench.expect(later, ts_later(later.record.start, earlier.record.stop),
+                 f"START_TS {later.record.start} is not after the STOP_TS {earlier.record.stop} of {earlier} ({what})")
+
+
+@cocotb.test()
+async def reload_both_banks_queued(dut):
+    bench = CornerBench(dut, 801)
+    await bench.start()
+    await bench.configure()
+    (old0, new0), (old2, new2) = RELOADS[bench.build]
+    await load_tables(bench, {0: old0, 2: old2})
+
+    # Every job takes the table that its sequence number gives, whatever the fetch timing
+    first = [decode(bench, "d1", old0, 0), decode(bench, "d2", old2, 2), decode(bench, "d3", old0, 0)]
+    load0 = bench.load_job(f"reload slot 0 with {new0}", 0, irb_image.read_hex(new0))
+    second = [decode(bench, "d4", old2, 2), decode(bench, "d5", new0, 0)]
+    load2 = bench.load_job(f"reload slot 2 with {new2}", 2, irb_image.read_hex(new2))
+    third = [decode(bench, "d6", new2, 2), decode(bench, "d7", new0, 0)]
+    jobs = first + [load0] + second + [load2] + third
+
+    # The two tables of each bank must not give the same result
+    for old, new in ((old0, new0), (old2, new2)):
+        assert table_of(old).k != table_of(new).k or table_of(old).q != table_of(new).q, f"{old} and {new} look alike"
+
+    # One doorbell per group, so the loads are posted while jobs of both banks are queued
+    await bench.run_jobs(jobs, batch=len(jobs))
+    if all(job.record is not None for job in jobs):
+        d1, d2, d3, d4, d5, d6, d7 = first + second + third
+        started_after(bench, load0, d3, "a load waits for the earlier jobs on its bank")
+        started_after(bench, d5, load0, "a later job on the bank waits for the load")
+        started_after(bench, d7, load0, "a later job on the bank waits for the load")
+        started_after(bench, load2, d4, "a load waits for the earlier jobs on its bank")
+        started_after(bench, d6, load2, "a later job on the bank waits for the load")
+        passed = ts_later(load0.record.stop, d4.record.start)
+        bench.log.info("d4 on bank 1 %s the pending load of bank 0", "passed" if passed else "did not pass")
+    bench.finish()
+
+
+@cocotb.test()
+async def one_entry_lists(dut):
+    bench = CornerBench(dut, 802)
+    await bench.start()
+    await bench.configure()
+
+    # With c = 0 and dmax 32, a sharp symbol's single flips clip, so mu is above every entry but the first
+    base = table_of(top_bench.BUILD_CODES[bench.build][0])
+    table, words = variant(base, f"{base.name}_mu0", offset=0, dmax=32)
+    await bench.run_jobs([bench.load_job("load the c = 0 variant into slot 1", 1, words)])
+    jobs = []
+    for n, weak in enumerate((0.2, 0.3, 0.3, 0.4)):
+        bench.np_rng = top_bench.np.random.default_rng(810 + n)
+        samples = sharp_samples(table, bench.np_rng, weak)
+        jobs.append(sample_job(bench, f"sharp frame {n}, {weak:.0%} weak symbols", table, 1, samples, 10))
+
+    stats = Counter()
+
+    def visit(iteration, position, row, lanes, run):
+        for trunc, ext, *_ in lanes:
+            stats["lists"] += 1
+            if len(trunc) == 1 and len(ext) > 1:
+                stats["one"] += 1
+                stats["one after iteration 1"] += iteration > 1
+
+    for job in jobs:
+        result, _ = trace_job(bench, job, visit)
+        stats["iterations"] += result.iterations
+    bench.log.info("model: %s", dict(stats))
+    assert stats["one"] >= 20, "too few lists truncated to one entry"
+    assert stats["one after iteration 1"] > 0, "no one-entry list after the first iteration"
+    assert any(job.model.iterations > 1 for job in jobs), "every frame stops in its first iteration"
+    await bench.run_jobs(jobs, batch=len(jobs))
+    bench.finish()
+
+
+def flat(msg, q):
+    return len(msg) == NM[q] and msg.floor == VMAX[q] and all(value == VMAX[q] for value in msg.values())
+
+
+@cocotb.test()
+async def punctured_all_equal(dut):
+    bench = CornerBench(dut, 803)
+    await bench.start()
+    await bench.configure()
+    slots = await top_bench.load_codes(bench)
+    jobs = []
+    for shape, (table, slot) in slots.items():
+        if shape == "c64_378":
+            continue
+        m = table.m
+
+        # Heavy parity puncturing, and a short transmission that leaves some symbols unsent
+        for n, (Pn, rv, short) in enumerate(((m // 4, 0, 0), (m - 1, 1, 0), (m // 8, 2, m // 6))):
+            bench.np_rng = top_bench.np.random.default_rng(820 + n)
+            E = table.k + m - Pn - short
+            jobs.append(bench.decode_job(f"{table.name} Pn {Pn} rv {rv} E {E}", table, slot, 5.0, 8, Pn=Pn, rv=rv,
+                                         E=E))
+
+    stats = Counter()
+
+    def visit(iteration, position, row, lanes, run, q=None):
+        flats = sum(flat(ext, q) for _, ext, *_ in lanes)
+        stats["flat extrinsics"] += flats
+        stats["rows with two flat inputs"] += flats >= 2
+        stats["flat posteriors"] += sum(post.floor == VMAX[q] for *_, post, _, _ in lanes)
+
+    for job in jobs:
+        result, symbols = trace_job(bench, job, lambda q=job.table.q, **kw: visit(q=q, **kw))
+        stats["punctured symbols"] += sum(1 for _, count, shortened in symbols if count == 0 and not shortened)
+    bench.log.info("model: %s", dict(stats))
+    assert stats["punctured symbols"] > 0 and stats["flat extrinsics"] > 0, "no all-equal list reaches a row"
+    assert stats["rows with two flat inputs"] > 0, "no row meets two all-equal lists"
+    assert any(job.model.converged for job in jobs), "no punctured frame converges"
+    await bench.run_jobs(jobs, batch=4)
+    bench.finish()
+
+
+@cocotb.test()
+async def duplicates_in_decode(dut):
+    bench = CornerBench(dut, 804)
+    await bench.start()
+    await bench.configure()
+    slots = await top_bench.load_codes(bench)
+    jobs = []
+    for shape, (table, slot) in slots.items():
+        if shape == "c64_378":
+            continue
+        for n, Pn in enumerate((0, table.m // 3)):
+            bench.np_rng = top_bench.np.random.default_rng(830 + n)
+            jobs.append(bench.decode_job(f"{table.name} Pn {Pn}", table, slot, 2.5, 4, Pn=Pn))
+
+    # A replay of every check node's bubble walk, which must give the model's own outputs
+    meetings = ecn_rounds.Rounds()
+    mismatches = []
+
+    def visit(iteration, position, row, lanes, run, q=None):
+        outputs, rounds = ecn_rounds.check_node([(trunc.entries, trunc.floor) for trunc, *_ in lanes], q)
+        meetings.add(rounds)
+        if [[sym for sym, _ in out] for out in outputs] != [lane[2].symbols() for lane in lanes]:
+            mismatches.append((iteration, position))
+
+    for job in jobs:
+        trace_job(bench, job, lambda q=job.table.q, **kw: visit(q=q, **kw))
+    bench.log.info("model: %d steps with two candidates on one symbol, %d duplicates dropped, %d inside the "
+                   "forwarding window", meetings.same_round, meetings.dropped, meetings.forwarded)
+    assert not mismatches, f"the bubble walk replay disagrees with the model at {mismatches[:4]}"
+    assert meetings.same_round > 0 and meetings.forwarded > 0, "no duplicates met in one bubble round"
+    await bench.run_jobs(jobs, batch=4)
+    bench.finish()
+
+
+@cocotb.test()
+async def fifth_load_refused(dut):
+    bench = CornerBench(dut, 805)
+    await bench.start()
+    name = top_bench.BUILD_CODES[bench.build][0]
+    words = irb_image.read_hex(name)
+    loads_mask = regs.const("STATUS_LOADS_MASK")
+
+    async def refused_fifth(slot):
+        tail, seq = await bench.read("BULK_TAIL"), await bench.read("SEQ")
+        extra = bench.load_job("fifth load", slot, words)
+        bench.mem.write(top_bench.BULK_BASE + 64 * tail, irb_image.image_bytes(extra.words))
+        resp = await bench.axil.write(regs.reg("BULK_LOAD"), slot.to_bytes(4, "little"))
+        if resp.resp != AxiResp.SLVERR:
+            bench.fail(f"fifth BULK_LOAD answered {resp.resp.name}, expected SLVERR")
+        err = await bench.read("ERR")
+        if err != regs.const("ERR_LOAD_REFUSED_MASK"):
+            bench.fail(f"ERR reads {err:#x} after the refused load, expected LOAD_REFUSED only")
+        for reg, before in (("BULK_TAIL", tail), ("SEQ", seq)):
+            seen = await bench.read(reg)
+            if seen != before:
+                bench.fail(f"{reg} moved from {before} to {seen} on a refused load")
+        status = await bench.read("STATUS")
+        if (status & loads_mask) >> regs.const("STATUS_LOADS_SHIFT") != 4:
+            bench.fail(f"STATUS.LOADS reads {(status & loads_mask) >> regs.const('STATUS_LOADS_SHIFT')}, expected 4")
+        await bench.write("ERR", err)
+        if await bench.read("ERR"):
+            bench.fail("ERR.LOAD_REFUSED does not clear")
+
+    # Four loads posted while fetching is off stay pending
+    await bench.configure(enable=False)
+    loads = [bench.load_job(f"pending load {n}", n, words) for n in range(4)]
+    for job in loads:
+        await bench.post_load(job)
+    await refused_fifth(1)
+    await bench.write("CTRL", 1)
+    await bench.collect()
+    extra = bench.load_job("fifth load, written again", 1, words)
+    await bench.run_jobs([extra])
+
+    # Four loads held behind a long decode on their bank
+    table = top_bench.code_table(name)
+    bench.np_rng = top_bench.np.random.default_rng(850)
+    long_job = bench.decode_job("long decode on slot 0", table, 0, 0.5, 20)
+    await bench.post([long_job])
+    held = [bench.load_job(f"held load {n}", 1, words) for n in range(4)]
+    for job in held:
+        await bench.post_load(job)
+    await refused_fifth(1)
+    await bench.collect()
+    for job in loads + held + [long_job]:
+        bench.check_job(job)
+    await bench.run_jobs([decode(bench, "decode on the reloaded slot", name, 1)])
+    bench.finish()
+
+
+@cocotb.test()
+async def urgent_behind_long_bulk_queue(dut):
+    """The example of the interface specification, Sequence numbers and table loads."""
+    bench = CornerBench(dut, 806)
+    await bench.start()
+    await bench.configure(enable=False)
+    await bench.configure_urgent()
+    seen = await bench.read("URG_SIZE")
+    assert seen == 4, f"URG_SIZE reads {seen} after a write of 4"
+    await bench.write("CTRL", 1)
+    (old0, new0), (bank1, _) = RELOADS[bench.build]
+    await load_tables(bench, {0: old0, 2: bank1})
+
+    # Thirty bulk decodes on slot 0, a load of slot 0, then urgent decodes on slots 0 and 2
+    table = table_of(old0)
+    bulk = [bench.decode_job(f"bulk {n}", table, 0, 5.0, 3) for n in range(30)]
+    await bench.post(bulk)
+    load0 = bench.load_job(f"reload slot 0 with {new0}", 0, irb_image.read_hex(new0))
+    await bench.post_load(load0)
+    urgent0 = bench.make_urgent(decode(bench, "urgent", new0, 0))
+    urgent2 = bench.make_urgent(decode(bench, "urgent", bank1, 2))
+    await bench.post_urgent([urgent0, urgent2])
+    await bench.collect()
+
+    jobs = bulk + [load0, urgent0, urgent2]
+    for job in jobs:
+        bench.check_job(job)
+    if all(job.record is not None for job in jobs):
+        started_after(bench, load0, bulk[-1], "the load waits for the bulk jobs on its bank")
+        started_after(bench, urgent0, load0, "the urgent job on slot 0 waits for the load")
+        bench.expect(urgent2, ts_later(bulk[-1].record.start, urgent2.record.start),
+                     f"the urgent job on slot 2 started at {urgent2.record.start}, after the last bulk job "
+                     f"started at {bulk[-1].record.start}")
+    bench.finish()
+
+
+@pytest.mark.parametrize("test", TESTS)
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_corners(build, test):
+    top_bench.run_top(build, "test_corners", test)
+
+
+@pytest.mark.known_issue(reason="the urgent ring is not built")
+@pytest.mark.parametrize("test", KNOWN)
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_corners_urgent(build, test):
+    top_bench.run_top(build, "test_corners", test)
