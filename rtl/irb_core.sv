@@ -84,10 +84,12 @@ module irb_core
 
     // Measurement
     output logic                 o_plan_valid,
+    output ctx_t                 o_plan_ctx,
     output iter_t                o_plan_iter,
     output logic     [ VT_W-1:0] o_plan_start,
     output logic     [ VT_W-1:0] o_plan_last_wb,
     output logic                 o_iss_valid,
+    output ctx_t                 o_iss_ctx,
     output pipe_t                o_iss_pipe,
     output row_idx_t             o_iss_pos,
     output iter_t                o_iss_iter,
@@ -241,7 +243,6 @@ module irb_core
   logic                  flush_valid;
   logic     [ CTX_N-1:0] sched_stop;
   ctx_t                  flush_ctx;
-  ctx_t                  plan_ctx;
 
   irb_sched #(
       .CTX_N (CTX_N),
@@ -301,13 +302,14 @@ module irb_core
       .o_done_discarded   (done_discarded),
       .o_busy             (busy),
       .o_plan_valid       (o_plan_valid),
-      .o_plan_ctx         (plan_ctx),
+      .o_plan_ctx         (o_plan_ctx),
       .o_plan_iter        (o_plan_iter),
       .o_plan_start       (o_plan_start),
       .o_plan_last_wb     (o_plan_last_wb)
   );
 
   assign o_iss_valid = iss_valid;
+  assign o_iss_ctx   = iss_ctx;
   assign o_iss_pipe  = iss_pipe;
   assign o_iss_pos   = iss_pos;
   assign o_iss_iter  = iss_iter;
@@ -553,7 +555,7 @@ module irb_core
 
   // The converged flag and the discarded count are irb_dec's and the testbench's business
   logic unused_sched;
-  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos, plan_ctx};
+  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos};
 
 `ifndef SYNTHESIS
   // Handshakes hold until taken

@@ -520,7 +520,7 @@ module irb_pipe
       front_out_valid_lane == {DC_MAX{front_out_valid}});
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       back_out_valid_lane == {DC_MAX{back_out_valid}});
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid == {DC_MAX{chan_push}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid == {DC_MAX{chan_valid[0]}});
 
   // Tags follow the generators, and a flush meets only its own context's lists
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

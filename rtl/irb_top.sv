@@ -277,6 +277,10 @@ module irb_top
 
   // Core measurement ports
   logic                                        plan_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t                                        plan_ctx;
+  ctx_t                                        iss_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   iter_t                                       plan_iter;
   logic         [     VT_W-1:0]                plan_start;
   logic         [     VT_W-1:0]                plan_last_wb;
@@ -790,10 +794,12 @@ module irb_top
       .o_stat_start_ts    (core_stat_start_ts),
       .o_stat_stop_ts     (core_stat_stop_ts),
       .o_plan_valid       (plan_valid),
+      .o_plan_ctx         (plan_ctx),
       .o_plan_iter        (plan_iter),
       .o_plan_start       (plan_start),
       .o_plan_last_wb     (plan_last_wb),
       .o_iss_valid        (iss_valid),
+      .o_iss_ctx          (iss_ctx),
       .o_iss_pipe         (iss_pipe),
       .o_iss_pos          (iss_pos),
       .o_iss_iter         (iss_iter),
