@@ -495,7 +495,7 @@ async def urgent_back_to_back(dut):
     await scenario.prepare(bulk, 0)
     scenario.go(bulk)
     await bench.step()
-    await scenario.wait_issued(bulk, bulk.table.m // 2, limit)
+    await scenario.wait_issued(bulk, bulk.table.m + bulk.table.m // 2, limit)
     scenario.go(first)
     await bench.step()
     await scenario.wait_issued(first, 2, limit)
