@@ -87,7 +87,8 @@ module irb_host_stream
   logic pass;
 
   assign pass = (state_r == PKT_OWNED) && i_owner_fwd;
-  assign s_axis_tready = i_rst_n && (pass ? i_strm_ready : ((state_r == PKT_SKIP) || (state_r == PKT_DROP)));
+  assign s_axis_tready = i_rst_n && !i_fatal &&
+      (pass ? i_strm_ready : ((state_r == PKT_SKIP) || (state_r == PKT_DROP)));
   assign beat = s_axis_tvalid && s_axis_tready;
 
   always_ff @(posedge i_clk) begin
@@ -129,7 +130,7 @@ module irb_host_stream
   assign o_owner_idx = owner_r;
 
   // The owner's last beat waits while context 1 still has a job in the core
-  assign o_strm_valid = pass && s_axis_tvalid;
+  assign o_strm_valid = pass && s_axis_tvalid && !i_fatal;
   assign o_strm_data = s_axis_tdata;
   assign o_strm_last = s_axis_tlast;
   assign o_strm_hold_last = i_ctx_busy;
