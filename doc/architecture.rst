@@ -535,6 +535,9 @@ A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and th
 The engine takes one symbol per cycle, which is one 64-bit beat per cycle for GF(256) and six bytes of every eight, so three beats in four, for GF(64).
 We keep this rate because the core's sample port takes one symbol per cycle.
 A faster intake would only queue the core writes behind the last beat, and that backlog (E/4 cycles for GF(64)) would come out of the 64-cycle start budget.
+The same port limits urgent jobs with samples in memory.
+irb_dma can deliver a 16-byte beat every cycle, so the last sample beat can arrive E - ceil(E m / 16) cycles before the engine has taken every symbol, which is 88 cycles for a 142-symbol GF(64) frame.
+Such a job misses the 64-cycle start bound until the core's sample port takes more than one symbol per cycle.
 
 A bulk output packet to memory waits for the bulk write queue, which can be busy with a bulk HARQ write-back of up to 384 beats.
 irb_out therefore buffers a whole bulk packet (``ceil(N_MAX m / 128)`` beats), so the core's beat port is free for the urgent packet behind it.
