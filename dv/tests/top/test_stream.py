@@ -12,7 +12,16 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
          "missing_packet", "wrong_tag_and_extra_packet", "short_and_long_packet", "reset_mid_packet",
          "harq_read_error_mid_packet")
 
-URGENT_PENDING = "the urgent path (urgent ring, stream jobs, context 1) is not in the RTL yet"
+START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat, and 219 after the "
+                 "last sample read, against 64")
+KNOWN = {
+    "stream_job": START_LATENCY,
+    "urgent_from_memory": START_LATENCY,
+    "second_packet_during_first_iteration": START_LATENCY,
+    "back_to_back_urgent_latency": START_LATENCY,
+    "reset_mid_packet": "not yet run against the RTL",
+}
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 
 def error(name, detail):
@@ -224,6 +233,9 @@ async def reset_mid_packet(dut):
             rdata = int(dut.s_axil_rdata.value)
             break
         await FallingEdge(dut.i_clk)
+
+    # The beat is taken into the master's queue at the next rising edge, and it must not answer its next read
+    await FallingEdge(dut.i_clk)
     bench.axil.read_if.r_channel.clear()
     if rdata != 0:
         bench.fail(f"URG_SIZE read in the first cycle after reset returned {rdata}, expected 0")
@@ -270,8 +282,6 @@ async def harq_read_error_mid_packet(dut):
     bench.finish()
 
 
-@pytest.mark.known_issue(reason=URGENT_PENDING)
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
 def test_stream(build, test):
     top_bench.run_top(build, "test_stream", test)

@@ -441,6 +441,7 @@ class Bench:
         self.monitor.beats_at_reset = 0
         self.failures = []
         self.check_end_ts = False
+        self.collect_limit = 200_000
         self.heap = HEAP_BASE
         self.clients = []
         self.outputs = []
@@ -750,8 +751,9 @@ class Bench:
             await self.write("IRQ_ACK", len(records))
         return records
 
-    async def collect(self, count=None, limit=200_000):
+    async def collect(self, count=None, limit=None):
         """Takes records by interrupt until `count` jobs (default: every posted one) have retired."""
+        limit = self.collect_limit if limit is None else limit
         count = len(self.inflight) + len(self.urgent_inflight) if count is None else count
         taken = []
         waited = 0
@@ -1194,12 +1196,29 @@ def run_top(build, module, test, seed=1):
     assert failed == 0, f"{module}::{test} failed on the {build} build"
 
 
+def test_params(tests, known, builds=BUILDS):
+    """(build, test) parameters, the cases in `known` marked as known issues.
+
+    known maps a test name, or a (build, test) pair, to the reason it fails today.
+    """
+    import pytest
+
+    params = []
+    for build in builds:
+        for test in tests:
+            reason = known.get((build, test), known.get(test))
+            marks = [pytest.mark.known_issue(reason=reason)] if reason else []
+            params.append(pytest.param(build, test, marks=marks, id=f"{build}-{test}"))
+    return params
+
+
 # Code slots
 
 async def urgent_bench(dut, seed, busy=0.0, urgent_log2=5, cpl_log2=6):
     """A bench with both rings configured and every code of the build loaded."""
     bench = Bench(dut, seed)
     bench.check_end_ts = True
+    bench.collect_limit = 60_000
     await bench.start(busy=busy)
     await bench.configure(urgent_log2=urgent_log2, cpl_log2=cpl_log2)
     slots = await load_codes(bench)
