@@ -57,7 +57,7 @@ struct IrbCode {
 namespace {
 
 enum FloorMode { FLOOR_PRODUCT = 0, FLOOR_EXACT = 1, FLOOR_LAST_MINUS = 2, FLOOR_FULL_MINUS = 3 };
-enum PostFloorMode { POST_FLOOR_SUM = 0, POST_FLOOR_DROPPED = 1, POST_FLOOR_KEPT_MINUS = 2 };
+enum PostFloorMode { POST_FLOOR_SUM = 0, POST_FLOOR_DROPPED = 1, POST_FLOOR_KEPT_MINUS = 2, POST_FLOOR_SUM_MINUS = 3 };
 
 struct Msg {
   int len = 0;
@@ -445,6 +445,7 @@ struct Decoder {
     if (opt.post_floor_mode == POST_FLOOR_DROPPED && count > kept) raw_floor = std::max(raw_floor, uni[kept].val);
     if (opt.post_floor_mode == POST_FLOOR_KEPT_MINUS && count > kept)
       raw_floor = std::max(raw_floor, uni[kept - 1].val - opt.post_floor_delta);
+    if (opt.post_floor_mode == POST_FLOOR_SUM_MINUS) raw_floor -= opt.post_floor_delta;
     i64 shift = vmax - uni[0].val;
     post.len = kept;
     for (int e = 0; e < kept; e++) {

@@ -17,7 +17,7 @@ BUILD_DIR = pathlib.Path(__file__).resolve().parents[2] / "build" / "accuracy"
 COMPILE = ["g++", "-O2", "-std=c++17", "-shared", "-fPIC", "-Wall", "-Wextra", "-Werror"]
 
 FLOOR_MODES = {"product": 0, "exact": 1, "last_minus": 2, "full_minus": 3}
-POST_FLOOR_MODES = {"sum": 0, "dropped": 1, "kept_minus": 2}
+POST_FLOOR_MODES = {"sum": 0, "dropped": 1, "kept_minus": 2, "sum_minus": 3}
 
 
 @dataclasses.dataclass

@@ -32,6 +32,7 @@ import variants  # noqa: E402
 
 CODES = ("c64_142_small", "c256_106_large")
 TARGET_FER = 1e-2
+TARGET_GAP_DB = 0.3
 MODEL_ITERATIONS = 15
 QSPA_ITERATIONS = 30
 CHUNK = 200
@@ -237,10 +238,15 @@ def main():
     args.output.parent.mkdir(parents=True, exist_ok=True)
     args.output.write_text(json.dumps(results, indent=1))
 
-    # Every point needs its 50 errors and every decoder its crossing, or the run fails
+    # Every point needs its errors and every decoder its crossing, and the model must meet the target
     complete = all(entry["ebn0_at_target"] is not None and all(p["enough_errors"] for p in entry["points"])
                    for per_code in results["codes"].values() for entry in per_code.values())
-    return 0 if complete and not screening else 1
+    gaps = [per_code["model"]["gap_db"] for per_code in results["codes"].values() if "model" in per_code]
+    met = bool(gaps) and all(gap is not None and gap <= TARGET_GAP_DB for gap in gaps)
+    if not complete:
+        log("incomplete: a point lacks its frame errors or a decoder has no crossing")
+    log(f"target of {TARGET_GAP_DB} dB for the model: {'met' if met else 'missed'}")
+    return 0 if complete and met and not screening else 1
 
 
 if __name__ == "__main__":

@@ -62,6 +62,10 @@ def candidates(table):
         ("steps_plus_8", _change(base, extra_steps=8)),
         ("vmax_x2", _change(base, vmax=2 * vmax + 1)),
         ("floor_offsets_scale_30", _change(floor_offsets(table), scale=30)),
+        ("floor_offsets_post_floor_minus_16",
+         _change(floor_offsets(table), post_floor_mode="sum_minus", post_floor_delta=16)),
+        ("floor_offsets_post_floor_kept_64",
+         _change(floor_offsets(table), post_floor_mode="kept_minus", post_floor_delta=64)),
     ]
     return out
 
