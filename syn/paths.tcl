@@ -1,0 +1,9 @@
+# Worst setup paths of a floorplanned top, one per endpoint group, run through the flow's run target
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+puts "worst setup paths"
+report_checks -path_delay max -group_path_count $::env(PATH_COUNT) -endpoint_path_count 1 \
+  -format end
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} \
+  -digits 0

@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Hierarchical synthesis of the runs in syn/synth_runs.txt, with timing before placement
+set -euo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+builds=("$@")
+[ ${#builds[@]} -gt 0 ] || builds=(small large)
+[ -n "${FLOW_HOME:-}" ] || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+export SYNTH_HIERARCHICAL=1
+fail=0
+
+while read -r build top; do
+  case "$build" in ''|'#'*) continue ;; esac
+  [[ " ${builds[*]} " == *" $build "* ]] || continue
+  nick="${top}_${build}"
+  work="build/flow/$nick"
+  results="$root/$work/results/asap7/$nick/base"
+  mkdir -p "$work"
+
+  if ! syn/flow.sh "$top" "$build" "$results/2_1_floorplan.odb" </dev/null >"$work/flow.log" 2>&1; then
+    echo "synth: flow failed on $nick, see $work/flow.log" >&2
+    fail=1
+    continue
+  fi
+
+  python3 syn/synth_report.py "$work" "$nick" || fail=1
+  python3 syn/check_flow.py "$work" "$nick" floorplan || fail=1
+  if PATH_COUNT=10 RUN_SCRIPT="$root/syn/paths.tcl" RUN_LOG_NAME_STEM=paths \
+      syn/flow.sh "$top" "$build" run </dev/null >"$work/paths.log" 2>&1; then
+    sed -n '/^worst setup paths/,/^Startpoint/p' "$work/paths.log" | sed '$d'
+  else
+    echo "synth: path report failed on $nick, see $work/paths.log" >&2
+    fail=1
+  fi
+done < syn/synth_runs.txt
+
+exit "$fail"
