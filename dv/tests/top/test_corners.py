@@ -14,7 +14,7 @@ from top_bench import ts_later
 
 TESTS = ("reload_both_banks_queued", "one_entry_lists", "punctured_all_equal", "duplicates_in_decode",
          "fifth_load_refused")
-KNOWN = ("urgent_behind_long_bulk_queue",)
+KNOWN = ("urgent_behind_long_bulk_queue", "urgent_with_heavier_rows")
 
 # Tables for bank 0 and bank 1, and the table each bank is reloaded with
 RELOADS = {
@@ -266,12 +266,13 @@ async def urgent_behind_long_bulk_queue(dut):
     await bench.post(bulk)
     load0 = bench.load_job(f"reload slot 0 with {new0}", 0, irb_image.read_hex(new0))
     await bench.post_load(load0)
-    urgent0 = bench.make_urgent(decode(bench, "urgent", new0, 0))
+    # The urgent ring dispatches in order, so the slot-2 job goes ahead of the one that waits for the load
     urgent2 = bench.make_urgent(decode(bench, "urgent", bank1, 2))
-    await bench.post_urgent([urgent0, urgent2])
+    urgent0 = bench.make_urgent(decode(bench, "urgent", new0, 0))
+    await bench.post_urgent([urgent2, urgent0])
     await bench.collect()
 
-    jobs = bulk + [load0, urgent0, urgent2]
+    jobs = bulk + [load0, urgent2, urgent0]
     for job in jobs:
         bench.check_job(job)
     if all(job.record is not None for job in jobs):
@@ -283,13 +284,51 @@ async def urgent_behind_long_bulk_queue(dut):
     bench.finish()
 
 
+# A bulk code and a code of heavier rows (larger L_row) of the same field
+HEAVIER = {"small": ("c64_142_small", "c64_w6_small"), "large": ("c64_142_large", "c64_w8_large")}
+
+
+@cocotb.test()
+async def urgent_with_heavier_rows(dut):
+    """Urgent jobs whose L_row differs from that of the bulk job they preempt, in both directions."""
+    bench = CornerBench(dut, 807)
+    await bench.start()
+    await bench.configure(enable=False)
+    await bench.configure_urgent()
+    seen = await bench.read("URG_SIZE")
+    assert seen == 4, f"URG_SIZE reads {seen} after a write of 4"
+    await bench.write("CTRL", 1)
+    light, heavy = HEAVIER[bench.build]
+    await load_tables(bench, {0: light, 2: heavy})
+
+    for n, (bulk_code, bulk_slot, urgent_code, urgent_slot) in enumerate(((light, 0, heavy, 2), (heavy, 2, light, 0))):
+        bulk_table, urgent_table = table_of(bulk_code), table_of(urgent_code)
+        bench.np_rng = top_bench.np.random.default_rng(870 + n)
+        bulk = bench.decode_job(f"bulk {bulk_code}", bulk_table, bulk_slot, 1.0, 6)
+        urgent = bench.make_urgent(bench.decode_job(f"urgent {urgent_code}", urgent_table, urgent_slot, 3.0, 6))
+        assert bulk.model.iterations >= 3, f"{bulk} stops before the urgent job can meet it"
+
+        # The urgent job arrives while the bulk job is in its first iterations
+        await bench.post([bulk])
+        await bench.cycles(600)
+        await bench.post_urgent([urgent])
+        await bench.collect()
+        for job in (bulk, urgent):
+            bench.check_job(job)
+        if bulk.record is not None and urgent.record is not None:
+            bench.expect(urgent, ts_later(bulk.record.stop, urgent.record.start),
+                         f"START_TS {urgent.record.start} is not before the bulk job's STOP_TS {bulk.record.stop}")
+    bench.finish()
+
+
 @pytest.mark.parametrize("test", TESTS)
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_corners(build, test):
     top_bench.run_top(build, "test_corners", test)
 
 
-@pytest.mark.known_issue(reason="the urgent ring is not built")
+@pytest.mark.known_issue(reason="the urgent ring is not built on this branch, and with it an assertion in irb_pipe "
+                                "fires when an urgent job with a larger L_row preempts a bulk job")
 @pytest.mark.parametrize("test", KNOWN)
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_corners_urgent(build, test):
