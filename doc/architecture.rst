@@ -320,6 +320,17 @@ Preemption
   Layered decoding is sequential in the row order and no state is shared between the contexts, so the bulk job's decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone, except where its deadline cuts it.
   A new bulk job starts only when the previous one of context 0 is done, and the same holds for context 1.
 
+Urgent start path
+  With the go of an urgent job in cycle g, the issuer leaves the bulk job in g + 1, chooses context 1 in g + 2 and starts reading its rows in g + 3.
+  The launch follows as soon as the 2P rows it announces are queued, and when the plan of iteration 1 is already there the first row issues about ``g + 2P + 5 + START_LAT``.
+  When the bulk job is in its first iteration, its last announcements can keep a generator busy for up to ``3 T_row - START_LAT`` cycles, and the launch waits for that (see Channel list preparation).
+  For example, on the small build a GF(64) urgent job issues its first row 41 or 42 cycles after its go, and 53 cycles after it behind a bulk job in its first iteration.
+  These figures are measured by ``dv/tests/core/test_preempt.py`` (``make core``) for every phase of the bulk job.
+
+  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and its plan is made after its start, which comes after the previous job's done.
+  An urgent job queued behind another urgent job therefore issues its first row up to L_row + M + 11 + START_LAT cycles after the previous job's stop (117 cycles for C64[142,71] on the small build), which misses the interface specification's 64 cycles after the previous urgent stop.
+  Meeting it needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job.
+
 Row latency at a job switch
   A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
   When the two jobs differ in either, a launch waits until the other context has no row in flight and its generators have finished (``PREP_DRAIN`` = 96 cycles after its last announcement).
