@@ -19,7 +19,7 @@ GO_AFTER_START = 300
 DRAIN = 200
 TS_MASK = 0xFFFFFFFF
 
-TESTS = ("phases", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
+TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
          "deadline_points", "status_held")
 
 
@@ -380,14 +380,26 @@ class Measure:
 
 @cocotb.test()
 async def phases(dut):
-    """An urgent job at every phase of a bulk job: loading, first iteration, mid-iteration, boundary,
-    draining and packing."""
+    """An urgent job at every phase of a bulk job after its first iteration: loading, mid-iteration,
+    boundary, draining and packing."""
+    await run_phases(dut, "phases", lambda phase: phase.get("rows", 1) >= 1)
+
+
+@cocotb.test()
+async def first_iteration(dut):
+    """An urgent job in the bulk job's first iteration."""
+    await run_phases(dut, "first_iteration", lambda phase: phase.get("rows", 1) < 1)
+
+
+async def run_phases(dut, test, chosen):
     bench = Bench(dut, 21)
     plan = cases()
-    measure = Measure("phases")
+    measure = Measure(test)
     await bench.reset()
     scenarios = []
     for n, phase in enumerate(plan["phases"]):
+        if not chosen(phase):
+            continue
         bulk = frame("bulk", plan["bulk_to_max"], n, f"bulk at {phase['name']}", 0)
         urgent = frame("urgent", plan["urgent_fast"], n, f"urgent at {phase['name']}", 1)
         assert not bulk.expected.converged and bulk.expected.iterations == bulk.max_iter, describe(bulk)
@@ -738,19 +750,26 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
+FIRST_ITERATION = "an urgent go while the bulk job is in its first iteration fails an assertion of irb_pipe"
+BACK_TO_BACK = "the next urgent job's first row issues 117 cycles after the previous urgent stop, limit 64"
+STATUS_HELD = "the next job of a context is not packed while the previous status of the context waits"
 KNOWN = {
-    "phases": "preemption at the next row slot is not built",
-    "near_convergence": "preemption at the next row slot is not built",
-    "urgent_back_to_back": "preemption at the next row slot is not built",
-    "switch_from_longer_rows": "preemption and the row latency rule at a job switch are not built",
-    "suspended_deadline": "preemption and the deadline check of suspended jobs are not built",
+    ("small", "first_iteration"): FIRST_ITERATION,
+    ("large", "first_iteration"): FIRST_ITERATION,
+    ("small", "urgent_back_to_back"): BACK_TO_BACK,
+    ("large", "urgent_back_to_back"): BACK_TO_BACK,
+    ("small", "status_held"): STATUS_HELD,
+    ("large", "status_held"): STATUS_HELD,
+    ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
+                                           "of taking their L_row, so its first row comes past 64 cycles"),
 }
 
 
 def cases_of(build):
     params = []
     for test in TESTS:
-        marks = [pytest.mark.known_issue(reason=KNOWN[test])] if test in KNOWN else []
+        reason = KNOWN.get((build, test))
+        marks = [pytest.mark.known_issue(reason=reason)] if reason else []
         params.append(pytest.param(build, test, marks=marks, id=f"{build}-{test}"))
     return params
 
