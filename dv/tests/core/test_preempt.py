@@ -54,6 +54,17 @@ class Run:
     bulk_after_go: int = 0
     count: int = 0
     expect: tuple = None
+    cycles: list = field(default_factory=list)
+
+    def stopped_by(self, cycle):
+        """The model's stop has passed: every row of its last iteration issued, or the converging row
+        written back at its own L_row or later."""
+        table, expected = self.job.table, self.job.expected
+        if self.count >= self.job.max_iter * table.m:
+            return True
+        kept = self.job.kept_rows
+        return bool(expected.converged and self.count >= kept
+                    and cycle >= self.cycles[kept - 1] + l_row(table.q, table.dc_max))
 
     def gone_before(self, bench, cycle):
         return any(job is self.job and c < cycle for c, job, _ in bench.gone)
@@ -126,6 +137,7 @@ class Scenario:
                 run = self.issuing[ctx] = waiting[0] if waiting else None
             if run is not None:
                 run.count += 1
+                run.cycles.append(cycle)
                 run.expect = (it, pos + 1) if pos + 1 < run.job.table.m else (it + 1, 0)
             self.last_ctx = ctx
 
@@ -136,7 +148,8 @@ class Scenario:
                 if any(r.ctx == ctx and r.count == 0 and r.gone_before(bench, cycle) for r in self.runs):
                     return ctx
             return None
-        expecting = [ctx for ctx in (0, 1) if self.issuing[ctx] is not None and self.issuing[ctx].expect == (it, pos)]
+        expecting = [ctx for ctx in (0, 1) if self.issuing[ctx] is not None and self.issuing[ctx].expect == (it, pos)
+                     and not self.issuing[ctx].stopped_by(cycle)]
         if self.last_ctx in expecting:
             return self.last_ctx
         return expecting[0] if expecting else None
@@ -161,6 +174,7 @@ class Scenario:
         self.replay()
         for run in self.runs:
             self.check_run(run)
+        cocotb.log.info("%s: done at cycle %d with %d problems", self.name, bench.cycle, len(self.problems))
 
     def fail(self, text):
         self.problems.append(f"{self.name}: {text}")
@@ -405,6 +419,7 @@ async def run_phases(dut, test, chosen):
         assert not bulk.expected.converged and bulk.expected.iterations == bulk.max_iter, describe(bulk)
         assert urgent.expected.converged, describe(urgent)
         scenario = Scenario(bench, f"phase {phase['name']}")
+        cocotb.log.info("%s: starts at cycle %d", scenario.name, bench.cycle)
         m = bulk.table.m
         limit = bench.limit_for(bulk) + bench.limit_for(urgent)
 
@@ -592,7 +607,7 @@ async def suspended_deadline(dut):
     bench.load(bulk, 0)
     await bench.run_until(bench.loaded, 8 * table.n + 2000, f"{bulk.label} load")
     go_cycle = bench.cycle + 40
-    deadline_cycle = go_cycle + URGENT_START + bulk_plan.last_wb[1] + 400
+    deadline_cycle = go_cycle + URGENT_START + bulk_plan.last_wb[1] + 100
     assert deadline_cycle < go_cycle + bulk_plan.last_wb[2]
     bulk.deadline = ts_of(deadline_cycle)
     assert bulk.deadline != 0
