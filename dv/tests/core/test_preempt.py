@@ -17,6 +17,10 @@ URGENT_START = 64
 OUTPUT_AFTER_STOP = 64
 GO_AFTER_START = 300
 DRAIN = 200
+
+# The scheduler sees a convergence a few cycles after its write-back, and a relaunch of the other
+# context comes START_LAT after that, so rows this late after the stop belong to the other context
+STOP_SLACK = 24
 TS_MASK = 0xFFFFFFFF
 
 TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
@@ -58,13 +62,13 @@ class Run:
 
     def stopped_by(self, cycle):
         """The model's stop has passed: every row of its last iteration issued, or the converging row
-        written back at its own L_row or later."""
+        written back at its own L_row and STOP_SLACK cycles have passed."""
         table, expected = self.job.table, self.job.expected
         if self.count >= self.job.max_iter * table.m:
             return True
         kept = self.job.kept_rows
         return bool(expected.converged and self.count >= kept
-                    and cycle >= self.cycles[kept - 1] + l_row(table.q, table.dc_max))
+                    and cycle >= self.cycles[kept - 1] + l_row(table.q, table.dc_max) + STOP_SLACK)
 
     def gone_before(self, bench, cycle):
         return any(job is self.job and c < cycle for c, job, _ in bench.gone)
