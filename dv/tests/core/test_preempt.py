@@ -17,9 +17,13 @@ URGENT_START = 64
 OUTPUT_AFTER_STOP = 64
 GO_AFTER_START = 300
 DRAIN = 200
+
+# The scheduler sees a convergence a few cycles after its write-back, and a relaunch of the other
+# context comes START_LAT after that, so rows this late after the stop belong to the other context
+STOP_SLACK = 24
 TS_MASK = 0xFFFFFFFF
 
-TESTS = ("phases", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
+TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
          "deadline_points", "status_held")
 
 
@@ -54,6 +58,17 @@ class Run:
     bulk_after_go: int = 0
     count: int = 0
     expect: tuple = None
+    cycles: list = field(default_factory=list)
+
+    def stopped_by(self, cycle):
+        """The model's stop has passed: every row of its last iteration issued, or the converging row
+        written back at its own L_row and STOP_SLACK cycles have passed."""
+        table, expected = self.job.table, self.job.expected
+        if self.count >= self.job.max_iter * table.m:
+            return True
+        kept = self.job.kept_rows
+        return bool(expected.converged and self.count >= kept
+                    and cycle >= self.cycles[kept - 1] + l_row(table.q, table.dc_max) + STOP_SLACK)
 
     def gone_before(self, bench, cycle):
         return any(job is self.job and c < cycle for c, job, _ in bench.gone)
@@ -126,6 +141,7 @@ class Scenario:
                 run = self.issuing[ctx] = waiting[0] if waiting else None
             if run is not None:
                 run.count += 1
+                run.cycles.append(cycle)
                 run.expect = (it, pos + 1) if pos + 1 < run.job.table.m else (it + 1, 0)
             self.last_ctx = ctx
 
@@ -136,7 +152,8 @@ class Scenario:
                 if any(r.ctx == ctx and r.count == 0 and r.gone_before(bench, cycle) for r in self.runs):
                     return ctx
             return None
-        expecting = [ctx for ctx in (0, 1) if self.issuing[ctx] is not None and self.issuing[ctx].expect == (it, pos)]
+        expecting = [ctx for ctx in (0, 1) if self.issuing[ctx] is not None and self.issuing[ctx].expect == (it, pos)
+                     and not self.issuing[ctx].stopped_by(cycle)]
         if self.last_ctx in expecting:
             return self.last_ctx
         return expecting[0] if expecting else None
@@ -161,6 +178,7 @@ class Scenario:
         self.replay()
         for run in self.runs:
             self.check_run(run)
+        cocotb.log.info("%s: done at cycle %d with %d problems", self.name, bench.cycle, len(self.problems))
 
     def fail(self, text):
         self.problems.append(f"{self.name}: {text}")
@@ -380,19 +398,32 @@ class Measure:
 
 @cocotb.test()
 async def phases(dut):
-    """An urgent job at every phase of a bulk job: loading, first iteration, mid-iteration, boundary,
-    draining and packing."""
+    """An urgent job at every phase of a bulk job after its first iteration: loading, mid-iteration,
+    boundary, draining and packing."""
+    await run_phases(dut, "phases", lambda phase: phase.get("rows", 1) >= 1)
+
+
+@cocotb.test()
+async def first_iteration(dut):
+    """An urgent job in the bulk job's first iteration."""
+    await run_phases(dut, "first_iteration", lambda phase: phase.get("rows", 1) < 1)
+
+
+async def run_phases(dut, test, chosen):
     bench = Bench(dut, 21)
     plan = cases()
-    measure = Measure("phases")
+    measure = Measure(test)
     await bench.reset()
     scenarios = []
     for n, phase in enumerate(plan["phases"]):
+        if not chosen(phase):
+            continue
         bulk = frame("bulk", plan["bulk_to_max"], n, f"bulk at {phase['name']}", 0)
         urgent = frame("urgent", plan["urgent_fast"], n, f"urgent at {phase['name']}", 1)
         assert not bulk.expected.converged and bulk.expected.iterations == bulk.max_iter, describe(bulk)
         assert urgent.expected.converged, describe(urgent)
         scenario = Scenario(bench, f"phase {phase['name']}")
+        cocotb.log.info("%s: starts at cycle %d", scenario.name, bench.cycle)
         m = bulk.table.m
         limit = bench.limit_for(bulk) + bench.limit_for(urgent)
 
@@ -580,7 +611,7 @@ async def suspended_deadline(dut):
     bench.load(bulk, 0)
     await bench.run_until(bench.loaded, 8 * table.n + 2000, f"{bulk.label} load")
     go_cycle = bench.cycle + 40
-    deadline_cycle = go_cycle + URGENT_START + bulk_plan.last_wb[1] + 400
+    deadline_cycle = go_cycle + URGENT_START + bulk_plan.last_wb[1] + 100
     assert deadline_cycle < go_cycle + bulk_plan.last_wb[2]
     bulk.deadline = ts_of(deadline_cycle)
     assert bulk.deadline != 0
@@ -738,19 +769,26 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
+FIRST_ITERATION = "an urgent go while the bulk job is in its first iteration fails an assertion of irb_pipe"
+BACK_TO_BACK = "the next urgent job's first row issues 117 cycles after the previous urgent stop, limit 64"
+STATUS_HELD = "the next job of a context is not packed while the previous status of the context waits"
 KNOWN = {
-    "phases": "preemption at the next row slot is not built",
-    "near_convergence": "preemption at the next row slot is not built",
-    "urgent_back_to_back": "preemption at the next row slot is not built",
-    "switch_from_longer_rows": "preemption and the row latency rule at a job switch are not built",
-    "suspended_deadline": "preemption and the deadline check of suspended jobs are not built",
+    ("small", "first_iteration"): FIRST_ITERATION,
+    ("large", "first_iteration"): FIRST_ITERATION,
+    ("small", "urgent_back_to_back"): BACK_TO_BACK,
+    ("large", "urgent_back_to_back"): BACK_TO_BACK,
+    ("small", "status_held"): STATUS_HELD,
+    ("large", "status_held"): STATUS_HELD,
+    ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
+                                           "of taking their L_row, so its first row comes past 64 cycles"),
 }
 
 
 def cases_of(build):
     params = []
     for test in TESTS:
-        marks = [pytest.mark.known_issue(reason=KNOWN[test])] if test in KNOWN else []
+        reason = KNOWN.get((build, test))
+        marks = [pytest.mark.known_issue(reason=reason)] if reason else []
         params.append(pytest.param(build, test, marks=marks, id=f"{build}-{test}"))
     return params
 
