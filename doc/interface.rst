@@ -563,9 +563,10 @@ Table loads and jobs
   The sequence rule in Sequence numbers and table loads decides which table every job uses.
   Loads of different banks can run at the same time, and loads of one bank run in sequence order.
 
-Sample stage
-  The samples of one decode job are loaded at a time, whichever ring it comes from.
-  When jobs of both rings can be dispatched to it in one cycle, the urgent one goes first.
+Sample loading
+  Each context loads the samples of one decode job at a time.
+  The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has started in the core or ended.
+  When jobs of both rings are dispatched in one cycle, the urgent one goes first.
   The urgent ring dispatches its jobs strictly in ring order, so a stream job that waits for its packet also holds the urgent jobs behind it.
 
 Urgent and bulk decoding
@@ -641,7 +642,6 @@ A packet that belongs to a job is accepted once its job can take samples, that i
 Until then TREADY stays low.
 The beats then flow, except the last beat, which is held with TREADY low while context 1 has a job decoding.
 The last beat is accepted when context 1 can start the packet's job at once, so the job's first row issues within 64 cycles of its last beat.
-The sample stage loads one job at a time, so while a last beat is held, decode jobs of the bulk ring wait to load their samples.
 
 A stream job that ends early, for example by a HARQ read error, still consumes the rest of its packet through TLAST, and those beats are not counted as a drop.
 A stream job whose deadline passes before its last beat has been accepted ends with MISSING_PACKET (DETAIL 2), and the rest of its packet is consumed in the same way.

@@ -361,7 +361,6 @@ module irb_host
   seq_t [1:0][JOBS-1:0] seq;
   logic [1:0] log_valid;
   seq_t [1:0] log_seq;
-  logic [1:0] harq_claim;
   logic bulk_harq_disp;
   logic urg_harq_disp;
   logic [1:0][HARQ_PROCS-1:0] lock;
@@ -502,8 +501,7 @@ module irb_host
       .i_other_seq             (seq[1]),
       .i_other_log_valid       (log_valid[1]),
       .i_other_log_seq         (log_seq[1]),
-      .i_harq_hold             (harq_claim[1] || urg_harq_disp),
-      .o_harq_claim            (harq_claim[0]),
+      .i_harq_hold             (harq_valid[1] || urg_harq_disp),
       .o_harq_disp             (bulk_harq_disp),
       .o_lock                  (lock[0]),
       .i_other_lock            (lock[1]),
@@ -647,8 +645,7 @@ module irb_host
       .i_other_seq             (seq[0]),
       .i_other_log_valid       (log_valid[0]),
       .i_other_log_seq         (log_seq[0]),
-      .i_harq_hold             (harq_claim[0]),
-      .o_harq_claim            (harq_claim[1]),
+      .i_harq_hold             (harq_valid[0]),
       .o_harq_disp             (urg_harq_disp),
       .o_lock                  (lock[1]),
       .i_other_lock            (lock[0]),
@@ -789,7 +786,7 @@ module irb_host
   // Shared engines, urgent first
   // ------------------------------------------------------------------
 
-  // irb_harq takes one job at a time, so at most one ring offers it a job
+  // irb_harq has an engine per context behind one job port, so the rings take turns to offer a job
   logic harq_sel;
   assign harq_sel = harq_valid[1];
 
@@ -868,7 +865,7 @@ module irb_host
       .o_owner_idx     (owner_idx),
       .i_owner_fwd     (owner_fwd),
       .i_owner_dead    (owner_dead),
-      .i_ctx_busy      (ctx_busy[1]),
+      .i_ctx_busy      (ctx_busy[1] || !i_core_start_ready[CTX_URGENT]),
       .o_drop          (drop),
       .o_busy          (stream_busy),
       .o_wait          (stream_wait)
@@ -941,9 +938,6 @@ module irb_host
 
   a_one_harq_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(harq_valid[0] && harq_valid[1]));
-
-  a_one_harq_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(harq_claim[0] && harq_claim[1]));
 
   a_one_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_go[0] && core_go[1]));

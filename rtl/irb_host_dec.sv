@@ -21,7 +21,6 @@ module irb_host_dec
     input chan_par_t [     SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
 
     output logic                  o_free,
-    output logic                  o_claim,
     output logic [HARQ_PROCS-1:0] o_lock,
     output logic                  o_ctx_busy,
 
@@ -231,9 +230,8 @@ module irb_host_dec
   end
 
   assign o_free = !harq_busy_r && !go_pend_r && !start_valid_r && !core_go_r;
-  assign o_claim = harq_busy_r;
   assign o_lock = lock_r;
-  assign o_ctx_busy = (core_cnt_r != '0) || start_valid_r || core_go_r;
+  assign o_ctx_busy = start_valid_r || core_go_r;
 
   assign o_harq_done = i_harq_done_valid;
   assign o_harq_done_go = go_seen_r || i_harq_go_valid;

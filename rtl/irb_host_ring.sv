@@ -65,9 +65,8 @@ module irb_host_ring
     input  logic            i_other_log_valid,
     input  seq_t            i_other_log_seq,
 
-    // Sample engine shared with the other ring
+    // Job port of irb_harq, shared with the other ring
     input  logic                  i_harq_hold,
-    output logic                  o_harq_claim,
     output logic                  o_harq_disp,
     output logic [HARQ_PROCS-1:0] o_lock,
     input  logic [HARQ_PROCS-1:0] i_other_lock,
@@ -586,7 +585,6 @@ module irb_host_ring
       .i_slot_par           (i_slot_par),
       .i_slot_chan          (i_slot_chan),
       .o_free               (harq_free),
-      .o_claim              (o_harq_claim),
       .o_lock               (o_lock),
       .o_ctx_busy           (o_ctx_busy),
       .o_harq_done          (harq_done),

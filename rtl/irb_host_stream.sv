@@ -129,7 +129,7 @@ module irb_host_stream
   assign o_owner_valid = (state_r == PKT_OWNED);
   assign o_owner_idx = owner_r;
 
-  // The owner's last beat waits while context 1 still has a job in the core
+  // The owner's last beat waits until context 1 of the core can take a new job
   assign o_strm_valid = pass && s_axis_tvalid && !i_fatal;
   assign o_strm_data = s_axis_tdata;
   assign o_strm_last = s_axis_tlast;
