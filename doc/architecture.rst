@@ -509,9 +509,9 @@ Engine 0 reads on ARID 2 and writes through the bulk queue, and engine 1 reads o
 
 An engine runs a job in these steps:
 
-1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails.
+1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails. A job that combines requests its stored HARQ record right away.
 2. It waits until the core can take hard decisions for the context.
-3. It reads the stored HARQ record when the job combines, sweeps the column map, and writes every column to the core with its starting record (the stored record or zero).
+3. It sweeps the column map and writes every column to the core with its starting record (the stored record or zero).
 4. It takes the samples, from memory or from the input stream, one transmitted symbol per cycle, adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
 5. Once every write has reached the core it asserts ``o_go`` for the context.
 6. With HARQ_EN it writes all N records back, and it reports the result after the last write's B response.
@@ -527,8 +527,8 @@ core hard decision  engine 1 first, taken in the cycle it is offered
 go and result       engine 1 first, and a result that is not taken keeps its port
 ==================  ==================================================================
 
-An urgent job's stored record is read on ARID 4 in step 3, which starts when the job arrives unless both halves of context 1's decision store are still in use.
-A stream job's packet is let in only after that, in step 4.
+An urgent job's stored record is therefore read on ARID 4 as soon as the job arrives, even while both halves of context 1's decision store are still in use, and the response waits in irb_dma until step 3.
+A stream job's packet is let in only after every record is in, in step 4.
 TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E m / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
 A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
 
