@@ -6,10 +6,17 @@ from cocotb.triggers import FallingEdge, Timer
 import irb_regs as regs
 import top_bench
 from top_bench import ts_diff, urgent_bench
+from irbmodel.params import NM
 
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point")
 
-URGENT_PENDING = "the urgent path and the deadline check of suspended jobs are not in the RTL yet"
+PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent job preempts a bulk job in its "
+               "first iteration")
+KNOWN = {
+    "suspended_job_deadline": PIPE_ASSERT,
+    "deadline_at_decision_point": "not yet run against the RTL with the decision taken from the record's START_TS",
+}
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 READ_LATENCY = 8
 
@@ -23,12 +30,32 @@ async def sync(bench):
     await Timer(1, unit="ps")
 
 
-def expect_cut(iterations, rows):
+def expect_decision(writebacks, start_lat, outcomes, target):
+    """The deadline decision against the record's own START_TS.
+
+    Iteration t runs exactly when START_TS + W_t is not later than the deadline. A job cut before its first
+    iteration has its START_TS at the cut, which must be the first cycle in which a launch in the next cycle
+    would pass the deadline, or later if the job could not launch earlier. `outcomes` collects the deadline
+    minus START_TS + W_t of the target iteration.
+    """
     def check(bench, job):
         record = job.record
+        deadline = job.deadline
+        if record.iterations == 0:
+            late = ts_diff(record.start + 1 + start_lat + writebacks[0], deadline)
+            bench.expect(job, 0 < late < 2**31, f"cut before its first iteration in cycle {record.start}, where a "
+                         f"launch in the next cycle still fits the deadline {deadline}")
+            bench.expect(job, (record.cut, record.rows) == (1, 0), f"(cut, rows) {(record.cut, record.rows)} "
+                         "with zero iterations")
+            return
+        runs = sum(1 for w in writebacks[:job.max_iter] if not top_bench.ts_later(record.start + w, deadline))
         seen = (record.cut, record.iterations, record.rows)
-        bench.expect(job, seen == (1, iterations, rows), f"(cut, iterations, rows) {seen}, expected "
-                     f"{(1, iterations, rows)} from the deadline")
+        want = (int(runs < job.max_iter), runs, runs * job.table.m)
+        bench.expect(job, seen == want, f"(cut, iterations, rows) {seen}, the deadline {deadline} and START_TS "
+                     f"{record.start} give {want}")
+        planned = (record.start + writebacks[target - 1]) % 2**32
+        margin = -ts_diff(planned, deadline) if top_bench.ts_later(planned, deadline) else ts_diff(deadline, planned)
+        outcomes.append((job.label, margin))
     return check
 
 
@@ -106,7 +133,9 @@ async def deadline_at_decision_point(dut):
     bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
     table, slot = slots["c64_142"]
     wait = 200
-    lines = ["context  iteration  deadline - planned W_t  iterations  rows  cut"]
+    start_lat = NM[table.q] + 16
+    outcomes = {"bulk": [], "urgent": []}
+    lines = ["context  iteration  deadline - predicted W_t  START_TS  iterations  rows  cut"]
 
     for context in ("bulk", "urgent"):
         if context == "bulk":
@@ -126,11 +155,7 @@ async def deadline_at_decision_point(dut):
                 job = bench.decode_job(label, table, slot, 0.5, iteration + 1, queue=context,
                                        from_stream=context == "urgent", deadline=deadline)
                 assert not job.model.converged, f"{label}: the frame converges"
-                runs = iteration if delta >= 0 else iteration - 1
-                job.checks.append(expect_cut(runs, runs * table.m))
-                if runs:
-                    job.checks.append(lambda b, j, at=(posted + start_at) % 2**32: b.expect(
-                        j, j.record.start == at, f"START_TS {j.record.start}, the calibration gives {at}"))
+                job.checks.append(expect_decision(writebacks, start_lat, outcomes[context], iteration))
                 job.send = False
                 await bench.post([job])
                 if context == "urgent":
@@ -139,8 +164,15 @@ async def deadline_at_decision_point(dut):
                 await bench.collect()
                 await bench.check_all([job])
                 if job.record is not None:
-                    lines.append(f"{context}  {iteration}  {delta:+d}  {job.record.iterations}  {job.record.rows}  "
-                                 f"{job.record.cut}")
+                    lines.append(f"{context}  {iteration}  {delta:+d}  {job.record.start}  {job.record.iterations}  "
+                                 f"{job.record.rows}  {job.record.cut}")
+
+    # The stimulus must put a deadline exactly at a planned write-back and one cycle before it in each context
+    for context, seen in outcomes.items():
+        margins = {margin for _, margin in seen}
+        if not {0, -1} <= margins:
+            bench.fail(f"{context}: deadlines minus the last planned write-back were {sorted(margins)}, "
+                       "which misses 0 or -1")
     bench.log.info("\n%s", "\n".join(lines))
     cuts = await bench.read("CUT_COUNT")
     if cuts != 12:
@@ -150,8 +182,6 @@ async def deadline_at_decision_point(dut):
     bench.finish()
 
 
-@pytest.mark.known_issue(reason=URGENT_PENDING)
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
 def test_deadline(build, test):
     top_bench.run_top(build, "test_deadline", test)

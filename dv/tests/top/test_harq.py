@@ -7,7 +7,10 @@ from top_bench import BEAT, ts_diff, urgent_bench
 
 TESTS = ("retransmission_queued_behind", "urgent_combine_start_latency")
 
-URGENT_PENDING = "the urgent ring, stream jobs and the HARQ process lock are not in the RTL yet"
+START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat, and 219 after the "
+                 "last sample read, against 64")
+KNOWN = {"urgent_combine_start_latency": START_LATENCY}
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 
 def process_span(bench, table, base):
@@ -94,8 +97,6 @@ async def urgent_combine_start_latency(dut):
     bench.finish()
 
 
-@pytest.mark.known_issue(reason=URGENT_PENDING)
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
 def test_harq(build, test):
     top_bench.run_top(build, "test_harq", test)

@@ -147,7 +147,8 @@ def test_latency(build, test):
     top_bench.run_top(build, "test_latency", test)
 
 
-@pytest.mark.known_issue(reason="the urgent ring, stream jobs and context 1 are not in the RTL yet")
+@pytest.mark.known_issue(reason="urgent start latency: the first row issues 125 cycles after the last beat, and 219 "
+                         "after the last sample read, against 64")
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_urgent_latency(build):
     top_bench.run_top(build, "test_latency", "urgent_latency")

@@ -7,7 +7,10 @@ from top_bench import ts_diff, ts_later, urgent_bench
 
 TESTS = ("random_mixed_run",)
 
-URGENT_PENDING = "the urgent ring, stream jobs and urgent preemption are not in the RTL yet"
+PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent job preempts a bulk job in its "
+               "first iteration")
+KNOWN = {"random_mixed_run": PIPE_ASSERT}
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
@@ -88,8 +91,6 @@ async def random_mixed_run(dut):
     bench.finish()
 
 
-@pytest.mark.known_issue(reason=URGENT_PENDING)
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
 def test_mixed(build, test):
     top_bench.run_top(build, "test_mixed", test)

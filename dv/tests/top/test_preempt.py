@@ -9,7 +9,17 @@ from irbmodel.params import NM, T_ROW
 TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during_bulk_writes",
          "switch_from_longer_rows")
 
-URGENT_PENDING = "urgent preemption of bulk decoding (context 1 in the core, urgent ring) is not in the RTL yet"
+START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat, and 219 after the "
+                 "last sample read, against 64")
+PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent job preempts a bulk job in its "
+               "first iteration")
+KNOWN = {
+    "urgent_every_phase": PIPE_ASSERT,
+    "preempt_near_convergence": START_LATENCY,
+    "urgent_output_during_bulk_writes": PIPE_ASSERT,
+    "switch_from_longer_rows": "not yet run against the large build",
+}
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
 READ_LATENCY = 8
@@ -222,10 +232,7 @@ async def urgent_output_during_bulk_writes(dut):
 @cocotb.test()
 async def switch_from_longer_rows(dut):
     bench, slots = await urgent_bench(dut, 804)
-    if bench.build != "large":
-        bench.log.info("only the large build has rows of two fields")
-        bench.finish()
-        return
+    assert bench.build == "large", "only the large build has rows of two fields"
 
     # GF(256) rows of weight 8 (L_row 160) are in flight when the GF(64) urgent job of weight 4 (L_row 104) starts
     name = "c256_w8_large"
@@ -264,8 +271,11 @@ async def switch_from_longer_rows(dut):
     bench.finish()
 
 
-@pytest.mark.known_issue(reason=URGENT_PENDING)
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+# Only the large build has rows of two fields
+PARAMS = (top_bench.test_params(TESTS[:-1], KNOWN)
+          + top_bench.test_params(TESTS[-1:], KNOWN, builds=("large",)))
+
+
+@pytest.mark.parametrize("build,test", PARAMS)
 def test_preempt(build, test):
     top_bench.run_top(build, "test_preempt", test)
