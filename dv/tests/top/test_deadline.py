@@ -14,7 +14,6 @@ PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent jo
                "first iteration")
 KNOWN = {
     "suspended_job_deadline": PIPE_ASSERT,
-    "deadline_at_decision_point": "not yet run against the RTL with the decision taken from the record's START_TS",
 }
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 

@@ -19,7 +19,6 @@ KNOWN = {
     "urgent_from_memory": START_LATENCY,
     "second_packet_during_first_iteration": START_LATENCY,
     "back_to_back_urgent_latency": START_LATENCY,
-    "reset_mid_packet": "not yet run against the RTL",
 }
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
