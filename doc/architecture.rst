@@ -320,6 +320,17 @@ Preemption
   Layered decoding is sequential in the row order and no state is shared between the contexts, so the bulk job's decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone, except where its deadline cuts it.
   A new bulk job starts only when the previous one of context 0 is done, and the same holds for context 1.
 
+Urgent start path
+  With the go of an urgent job in cycle g, the issuer leaves the bulk job in g + 1, chooses context 1 in g + 2 and starts reading its rows in g + 3.
+  The launch follows as soon as the 2P rows it announces are queued, and when the plan of iteration 1 is already there the first row issues about ``g + 2P + 5 + START_LAT``.
+  When the bulk job is in its first iteration, its last announcements can keep a generator busy for up to ``3 T_row - START_LAT`` cycles, and the launch waits for that (see Channel list preparation).
+  For example, on the small build a GF(64) urgent job issues its first row 41 or 42 cycles after its go, and 53 cycles after it behind a bulk job in its first iteration.
+  These figures are measured by ``dv/tests/core/test_preempt.py`` (``make core``) for every phase of the bulk job.
+
+  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and its plan is made after its start, which comes after the previous job's done.
+  An urgent job queued behind another urgent job therefore issues its first row up to L_row + M + 11 + START_LAT cycles after the previous job's stop (117 cycles for C64[142,71] on the small build), which misses the interface specification's 64 cycles after the previous urgent stop.
+  Meeting it needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job.
+
 Row latency at a job switch
   A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
   When the two jobs differ in either, a launch waits until the other context has no row in flight and its generators have finished (``PREP_DRAIN`` = 96 cycles after its last announcement).
@@ -509,9 +520,9 @@ Engine 0 reads on ARID 2 and writes through the bulk queue, and engine 1 reads o
 
 An engine runs a job in these steps:
 
-1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails.
+1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails. A job that combines requests its stored HARQ record right away.
 2. It waits until the core can take hard decisions for the context.
-3. It reads the stored HARQ record when the job combines, sweeps the column map, and writes every column to the core with its starting record (the stored record or zero).
+3. It sweeps the column map and writes every column to the core with its starting record (the stored record or zero).
 4. It takes the samples, from memory or from the input stream, one transmitted symbol per cycle, adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
 5. Once every write has reached the core it asserts ``o_go`` for the context.
 6. With HARQ_EN it writes all N records back, and it reports the result after the last write's B response.
@@ -527,14 +538,17 @@ core hard decision  engine 1 first, taken in the cycle it is offered
 go and result       engine 1 first, and a result that is not taken keeps its port
 ==================  ==================================================================
 
-An urgent job's stored record is read on ARID 4 in step 3, which starts when the job arrives unless both halves of context 1's decision store are still in use.
-A stream job's packet is let in only after that, in step 4.
+An urgent job's stored record is therefore read on ARID 4 as soon as the job arrives, even while both halves of context 1's decision store are still in use, and the response waits in irb_dma until step 3.
+A stream job's packet is let in only after every record is in, in step 4.
 TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E m / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
 A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
 
 The engine takes one symbol per cycle, which is one 64-bit beat per cycle for GF(256) and six bytes of every eight, so three beats in four, for GF(64).
 We keep this rate because the core's sample port takes one symbol per cycle.
 A faster intake would only queue the core writes behind the last beat, and that backlog (E/4 cycles for GF(64)) would come out of the 64-cycle start budget.
+The same port limits urgent jobs with samples in memory.
+irb_dma can deliver a 16-byte beat every cycle, so the last sample beat can arrive E - ceil(E m / 16) cycles before the engine has taken every symbol, which is 88 cycles for a 142-symbol GF(64) frame.
+Such a job misses the 64-cycle start bound until the core's sample port takes more than one symbol per cycle.
 
 A bulk output packet to memory waits for the bulk write queue, which can be busy with a bulk HARQ write-back of up to 384 beats.
 irb_out therefore buffers a whole bulk packet (``ceil(N_MAX m / 128)`` beats), so the core's beat port is free for the urgent packet behind it.
