@@ -459,3 +459,145 @@ then        M row records in the host's row order
 
 A row record is one header word (``[15:0]`` natural row index, ``[19:16]`` row weight d_c) followed by d_c edge words (``[15:0]`` column, ``[23:16]`` h, ``[31:24]`` h^-1).
 The image is padded with zero words to a multiple of four words.
+
+Decoding accuracy
+-----------------
+
+We hold the decoder to a floating-point reference.
+The requirement is that the bit-accurate model, at 15 layered iterations with the table's parameters, comes within 0.3 dB of a floating-point QSPA at 30 flooding iterations, measured at a frame error rate (FER) of 1e-2 with at least 50 frame errors per point.
+Both decoders see BPSK over AWGN with the signed 8-bit samples of the channel list section, and Eb/N0 counts the K information symbols over the N sent ones.
+
+Measurement
+~~~~~~~~~~~
+
+``make accuracy`` runs ``dv/accuracy/run.py``, which decodes random codewords of ``c64_142_small`` and ``c256_106_large`` on a grid of Eb/N0 points 0.2 dB apart.
+Frames come in chunks of 200, and chunk i of a point is drawn from a seed made of the code, the Eb/N0 and i, so every decoder sees the same frames at a given point.
+A point runs its chunks in order until 50 frame errors are reached, so its counts do not depend on the number of processes.
+Starting from a fixed Eb/N0 per code and decoder, the runner steps up or down until two points bracket FER 1e-2, and the crossing is interpolated linearly in log FER between them.
+A frame counts as an error when any of its N decided symbols differs from the codeword.
+The target fails, and so does the make target, when a point lacks its 50 errors, a decoder has no crossing or a gap exceeds 0.3 dB.
+
+The model is far too slow in Python for this, so the runner uses a compiled kernel (``dv/accuracy/irb_kernel.cpp``, built with ``g++ -O2``) that repeats the model's integer arithmetic step by step.
+``dv/model/tests/test_kernel.py`` compares the two on random frames from Eb/N0 0.5 dB to 3.5 dB, on HARQ-combined frames with punctured and shortened symbols, and after one, two and three iterations.
+Decisions, hard decisions, iterations, status, syndrome weight and every posterior and edge message must be equal.
+The kernel also carries the switches of the experiments below, which leave the product arithmetic untouched when they are off.
+
+The reference, ``irbmodel.qspa``, is an exact flooding QSPA over the whole field.
+The check node is computed with the Walsh-Hadamard transform in the probability domain and the variable node in the log domain, and no list is truncated anywhere.
+Check-node probabilities are floored at 1e-30 after the inverse transform, only to remove rounding below zero.
+Its tests compare the check node with a brute-force sum over all symbol pairs, the channel values with the Gaussian log-likelihood, and the posteriors on a small tree-shaped code with the exact symbol marginals over all 262,144 codewords.
+
+Results
+~~~~~~~
+
+The complete run took 2,273 s on two processes of a shared machine.
+
+==============  ========================  ==========================  ========  ========
+Code            QSPA, 30 iterations       Model, 15 iterations        Gap       Target
+==============  ========================  ==========================  ========  ========
+C64[142,71]     1.70 dB                   2.51 dB                     0.81 dB   missed
+C256[106,53]    1.56 dB                   2.88 dB                     1.32 dB   missed
+==============  ========================  ==========================  ========  ========
+
+==============  ========  ======  ======  ======  ========  ===============
+Code            Decoder   Eb/N0   Frames  Errors  FER       Mean iterations
+==============  ========  ======  ======  ======  ========  ===============
+C64[142,71]     QSPA      1.6     3,200   52      1.63e-2   7.84
+C64[142,71]     QSPA      1.8     8,200   51      6.22e-3   6.61
+C64[142,71]     model     2.4     3,000   50      1.67e-2   4.96
+C64[142,71]     model     2.6     7,600   50      6.58e-3   4.34
+C256[106,53]    QSPA      1.4     2,200   53      2.41e-2   8.42
+C256[106,53]    QSPA      1.6     6,600   51      7.73e-3   6.82
+C256[106,53]    model     2.6     1,600   58      3.62e-2   5.24
+C256[106,53]    model     2.8     3,600   52      1.44e-2   4.53
+C256[106,53]    model     3.0     9,000   50      5.56e-3   3.95
+==============  ========  ======  ======  ======  ========  ===============
+
+Where the loss comes from
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To find the loss we start from a floating-point layered EMS and switch on the product's arithmetic one piece at a time, on the same frames.
+In the floating-point steps values are kept in units of 2^-16 of the integer possibility, with a top value of 2^50, so nothing saturates, and the channel values are Algorithm 1's distances without clipping or rounding.
+Each row of the table below adds one change to the row above it.
+
+==============  =======================================================================================
+Step            Change
+==============  =======================================================================================
+float_full      full lists of q entries, exact max-sum check node, no mu rule, no scaling
+list_caps       lists capped at n_m, the exact check node's out-of-list value is its (n_m + 1)-th value
+mu_rule         the mu rule with the table's offset c
+bubble_cn       the four-bubble check node with its streaming, still with the exact out-of-list value
+out_of_list     the check node's floor rule of the specification
+integer_chan    Algorithm 1 with the table's p and dmax
+widths          VAL bits and VMAX of the specification
+scaling         output scaling by s/32 with the table's s, which is the model
+==============  =======================================================================================
+
+This comparison gives a FER per step at one Eb/N0 rather than a crossing, so it is not held to the 50-error rule.
+It was run with ``make accuracy ACCURACY_ARGS="--fixed-db 2.2 --frames N --codes CODE --decoders STEPS"`` on 1,000 frames of C64[142,71] and 400 frames of C256[106,53], both at 2.2 dB.
+At 2.2 dB the QSPA is already below FER 1e-2 on both codes, as the points above show.
+
+==============  ====================  =====================
+Step            C64[142,71] errors    C256[106,53] errors
+==============  ====================  =====================
+float_full      0                     0
+list_caps       13                    52
+mu_rule         13                    52
+bubble_cn       20                    42
+out_of_list     31                    60
+integer_chan    30                    60
+widths          30                    60
+scaling         48                    92
+==============  ====================  =====================
+
+Capping the lists costs the most, and much of that comes from the values given to the symbols outside a list rather than from the cap itself.
+The (n_m + 1)-th value seems too optimistic for the many symbols below it, and the specification's floor rule is no better.
+The four-bubble check node costs little, and the mu rule with these offsets changes neither the error count nor the mean iterations on these frames.
+Integer channel values and message widths cost nothing we can see, while scaling by 29/32 costs a lot with the specification's out-of-list values.
+
+Out-of-list offsets
+~~~~~~~~~~~~~~~~~~~
+
+Lowering two out-of-list values below the last listed value recovers a large part of the loss.
+The change keeps n_m, the mu rule, Algorithm 1, the bubbles, the widths, the scaling and the timing of every unit.
+
+* An ECN output gets the floor ``max(min(listed values) - CN_FLOOR_OFFSET, b)``, whatever its length, in place of the smallest value for a full list and b for a short one.
+* A channel list gets the floor ``max(L(floor pattern) - L(h) + VMAX - CHAN_FLOOR_OFFSET, 0)``.
+
+CN_FLOOR_OFFSET is 8 for GF(64) and 16 for GF(256), and CHAN_FLOOR_OFFSET is 16 and 32, which is 2^(p-5) and 2^(p-4) at the tables' p.
+The harness variant ``floor_offsets`` gives the crossings below, with at least 50 errors per point (``make accuracy ACCURACY_ARGS="--decoders floor_offsets --start-db 1.8"``, 473 s on two processes).
+Its gap is taken to the QSPA crossing of the complete run above, and frames at a given Eb/N0 are the same for every decoder.
+
+==============  ==================================  ========
+Code            floor_offsets at FER 1e-2           Gap
+==============  ==================================  ========
+C64[142,71]     2.22 dB                             0.52 dB
+C256[106,53]    2.38 dB                             0.83 dB
+==============  ==================================  ========
+
+This gains 0.29 dB and 0.49 dB but still misses the 0.3 dB target.
+We tried the other free parameters on the frames of the step table, each on top of the model unless the name says otherwise.
+
+=======================================  ====================  =====================
+Variant                                  C64[142,71] errors    C256[106,53] errors
+=======================================  ====================  =====================
+model                                    48                    92
+floor_offsets                            11                    7
+cn_floor_minus (ECN offset alone)        20                    60
+cn_full_floor_minus (full lists only)    29                    65
+chan_floor_minus (channel offset only)   37                    93
+cn_floor_exact                           26                    70
+bubbles_3x3 (three rows, three columns)  48                    98
+steps_plus_8 (eight more pops)           37                    92
+vmax_x2 (one more value bit)             48                    92
+post_floor_dropped                       981                   397
+floor_offsets_scale_30                   7                     6
+floor_offsets_post_floor_minus_16        428                   240
+floor_offsets_post_floor_kept_64         11                    7
+=======================================  ====================  =====================
+
+The ECN offset alone helps, the channel offset alone does not, and the two together do far more than either.
+More bubbles and wider values change nothing, and eight more pops help a little on C64[142,71] only, which agrees with the small cost of the bubble check node in the step table.
+The posterior floor must stay the sum of the two floors.
+Raising it to the first dropped value makes almost every frame fail, and lowering it by even 16 makes the decoder diverge, probably because the extrinsic floor takes the offset again at every iteration.
+Scaling by 30/32 looks slightly better than 29/32 here, but the difference is within the statistics of 400 and 1,000 frames.
