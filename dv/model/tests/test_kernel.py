@@ -109,3 +109,18 @@ def test_combined_punctured_and_shortened_symbols_match(setup):
     assert {0, 1, 2} <= counts_seen
     assert any(short for _, _, short in samples)
     check_same(table, kern, samples, 15)
+
+
+def test_runner_frames_follow_the_model_channel():
+    """The runner's fast frame generator draws exactly what ratematch.received_symbols does."""
+    import run
+
+    table = run.table_of("c64_142_small")
+    codewords, samples = run.frames("c64_142_small", 1.9, 0)
+    rng = np.random.default_rng([run.SEED, run.CODES.index("c64_142_small"), 1900, 0])
+    for cw, sums in zip(codewords[:3], samples[:3]):
+        expect_cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
+        expect = received_symbols(table, expect_cw, rng, ebn0_db=1.9)
+        assert list(cw) == expect_cw
+        assert [list(map(int, row)) for row in sums] == [list(s) for s, _, _ in expect]
+        assert all(count == 1 and not short for _, count, short in expect)
