@@ -159,11 +159,11 @@ def curve(pool, processes, code, decoder, min_errors, max_frames, log, start=Non
 
 
 def fixed_point(args, log):
-    """FER of every decoder on one set of frames, a screening measure that gives no crossing."""
+    """FER of every decoder on one fixed set of frames, which gives no crossing and so never passes."""
     began = time.time()
     chunks = -(-args.frames // CHUNK)
     results = {"processes": args.processes, "ebn0_db": args.fixed_db, "frames": chunks * CHUNK, "codes": {}}
-    log(f"screening run: {chunks * CHUNK} frames at {args.fixed_db:.2f} dB, no FER 1e-2 crossing")
+    log(f"fixed-point comparison: {chunks * CHUNK} frames at {args.fixed_db:.2f} dB, not a FER 1e-2 crossing")
     with multiprocessing.Pool(args.processes) as pool:
         for code in args.codes:
             results["codes"][code] = {}
