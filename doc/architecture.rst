@@ -490,7 +490,7 @@ Its tests compare the check node with a brute-force sum over all symbol pairs, t
 Results
 ~~~~~~~
 
-The complete run took 2,273 s on two processes of a shared machine.
+The complete run (``make accuracy ACCURACY_ARGS="--processes 2"``) took 2,273 s on two processes of a shared machine.
 
 ==============  ========================  ==========================  ========  ========
 Code            QSPA, 30 iterations       Model, 15 iterations        Gap       Target
