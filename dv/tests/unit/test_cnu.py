@@ -4,6 +4,7 @@ import random
 import cocotb
 import pytest
 
+import ecn_rounds
 import irb_unit
 from irb_unit import NM, T_ROW, VMAX
 from irbmodel.cnu import cnu
@@ -50,7 +51,7 @@ def row(rng, q, dc):
     return lists
 
 
-async def run_field(dut, q, rows_per_weight, seed, reset_index=None):
+async def run_field(dut, q, rows_per_weight, seed, reset_index=None, corners=False):
     lay = irb_unit.current_layout()
     assert irb_unit.lane_count(dut.i_lists, lay.list_w) == lay.dc_max
     assert irb_unit.lane_count(dut.o_lists, lay.list_w) == lay.dc_max
@@ -62,6 +63,8 @@ async def run_field(dut, q, rows_per_weight, seed, reset_index=None):
     await irb_unit.start(dut)
 
     # One job per table dc_max; its rows take every weight up to it
+    meetings = ecn_rounds.Rounds()
+    one_entry = 0
     for dc_max in range(3, lay.dc_max + 1):
         scale = rng.choice(SCALES)
         items = []
@@ -70,6 +73,12 @@ async def run_field(dut, q, rows_per_weight, seed, reset_index=None):
         rng.shuffle(items)
         for item in items:
             item["out"] = [irb_unit.as_pair(msg) for msg in cnu(item["lists"], q, scale)]
+            if corners:
+                outputs, rounds = ecn_rounds.check_node([(msg.entries, msg.floor) for msg in item["lists"]], q)
+                assert [[sym for sym, _ in out] for out in outputs] == [[sym for sym, _ in out[0]] for out in
+                                                                        item["out"]], "the walk replay disagrees"
+                meetings.add(rounds)
+                one_entry += sum(len(msg) == 1 for msg in item["lists"])
 
         def drive(item):
             dut.i_dc.value = item["dc"]
@@ -101,10 +110,16 @@ async def run_field(dut, q, rows_per_weight, seed, reset_index=None):
             cycles, reset = irb_unit.reset_in_flight(cycles, latency, reset_index, 5)
         await irb_unit.stream(dut, items, cycles, latency, drive, idle, check, reset)
 
+    # The rows must reach one-entry inputs and duplicates meeting inside the streaming network
+    if corners:
+        dut._log.info("%d one-entry inputs, %d steps with two candidates on one symbol, %d duplicates inside the "
+                      "forwarding window", one_entry, meetings.same_round, meetings.forwarded)
+        assert one_entry > 0 and meetings.same_round > 0 and meetings.forwarded > 0, "a corner was not reached"
+
 
 @cocotb.test()
 async def gf64_rows(dut):
-    await run_field(dut, 64, 30, 364)
+    await run_field(dut, 64, 30, 364, corners=True)
 
 
 @cocotb.test()
@@ -114,7 +129,7 @@ async def gf64_reset_in_flight(dut):
 
 @cocotb.test(skip=256 not in irb_unit.sim_fields())
 async def gf256_rows(dut):
-    await run_field(dut, 256, 20, 556)
+    await run_field(dut, 256, 20, 556, corners=True)
 
 
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
