@@ -114,15 +114,6 @@ def trace_job(bench, job, visit):
     return result, symbols
 
 
-def retarget(bench, job, table):
-    """Recomputes the job's expected result for another table of the same shape of samples."""
-    S, Pn, rv, E, max_iter = job_params(job)
-    job.table = table
-    job.model, job.rows = top_bench.model_decode(table, job_samples(bench, job), S, Pn, rv, E, max_iter)
-    job.out_bytes = top_bench.pack_symbols(job.model.decisions[:table.k - S], MBITS[table.q])
-    return job
-
-
 # Jobs with samples the test makes itself
 
 def sample_job(bench, label, table, slot, samples, max_iter, S=0, Pn=0, rv=0, E=None):
@@ -147,13 +138,15 @@ def sample_job(bench, label, table, slot, samples, max_iter, S=0, Pn=0, rv=0, E=
 def sharp_samples(table, rng, weak_fraction, strong=92, noise=5, weak_sigma=40):
     """A frame of very reliable symbols with a fraction of weak, noisy ones.
 
-    With |sample| near 92 every single flip clips to a possibility of zero while the hard decision keeps a
-    possibility above 64, so the normalized channel list has one entry at VMAX and the rest at the floor.
+    With |sample| near 92 (GF(64), p 8, dmax 32) every single flip clips to a possibility of zero, while the
+    hard decision keeps a possibility above 64, so the normalized channel list has one entry at VMAX and the
+    rest at the floor.
     """
     m = MBITS[table.q]
     info = [int(x) for x in rng.integers(0, table.q, table.k)]
     bits = np.array(rate_match(table, encode(table, info), 0, 0, 0, table.n))
     sign = 2 * bits - 1
     weak = np.repeat(rng.random(table.n) < weak_fraction, m)
-    values = np.where(weak, sign * 32 + rng.normal(0, weak_sigma, len(bits)), sign * strong + rng.normal(0, noise, len(bits)))
+    noisy = sign * 32 + rng.normal(0, weak_sigma, len(bits))
+    values = np.where(weak, noisy, sign * strong + rng.normal(0, noise, len(bits)))
     return [int(v) for v in np.clip(np.round(values), -128, 127)]

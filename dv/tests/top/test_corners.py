@@ -14,7 +14,6 @@ from top_bench import ts_later
 
 TESTS = ("reload_both_banks_queued", "one_entry_lists", "punctured_all_equal", "duplicates_in_decode",
          "fifth_load_refused")
-KNOWN = ("urgent_behind_long_bulk_queue", "urgent_with_heavier_rows")
 
 # Tables for bank 0 and bank 1, and the table each bank is reloaded with
 RELOADS = {
@@ -257,8 +256,9 @@ async def urgent_behind_long_bulk_queue(dut):
     seen = await bench.read("URG_SIZE")
     assert seen == 4, f"URG_SIZE reads {seen} after a write of 4"
     await bench.write("CTRL", 1)
-    (old0, new0), (bank1, _) = RELOADS[bench.build]
-    await load_tables(bench, {0: old0, 2: bank1})
+    # Both banks start with the same code, so the slot-2 job preempts a bulk job of its own L_row
+    (old0, new0), _ = RELOADS[bench.build]
+    await load_tables(bench, {0: old0, 2: old0})
 
     # Thirty bulk decodes on slot 0, a load of slot 0, then urgent decodes on slots 0 and 2
     table = table_of(old0)
@@ -267,7 +267,7 @@ async def urgent_behind_long_bulk_queue(dut):
     load0 = bench.load_job(f"reload slot 0 with {new0}", 0, irb_image.read_hex(new0))
     await bench.post_load(load0)
     # The urgent ring dispatches in order, so the slot-2 job goes ahead of the one that waits for the load
-    urgent2 = bench.make_urgent(decode(bench, "urgent", bank1, 2))
+    urgent2 = bench.make_urgent(decode(bench, "urgent", old0, 2))
     urgent0 = bench.make_urgent(decode(bench, "urgent", new0, 0))
     await bench.post_urgent([urgent2, urgent0])
     await bench.collect()
@@ -327,9 +327,14 @@ def test_corners(build, test):
     top_bench.run_top(build, "test_corners", test)
 
 
-@pytest.mark.known_issue(reason="the urgent ring is not built on this branch, and with it an assertion in irb_pipe "
-                                "fires when an urgent job with a larger L_row preempts a bulk job")
-@pytest.mark.parametrize("test", KNOWN)
+@pytest.mark.known_issue(reason="the urgent ring is not built")
 @pytest.mark.parametrize("build", top_bench.BUILDS)
-def test_corners_urgent(build, test):
-    top_bench.run_top(build, "test_corners", test)
+def test_urgent_behind_long_bulk_queue(build):
+    top_bench.run_top(build, "test_corners", "urgent_behind_long_bulk_queue")
+
+
+@pytest.mark.known_issue(reason="the urgent ring is not built, and where it is, an assertion in irb_pipe fires "
+                                "when an urgent job with a different L_row preempts a bulk job")
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_urgent_with_heavier_rows(build):
+    top_bench.run_top(build, "test_corners", "urgent_with_heavier_rows")

@@ -49,7 +49,8 @@ async def heavy_rows(dut):
     # Every code must see a late convergence and a frame that stops at max iterations
     for table, _ in tables:
         own = [job for job in jobs if job.table is table]
-        assert any(job.model.converged and job.model.iterations > 1 for job in own), f"{table.name}: none converges late"
+        late = [job for job in own if job.model.converged and job.model.iterations > 1]
+        assert late, f"{table.name}: no frame converges after its first iteration"
         assert any(not job.model.converged for job in own), f"{table.name}: every frame converges"
     await bench.run_jobs(jobs, batch=4)
     bench.finish()
