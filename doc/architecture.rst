@@ -410,6 +410,9 @@ A read returns the newest data written to its address in the same cycle or earli
 An assertion fails when the write buffer overflows.
 Arrays over 4,096 bits map onto the ASAP7 fakeram macros, and smaller ones onto flip-flops.
 
+``irb_ram_ff`` is a flip-flop array with one write port and a combinational read port.
+A combinational read cannot map onto a macro, so an array over 4,096 bits is split by depth into sections of at most 4,096 bits each, which keeps every inferred memory within the flow's limit.
+
 Encoding
 --------
 
@@ -459,3 +462,60 @@ then        M row records in the host's row order
 
 A row record is one header word (``[15:0]`` natural row index, ``[19:16]`` row weight d_c) followed by d_c edge words (``[15:0]`` column, ``[23:16]`` h, ``[31:24]`` h^-1).
 The image is padded with zero words to a multiple of four words.
+
+Synthesis and timing
+--------------------
+
+We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time the netlist at the slow corner after floorplanning.
+``syn/synth.sh`` takes every top listed in ``syn/synth_runs.txt`` through that flow with each module kept as its own hierarchy.
+It prints cells and area per module summed over instances (``syn/synth_report.py``), fails on negative setup or hold slack (``syn/check_flow.py``) and lists the worst setup endpoints (``syn/paths.tcl``).
+There are no wires and no clock tree at this point, and only data pins are timed because resets are not buffered yet, so the slack bounds the logic depth of a stage and nothing more.
+No timing exception is set.
+
+The large build is synthesized unit by unit at full size, not as a whole.
+Its decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
+The floorplan step cannot link a top whose units are black boxes, so the top-level logic of the large build is not timed.
+The small build's units are the same RTL with narrower fields and are not run separately.
+
+Results
+~~~~~~~
+
+Each row is the flow run that ``syn/synth.sh large`` makes for the unit, before placement.
+
+==================  =======  =========  ===========  ==========  =============================================
+Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
+==================  =======  =========  ===========  ==========  =============================================
+irb_chan            31,533   4,191      +855.9 ps    +22.2 ps    reciprocal multiply (``e2_prod_hi_r``)
+irb_vnu_front       24,469   3,209      +825.1 ps    +25.3 ps    largest raw value (``top_r``)
+irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterior (``o_post``)
+==================  =======  =========  ===========  ==========  =============================================
+
+Most of a channel generator is its flip-pattern merge chain (67 % of its area).
+The three stages that hold the full n_m + 1 patterns take 570 um2 each.
+The sorters are a third of each VNU lane.
+Every pipeline has one generator, one VNU front and one VNU back per lane, so in the large build these three units come 32 times.
+
+Area reductions
+~~~~~~~~~~~~~~~
+
+The channel generator formed the hard-decision distance as the sum of m squares in parallel.
+The back end only takes that sum 13 cycles after the symbol arrives, so it is now summed one bit per cycle through a single squarer.
+
+The merge chain used to sum flip costs k |Y_i| in every pattern.
+It now sums the magnitudes |Y_i| and a new back-end stage multiplies each pattern's sum by k, taken out of the start hold, so CHAN_LAT is unchanged.
+With k of 1 or more the pattern order and its ties are the same, and a symbol with k = 0 gets a fixed list whatever the order, so the output is bit-identical.
+This removes m multipliers and narrows every merge buffer entry by four bits.
+
+The check node held the input lists of a row in a ring of four row slots, and each of its levels read its row's slot through a 4:1 multiplexer of all lanes (3,576 bits in the large build).
+Each level now keeps its own copy of the lists, loaded from the intake on the row's first level and from the level above otherwise.
+This saves the multiplexers but adds two levels' worth of flip-flops, so it lowers the cell count while the area stays about the same.
+The level inputs of every ECN now come straight from flip-flops.
+
+The figures are generic gates after ``yosys synth -flatten -noabc`` (``syn/area.sh large irb_chan irb_cnu``), before and after the change.
+
+==========  ==================  ==================  ==================  ==================
+Unit        Cells before        Cells after         Flip-flops before   Flip-flops after
+==========  ==================  ==================  ==================  ==================
+irb_chan    30,466              20,707              5,285               4,463
+irb_cnu     297,376             276,666             49,225              56,283
+==========  ==================  ==================  ==================  ==================
