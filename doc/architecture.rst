@@ -508,7 +508,8 @@ This removes m multipliers and narrows every merge buffer entry by four bits.
 
 The check node held the input lists of a row in a ring of four row slots, and each of its levels read its row's slot through a 4:1 multiplexer of all lanes (3,576 bits in the large build).
 Each level now keeps its own copy of the lists, loaded from the intake on the row's first level and from the level above otherwise.
-This saves the multiplexers but adds two levels' worth of flip-flops, so it lowers the cell count while the area stays about the same.
+This saves the multiplexers but adds two levels' worth of flip-flops.
+The cell count drops, and the area after this change has not been measured with the flow.
 The level inputs of every ECN now come straight from flip-flops.
 
 The figures are generic gates after ``yosys synth -flatten -noabc`` (``syn/area.sh large irb_chan irb_cnu``), before and after the change.
