@@ -3,7 +3,8 @@ PYTHON_BASE ?= python3
 VENV ?= build/venv
 PY := $(VENV)/bin/python
 BUILDS := small large
-JOBS ?= 2
+# Parallel work inside one target (mutant copies), from the machine's core count
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 .PHONY: all venv check test known model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
 
@@ -55,13 +56,17 @@ codes: venv
 
 # Deliberate one-line RTL faults, each on its own copy of the tree, for the units in dv/mutants/eligible.txt
 mutants: venv
-	$(PY) dv/mutants/run.py --eligible
+	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
 
-lint:
-	syn/lint.sh $(BUILDS)
+lint: $(addprefix lint-,$(BUILDS))
 
-elab:
-	syn/elab.sh $(BUILDS)
+lint-%:
+	syn/lint.sh $*
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	syn/elab.sh $*
 
 # ASAP7 at 450 MHz through the OpenROAD flow, unit by unit (the decoder is far past 40,000 cells)
 SYNTH_UNITS ?= irb_ecn irb_vnu_front irb_vnu_back irb_chan irb_planner
