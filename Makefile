@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
+.PHONY: all venv check test known accuracy model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
 
 all: check
 
@@ -48,6 +48,10 @@ top: top-small top-large
 # Also measures the output latency after the stop into build/measure/
 top-%: venv
 	$(PY) -m pytest -q dv/tests/top -k "$*-"
+
+# Decoding accuracy against the floating-point QSPA, outside CI (about 40 minutes on two processes)
+accuracy: venv
+	$(PY) dv/accuracy/run.py $(ACCURACY_ARGS)
 
 # Regenerate the committed code tables and print their iteration costs
 codes: venv
