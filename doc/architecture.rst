@@ -517,7 +517,7 @@ Where the loss comes from
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 To find the loss we start from a floating-point layered EMS and switch on the product's arithmetic one piece at a time, on the same frames.
-In the floating-point steps values are kept in units of 2^-16 of the integer possibility, with a top value of 2^50, so nothing saturates, and the channel values are Algorithm 1's distances without clipping or rounding.
+In the floating-point steps values are kept in units of 2^-16 of the integer possibility, with a top value of 2^50, so nothing saturates, and the channel values are Algorithm 1's distances without clipping, rounded only to that unit.
 Each row of the table below adds one change to the row above it.
 
 ==============  =======================================================================================
@@ -550,6 +550,8 @@ widths          30                    60
 scaling         48                    92
 ==============  ====================  =====================
 
+On C64[142,71] the float_full decoder itself crosses FER 1e-2 at 1.85 dB (1.8 dB: 51 errors in 3,800 frames, 2.0 dB: 50 in 12,400), which is 0.15 dB behind the QSPA (``make accuracy ACCURACY_ARGS="--codes c64_142_small --decoders float_full --start-db 1.8"``, 856 s on two processes).
+The layered schedule and the max-sum check node therefore account for only a small part of the 0.81 dB.
 Capping the lists costs the most, and much of that comes from the values given to the symbols outside a list rather than from the cap itself.
 The (n_m + 1)-th value seems too optimistic for the many symbols below it, and the specification's floor rule is no better.
 The four-bubble check node costs little, and the mu rule with these offsets changes neither the error count nor the mean iterations on these frames.
