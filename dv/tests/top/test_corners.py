@@ -22,6 +22,9 @@ RELOADS = {
 }
 EBN0 = {64: 3.5, 256: 3.0}
 
+# Cycles without a record before an urgent test gives up, well past the longest decode here
+URGENT_WAIT = 20_000
+
 
 def table_of(name):
     return top_bench.code_table(name)
@@ -270,7 +273,7 @@ async def urgent_behind_long_bulk_queue(dut):
     urgent2 = bench.make_urgent(decode(bench, "urgent", old0, 2))
     urgent0 = bench.make_urgent(decode(bench, "urgent", new0, 0))
     await bench.post_urgent([urgent2, urgent0])
-    await bench.collect()
+    await bench.collect(limit=URGENT_WAIT)
 
     jobs = bulk + [load0, urgent2, urgent0]
     for job in jobs:
@@ -312,7 +315,7 @@ async def urgent_with_heavier_rows(dut):
         await bench.post([bulk])
         await bench.cycles(600)
         await bench.post_urgent([urgent])
-        await bench.collect()
+        await bench.collect(limit=URGENT_WAIT)
         for job in (bulk, urgent):
             bench.check_job(job)
         if bulk.record is not None and urgent.record is not None:
