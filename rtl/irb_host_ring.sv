@@ -243,8 +243,10 @@ module irb_host_ring
   desc_t fill_desc;
   logic all_fetched;
   logic fetch_busy;
+  logic [QUEUE_CNT_W-1:0] queue_count;
   logic [QUEUE_CNT_W-1:0] queue_load;
   logic queue_full;
+  logic queue_busy;
 
   irb_host_fetch u_fetch (
       .i_clk        (i_clk),
@@ -279,15 +281,18 @@ module irb_host_ring
 
   // Stream jobs in the window and descriptors in flight together stay within the stream queue
   always_comb begin
-    queue_load = '0;
+    queue_count = '0;
+    queue_load  = '0;
     for (int i = 0; i < JOBS; i++) begin
+      queue_count = queue_count + QUEUE_CNT_W'(o_queued[i]);
       queue_load = queue_load + QUEUE_CNT_W'(o_queued[i]) +
           QUEUE_CNT_W'(ent_valid_r[i] && !ent_filled_r[i]);
     end
   end
 
-  assign queue_full = (queue_load >= QUEUE_CNT_W'(STREAM_QUEUE));
-  assign fetch_enable = i_ctrl_en && !i_fatal && (ent_cnt_r != JOB_CNT_W'(JOBS)) && !(URGENT && queue_full);
+  assign queue_full = (queue_count == QUEUE_CNT_W'(STREAM_QUEUE));
+  assign queue_busy = (queue_load >= QUEUE_CNT_W'(STREAM_QUEUE));
+  assign fetch_enable = i_ctrl_en && !i_fatal && (ent_cnt_r != JOB_CNT_W'(JOBS)) && !(URGENT && queue_busy);
   assign o_fetch_fire = fetch_fire;
   assign o_fetch_idx = fetch_idx;
 
