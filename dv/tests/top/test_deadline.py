@@ -10,11 +10,8 @@ from irbmodel.params import NM
 
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point")
 
-PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent job preempts a bulk job in its "
-               "first iteration")
-KNOWN = {
-    "suspended_job_deadline": PIPE_ASSERT,
-}
+KNOWN = {"suspended_job_deadline": "urgent start latency: the first row issues 131 cycles after the last beat, "
+                                   "against 64"}
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 READ_LATENCY = 8

@@ -11,12 +11,10 @@ TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during
 
 START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat, and 219 after the "
                  "last sample read, against 64")
-PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent job preempts a bulk job in its "
-               "first iteration")
 KNOWN = {
-    "urgent_every_phase": PIPE_ASSERT,
+    "urgent_every_phase": START_LATENCY,
     "preempt_near_convergence": START_LATENCY,
-    "urgent_output_during_bulk_writes": PIPE_ASSERT,
+    "urgent_output_during_bulk_writes": START_LATENCY,
     "switch_from_longer_rows": "not yet run against the large build",
 }
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
@@ -118,7 +116,7 @@ async def urgent_every_phase(dut):
         "mid-iteration": start_at + (first[1] + first[2]) // 2,
         "iteration boundary": start_at + first[2],
         "drain": stop_at - row_lat // 2,
-        "packing": stop_at + 4,
+        "packing": stop_at + 12,
     }
     pairs = []
     for phase, urgent_at in targets.items():
@@ -192,7 +190,7 @@ async def urgent_output_during_bulk_writes(dut):
     table, slot = slots["c64_142"]
 
     # Long bulk encode outputs keep the write queue busy
-    encodes = [bench.encode_job(f"long bulk encode {n}", table, slot, E=4000) for n in range(3)]
+    encodes = [bench.encode_job(f"long bulk encode {n}", table, slot, E=12000) for n in range(2)]
     await bench.post(encodes)
     outputs = [job.dst for job in encodes]
     await bench.wait_until(lambda: any(bench.monitor.last_write_cycle(a, a + n) for a, n in outputs), 50_000,
@@ -213,15 +211,17 @@ async def urgent_output_during_bulk_writes(dut):
     everything = encodes + urgent + bulk + late
     await bench.check_all(everything)
 
+    # An urgent stop counts when it falls between the first and the last write of a bulk encode output
     overlapped = 0
     for job in urgent:
         figures = bench.urgent_figures(job)
         if figures is None:
             continue
-        beats = [c for c, addr, strb in bench.monitor.w_beats
-                 if strb and any(a <= addr < a + n for a, n in outputs)
-                 and top_bench.ts_later(c, job.record.stop) and not top_bench.ts_later(c, figures["out"])]
-        overlapped += bool(beats)
+        for addr, length in outputs:
+            first = bench.monitor.first_write_cycle(addr, addr + length)
+            last = bench.monitor.last_write_cycle(addr, addr + length)
+            if first is not None and first < job.record.stop < last:
+                overlapped += 1
     for job in late:
         bench.urgent_figures(job)
     if not overlapped:
