@@ -7,9 +7,9 @@ from top_bench import ts_diff, ts_later, urgent_bench
 
 TESTS = ("random_mixed_run",)
 
-PIPE_ASSERT = ("irb_pipe.sv:523 assertion stops the simulation when an urgent job preempts a bulk job in its "
-               "first iteration")
-KNOWN = {"random_mixed_run": PIPE_ASSERT}
+KNOWN = {"random_mixed_run": "urgent start latency of 120 to 126 cycles against 64, and bulk jobs waiting behind "
+                             "another bulk job are cut by their deadline only after that job stops (2,637 cycles "
+                             "late for bulk decode 6)"}
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
 
 SEEDS = {"small": 1101, "large": 1102}

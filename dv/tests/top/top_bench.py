@@ -920,9 +920,27 @@ class Bench:
         want = (result.iterations, int(result.converged), cut, result.syndrome_weight, result.rows)
         self.expect(job, seen == want, f"(iterations, converged, cut, weight, rows) {seen}, model {want}")
         self.expect(job, not record.converged or record.weight == 0, "converged with a nonzero syndrome")
-        if job.deadline:
+        if job.deadline and record.iterations:
             self.expect(job, not ts_later(record.stop, job.deadline),
                         f"STOP_TS {record.stop} is after the deadline {job.deadline}")
+        elif job.deadline and record.cut:
+            self.check_late_cut(job)
+
+    def check_late_cut(self, job):
+        """A job cut before its first iteration is cut within its planning time of the later of its deadline
+        and the cycle its samples were in, because a waiting job with its samples in is checked every cycle."""
+        record = job.record
+        if job.packet is not None:
+            ready = job.in_packet.last if job.in_packet is not None else None
+        else:
+            ready = self.monitor.last_read_cycle(job.words[4], job.words[4] + job.words[5])
+        if not self.expect(job, ready is not None, "cut before its first iteration with no sample input seen"):
+            return
+        later = job.deadline if ts_later(job.deadline, ready) else ready
+        allowed = (later + job.table.m + 11 + URGENT_LIMIT) % 2**32
+        self.expect(job, not ts_later(record.stop, allowed),
+                    f"cut in cycle {record.stop}, {ts_diff(record.stop, later)} cycles after the later of its "
+                    f"deadline {job.deadline} and its last sample in cycle {ready}")
 
     def check_job(self, job):
         if job.record is None:
