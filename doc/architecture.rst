@@ -494,7 +494,7 @@ irb_cnu (ring)      509,960  61,274     +785.8 ps    +2.6 ps     bubble candidat
 The check node was run on its RTL before the level copies described below (the ring row).
 Its worst path starts at a level's row descriptor, fans out through the slot and row-weight selection of the ECN inputs and ends in the bubble candidate register of the last forward ECN.
 The level copies take the slot selection out of that path.
-Its 18 ECNs are 55 % of its area (1,884 um2 each) and the input selection and banks around them the rest.
+Its 18 ECNs are 55 % of its area (1,884 um2 each), and the input ring and the selection of ECN inputs and outputs are the rest.
 
 Most of a channel generator is its flip-pattern merge chain (67 % of its area).
 The three stages that hold the full n_m + 1 patterns take 570 um2 each.
