@@ -474,7 +474,7 @@ No timing exception is set.
 
 The large build is synthesized unit by unit at full size, not as a whole.
 Its decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
-The floorplan step cannot link a top whose units are black boxes, so the top-level logic of the large build is not timed.
+The large top with its units as black boxes was not run, because the floorplan step links every instance against a library cell or a netlist, so the top-level logic of the large build is not timed.
 The small build's units are the same RTL with narrower fields and are not run separately.
 
 Results
