@@ -488,13 +488,13 @@ Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup end
 irb_chan            31,533   4,191      +855.9 ps    +22.2 ps    reciprocal multiply (``e2_prod_hi_r``)
 irb_vnu_front       24,469   3,209      +825.1 ps    +25.3 ps    largest raw value (``top_r``)
 irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterior (``o_post``)
-irb_cnu (ring)      509,960  61,274     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
+irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
 ==================  =======  =========  ===========  ==========  =============================================
 
 The check node was run on its RTL before the level copies described below (the ring row).
 Its worst path starts at a level's row descriptor, fans out through the slot and row-weight selection of the ECN inputs and ends in the bubble candidate register of the last forward ECN.
 The level copies take the slot selection out of that path.
-Its 18 ECNs are 55 % of its area (1,884 um2 each), and the input ring and the selection of ECN inputs and outputs are the rest.
+After synthesis its 18 ECNs are 55 % of its area (1,884 um2 each), and the input ring and the selection of ECN inputs and outputs are the rest.
 
 Most of a channel generator is its flip-pattern merge chain (67 % of its area).
 The three stages that hold the full n_m + 1 patterns take 570 um2 each.
