@@ -731,7 +731,7 @@ No timing exception is set.
 
 The large build is synthesized unit by unit at full size, not as a whole.
 Its decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
-The floorplan step cannot link a top whose units are black boxes, so the top-level logic of the large build is not timed.
+The large top with its units as black boxes was not run, because the floorplan step links every instance against a library cell or a netlist, so the top-level logic of the large build is not timed.
 The small build's units are the same RTL with narrower fields and are not run separately.
 
 Results
@@ -745,12 +745,19 @@ Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup end
 irb_chan            31,533   4,191      +855.9 ps    +22.2 ps    reciprocal multiply (``e2_prod_hi_r``)
 irb_vnu_front       24,469   3,209      +825.1 ps    +25.3 ps    largest raw value (``top_r``)
 irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterior (``o_post``)
+irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
 ==================  =======  =========  ===========  ==========  =============================================
+
+The check node was run on its RTL before the level copies described below (the ring row).
+Its worst path starts at a level's row descriptor, fans out through the slot and row-weight selection of the ECN inputs and ends in the bubble candidate register of the last forward ECN.
+The level copies take the slot selection out of that path.
+After synthesis its 18 ECNs are 55 % of its area (1,884 um2 each), and the input ring and the selection of ECN inputs and outputs are the rest.
 
 Most of a channel generator is its flip-pattern merge chain (67 % of its area).
 The three stages that hold the full n_m + 1 patterns take 570 um2 each.
 The sorters are a third of each VNU lane.
 Every pipeline has one generator, one VNU front and one VNU back per lane, so in the large build these three units come 32 times.
+By area the largest contributors of the large build are the check nodes (four), the channel generators and the VNU fronts (32 each).
 
 Area reductions
 ~~~~~~~~~~~~~~~
