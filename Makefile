@@ -72,15 +72,12 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	syn/elab.sh $*
 
-# ASAP7 at 450 MHz through the OpenROAD flow, unit by unit (the decoder is far past 40,000 cells)
-SYNTH_UNITS ?= irb_ecn irb_vnu_front irb_vnu_back irb_chan irb_planner
+# ASAP7 at 450 MHz through the OpenROAD flow: synthesis and timing before placement of the runs in
+# syn/synth_runs.txt, and layout unit by unit (the decoder is far past 40,000 cells)
 PNR_UNITS ?= irb_ecn
 
 synth:
-	for unit in $(SYNTH_UNITS); do \
-	  syn/flow.sh $$unit large floorplan && \
-	  python3 syn/check_flow.py build/flow/$${unit}_large $${unit}_large floorplan || exit 1; \
-	done
+	syn/synth.sh $(BUILDS)
 
 pnr:
 	for unit in $(PNR_UNITS); do \
