@@ -324,8 +324,8 @@ Urgent start path
   With the go of an urgent job in cycle g, the issuer leaves the bulk job in g + 1, chooses context 1 in g + 2 and starts reading its rows in g + 3.
   The launch follows as soon as the 2P rows it announces are queued, and when the plan of iteration 1 is already there the first row issues about ``g + 2P + 5 + START_LAT``.
   When the bulk job is in its first iteration, its last announcements can keep a generator busy for up to ``3 T_row - START_LAT`` cycles, and the launch waits for that (see Channel list preparation).
-  For example, on the small build a GF(64) urgent job issues its first row 41 or 42 cycles after its go, and 53 cycles after it behind a bulk job in its first iteration.
-  These figures are measured by ``dv/tests/core/test_preempt.py`` (``make core``) for every phase of the bulk job.
+  For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 53 and 51 cycles after it behind a bulk job in its first iteration.
+  These figures are measured for every phase of a C64[142,71] bulk job by ``dv/tests/core/test_preempt.py`` (``make known`` while its cases are listed as known issues), and GF(256) urgent jobs are not measured yet.
 
   A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and its plan is made after its start, which comes after the previous job's done.
   An urgent job queued behind another urgent job therefore issues its first row up to L_row + M + 11 + START_LAT cycles after the previous job's stop (117 cycles for C64[142,71] on the small build), which misses the interface specification's 64 cycles after the previous urgent stop.
