@@ -364,7 +364,8 @@ Deadline
 Start and status
   irb_core accepts a start for a context when that context's scheduler has no job, which is from the cycle after its previous job's done.
   The new job can then load, decode and be packed while the previous job's status waits on the status port.
-  Its done, with its kept-row count and timestamps, is held back until the previous status of the context has been taken, so the statuses of a context leave in job order and are never overwritten.
+  irb_core keeps the kept-row count and the timestamps of two jobs per context, and the statuses of a context leave in job order.
+  A third job's done waits until the oldest status of its context has been taken, so no record is overwritten.
 
 ===================  ================================================================
 Quantity             Value

@@ -104,30 +104,41 @@ module irb_core
     else alive_r <= 1'b1;
   end
 
-  // Job start. A context's next job can start and decode while the status of its previous one is
-  // owed, but its done is held until that status has left, so the record fields here are never
-  // overwritten.
-  logic [CTX_N-1:0] sched_start_ready;
-  logic             start_fire;
-  logic [CTX_N-1:0] stat_owed_r;
-  logic [CTX_N-1:0] stat_owed;
-  logic             done_valid;
-  ctx_t             done_ctx;
-  logic             stat_valid;
+  // Job start. A context's next job can start, decode and be packed while the status of its previous
+  // one is owed. Each context keeps the record fields of two jobs, and a third done waits.
+  logic [CTX_N-1:0]      sched_start_ready;
+  logic                  start_fire;
+  logic [CTX_N-1:0][1:0] owed_r;
+  logic [CTX_N-1:0]      rec_wr_r;
+  logic [CTX_N-1:0]      rec_rd_r;
+  logic [CTX_N-1:0]      done_hold;
+  logic                  stat_take;
+  logic                  done_valid;
+  ctx_t                  done_ctx;
+  logic                  stat_valid;
+
+  assign stat_take = stat_valid && i_stat_ready;
 
   always_comb begin
-    stat_owed = stat_owed_r;
-    if (done_valid) stat_owed[done_ctx] = 1'b1;
+    for (int c = 0; c < CTX_N; c++) begin
+      done_hold[c] = owed_r[c] == 2'd2 || (owed_r[c] == 2'd1 && done_valid && done_ctx == ctx_t'(c));
+    end
   end
-
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stat_owed_r <= '0;
+      owed_r   <= '0;
+      rec_wr_r <= '0;
+      rec_rd_r <= '0;
     end else begin
       for (int c = 0; c < CTX_N; c++) begin
-        if (done_valid && done_ctx == ctx_t'(c)) stat_owed_r[c] <= 1'b1;
-        else if (stat_valid && i_stat_ready && o_stat_ctx == ctx_t'(c)) stat_owed_r[c] <= 1'b0;
+        logic done_here;
+        logic take_here;
+        done_here = done_valid && done_ctx == ctx_t'(c);
+        take_here = stat_take && o_stat_ctx == ctx_t'(c);
+        owed_r[c] <= owed_r[c] + 2'(done_here) - 2'(take_here);
+        if (done_here) rec_wr_r[c] <= !rec_wr_r[c];
+        if (take_here) rec_rd_r[c] <= !rec_rd_r[c];
       end
     end
   end
@@ -292,7 +303,7 @@ module irb_core
       .i_conv_valid       (conv_valid),
       .i_conv_ctx         (conv_ctx),
       .o_stop             (sched_stop),
-      .i_done_hold        (stat_owed),
+      .i_done_hold        (done_hold),
       .o_done_valid       (done_valid),
       .o_done_ctx         (done_ctx),
       .o_done_iter        (done_iter),
@@ -500,13 +511,13 @@ module irb_core
   assign o_stat_valid = stat_valid;
 
   // Rows kept, held per context until the status leaves
-  logic [CTX_N-1:0][ROWS_W-1:0] rows_r;
+  logic [CTX_N-1:0][1:0][ROWS_W-1:0] rows_r;
 
   always_ff @(posedge i_clk) begin
-    if (done_valid) rows_r[done_ctx] <= done_rows;
+    if (done_valid) rows_r[done_ctx][rec_wr_r[done_ctx]] <= done_rows;
   end
 
-  assign o_stat_rows = rows_r[o_stat_ctx];
+  assign o_stat_rows = rows_r[o_stat_ctx][rec_rd_r[o_stat_ctx]];
 
   // Record timestamps: the first issue and the last kept write-back of each context's job, or its
   // stop when it issued nothing
@@ -515,8 +526,8 @@ module irb_core
   logic [CTX_N-1:0] wb_keep_ctx;
   ts_t  [CTX_N-1:0] first_issue_ts_r;
   ts_t  [CTX_N-1:0] last_keep_ts_r;
-  ts_t  [CTX_N-1:0] start_ts_r;
-  ts_t  [CTX_N-1:0] stop_ts_r;
+  ts_t  [CTX_N-1:0][1:0] start_ts_r;
+  ts_t  [CTX_N-1:0][1:0] stop_ts_r;
   ts_t  [CTX_N-1:0] cut_ts_r;
 
   assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0;
@@ -541,17 +552,17 @@ module irb_core
     end
     if (done_valid) begin
       if (done_iter == '0) begin
-        start_ts_r[done_ctx] <= cut_ts_r[done_ctx];
-        stop_ts_r[done_ctx]  <= cut_ts_r[done_ctx];
+        start_ts_r[done_ctx][rec_wr_r[done_ctx]] <= cut_ts_r[done_ctx];
+        stop_ts_r[done_ctx][rec_wr_r[done_ctx]]  <= cut_ts_r[done_ctx];
       end else begin
-        start_ts_r[done_ctx] <= first_issue_ts_r[done_ctx];
-        stop_ts_r[done_ctx]  <= last_keep_ts_r[done_ctx];
+        start_ts_r[done_ctx][rec_wr_r[done_ctx]] <= first_issue_ts_r[done_ctx];
+        stop_ts_r[done_ctx][rec_wr_r[done_ctx]]  <= last_keep_ts_r[done_ctx];
       end
     end
   end
 
-  assign o_stat_start_ts = start_ts_r[o_stat_ctx];
-  assign o_stat_stop_ts  = stop_ts_r[o_stat_ctx];
+  assign o_stat_start_ts = start_ts_r[o_stat_ctx][rec_rd_r[o_stat_ctx]];
+  assign o_stat_stop_ts  = stop_ts_r[o_stat_ctx][rec_rd_r[o_stat_ctx]];
 
   // The converged flag and the discarded count are irb_dec's and the testbench's business
   logic unused_sched;
@@ -570,10 +581,10 @@ module irb_core
       o_out_last
   ));
 
-  // A context's status leaves before its next job is done
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> !stat_owed_r[done_ctx]);
+  // At most two records of a context are owed
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> owed_r[done_ctx] != 2'd2);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_stat_valid |-> stat_owed_r[o_stat_ctx]);
+      o_stat_valid |-> owed_r[o_stat_ctx] != '0);
 
   // Decisions come two cycles ahead of the write-back, one pipeline at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_valid));
