@@ -769,12 +769,9 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
-FIRST_ITERATION = ("an urgent go while the bulk job is in its first iteration failed an assertion of irb_pipe on the "
-                   "large build, last run before the launch fix that passes it on the small build")
 BACK_TO_BACK = "the next urgent job's first row issues 117 cycles after the previous urgent stop, limit 64"
 STATUS_HELD = "the next job of a context is not packed while the previous status of the context waits"
 KNOWN = {
-    ("large", "first_iteration"): FIRST_ITERATION,
     ("small", "urgent_back_to_back"): BACK_TO_BACK,
     ("large", "urgent_back_to_back"): BACK_TO_BACK,
     ("small", "status_held"): STATUS_HELD,
