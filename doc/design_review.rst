@@ -5,7 +5,7 @@ Before design work began, the plan was checked by working concrete cases through
 Each row below is a case that failed against the plan as first written, with the fix that the plan or the specification now carries.
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 
-A covering test that exists is named with the make target that runs it, and the rest are marked as not built yet with their planned names.
+A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
 
 .. list-table::
    :header-rows: 1
@@ -25,42 +25,42 @@ A covering test that exists is named with the make target that runs it, and the 
      - A bulk job stops at max iterations and the next one starts on its drain, writing its channel hard decisions into the decision store that the first job's syndrome pass and packing still read. The first job reports the second's decisions and a wrong weight. Two urgent jobs fail the same way.
      - high
      - The decision store and its information copy are double-buffered in each context.
-     - ``dv/tests/top/test_decode.py::back_to_back_max_iter`` and ``dv/tests/core/test_core.py::back_to_back`` in context 0, the first job ending with a nonzero syndrome (``make top``, ``make core``); context 1 not built yet
+     - ``dv/tests/top/test_decode.py::back_to_back_max_iter`` and ``dv/tests/core/test_core.py::back_to_back`` in context 0, the first job ending with a nonzero syndrome (``make top``, ``make core``). In context 1, ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::second_packet_during_first_iteration`` check the decisions of both jobs and are known issues because the second job starts past 64 cycles
    * - 3
      - An urgent frame's last sample arrives just after a bulk iteration starts. Waiting for the bulk iteration boundary (648 to 1,000 cycles) breaks the 64-cycle start and the ten-iteration bound.
      - high
      - The urgent job preempts at the next row slot. The bulk job resumes at its next row with an identical result.
-     - ``dv/tests/top/test_preempt.py::urgent_every_phase``, arrival during loading, first iteration, mid-iteration, boundary, drain and packing, start latency against 64 cycles (not built yet)
+     - ``dv/tests/core/test_preempt.py::phases`` (``make core``), arrival during loading, mid-iteration, around an iteration boundary, drain and packing, with the bulk result against the model and the start against 64 cycles; ``dv/tests/top/test_preempt.py::urgent_every_phase`` at the ports, a known issue for its start latency
    * - 4
      - While urgent job U1 is in its first iteration, U2's packet is accepted into context 1's only sample buffer, and U1's first-touch lists are built from U2's samples.
      - high
      - The sample buffer is double-buffered in each context.
-     - ``dv/tests/top/test_stream.py::second_packet_during_first_iteration`` (not built yet)
+     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::second_packet_during_first_iteration``, both known issues for the second job's start latency
    * - 5
      - A suspended bulk job with a deadline 1,000 cycles ahead waits behind a 7,300-cycle urgent job and is found cut only when it resumes, 6,300 cycles late.
      - high
      - Waiting and suspended jobs are checked every cycle and stop when the rest of their iteration no longer fits. irb_dec packs and runs the syndrome pass of one context while the other decodes.
-     - ``dv/tests/top/test_deadline.py::suspended_job_deadline``, overrun against the 64-cycle write-back (not built yet)
+     - ``dv/tests/core/test_preempt.py::suspended_deadline`` and ``::deadline_points`` (``make core``); ``dv/tests/top/test_deadline.py::suspended_job_deadline`` at the ports, a known issue for the urgent start latency
    * - 6
      - A 384-beat bulk HARQ write-back sits ahead of an urgent job's decisions on the single write queue, and the urgent output leaves hundreds of cycles after its stop. A bulk packet on the output stream does the same.
      - high
      - Urgent and bulk write queues, urgent first at every burst boundary, a burst's address issued only with all its data ready, one read slot kept for urgent reads, and urgent packets first on the output stream.
-     - ``dv/tests/top/test_preempt.py::urgent_output_during_bulk_writes``, memory and stream, against 64 cycles (not built yet)
+     - ``dv/tests/top/test_preempt.py::urgent_output_during_bulk_writes``, memory and stream, a known issue for the urgent start latency (its output after the stop is within 64 cycles)
    * - 7
      - A bulk job has 65 of its 71 rows satisfied when an urgent job starts. A shared run counter lets the urgent job's first 6 rows complete the run and report converged with a nonzero syndrome, and clearing it instead makes the bulk result depend on timing.
      - high
      - Run length, change flag and row position are kept per context.
-     - ``dv/tests/top/test_preempt.py::preempt_near_convergence`` for several distances from convergence between 0 and M (not built yet)
+     - ``dv/tests/core/test_preempt.py::near_convergence`` for 0, 3, 5, 8, M/2 and M rows short (``make core``); ``dv/tests/top/test_preempt.py::preempt_near_convergence``, a known issue for the urgent start latency
    * - 8
      - A table load and an urgent job are both pending on bank 0, and which table the job uses depends on when the previous urgent job ends. Steady urgent traffic on bank 0 also starves the load, and bulk jobs on bank 1 wait behind it.
      - high
      - Every doorbell write gets a sequence number, and a load applies to exactly the jobs posted after it in both rings. Bulk jobs on the other bank pass a pending load, and records still leave in ring order.
-     - ``dv/tests/top/test_load.py::load_with_both_banks_queued``, each job checked against the table its sequence number gives (not built yet)
+     - ``dv/tests/top/test_corners.py::reload_both_banks_queued`` for the bulk ring (``make top``); ``::urgent_behind_long_bulk_queue`` with the urgent ring, a known issue
    * - 9
      - A reset in mid-packet leaves the source finishing the old packet, which is taken for the next urgent job, so every later job decodes its predecessor's samples.
      - high
      - Each packet carries its job's tag on TID, packets that match no job are dropped through TLAST and counted, and a job that ends early consumes its packet through TLAST.
-     - ``dv/tests/top/test_stream.py::reset_mid_packet`` and ``::harq_read_error_mid_packet`` (not built yet)
+     - ``dv/tests/top/test_stream.py::reset_mid_packet`` and ``::harq_read_error_mid_packet`` (``make top``)
    * - 10
      - The posterior merge sees up to 2 n_m candidates (32 or 48), more than T_row (18 or 26) at one insert per cycle, so iterations would cost 1,152, 672 and 1,472 cycles.
      - high
@@ -80,29 +80,29 @@ A covering test that exists is named with the make target that runs it, and the 
      - An urgent job that combines with a stored HARQ process reads up to 142 beats after dispatch, so it starts about 200 cycles after its last sample.
      - medium
      - The stored process is read at dispatch with read priority, the stream waits until it is in, and GF(64) records are 64 bits.
-     - ``dv/tests/top/test_harq.py::urgent_combine_start_latency`` (not built yet)
+     - ``dv/tests/top/test_harq.py::urgent_combine_start_latency``, a known issue because the start misses 64 cycles
    * - 14
      - Two bulk jobs on HARQ process 3, a first transmission and a retransmission that combines. The second job reads process 3 while the first one's write-back is still queued or waiting for its B response, so it combines with stale sums and its own write-back loses the first job's samples, with no error. The same happens across the two rings.
      - high
      - A process is locked from the dispatch of a job that uses it until the B response of its last write-back, and a later job on the process from either ring waits before reading it (interface specification, Where requests meet).
-     - ``dv/tests/top/test_harq.py::retransmission_queued_behind``, within one ring and across the rings, with slow B responses (not built yet)
+     - ``dv/tests/top/test_harq.py::retransmission_queued_behind``, within one ring and across the rings, with slow B responses (``make top``)
    * - 15
      - Thirty bulk decodes, then a load of slot 0, then an urgent decode on slot 0. The urgent descriptor is fetched long before the load's, no pending load is known, and the urgent job decodes with the old table.
      - high
      - Loads are posted through the BULK_LOAD doorbell, which names the slot. The block keeps up to four pending loads with their sequence numbers on chip, refuses a fifth with SLVERR, and checks them before dispatching any job (interface specification, Sequence numbers and table loads).
-     - ``dv/tests/top/test_load.py::urgent_behind_long_bulk_queue`` and ``::load_refused_when_four_pending`` (not built yet)
+     - ``dv/tests/top/test_corners.py::fifth_load_refused`` (``make top``); ``::urgent_behind_long_bulk_queue``, a known issue
    * - 16
      - Stream jobs with tags 5, 6 and 7 are queued and packet 5 never comes. Packets 6 and 7 are dropped as mismatches, job 5 never completes, and in-order retirement blocks the urgent ring for good.
      - high
      - A packet whose tag matches a later queued stream job ends the jobs ahead of it with MISSING_PACKET and goes to its own job. Only a packet that matches no queued job is dropped and counted (interface specification, Stream jobs).
-     - ``dv/tests/top/test_stream.py::missing_packet`` (not built yet)
+     - ``dv/tests/top/test_stream.py::missing_packet`` and ``::wrong_tag_and_extra_packet`` (``make top``)
    * - 17
      - On the large build a GF(64) urgent job of row weight 4 becomes ready just after every pipeline has issued a row of a GF(256) bulk job of row weight 8. Its first row must write back after those rows, so with the plan's L_row budgets (110 and 200) it cannot issue for about 90 cycles, and with the published latencies (104 and 160) still at least 56, past the plan's 40-cycle switch wait and the 64-cycle start.
      - high
      - The urgent rows issue at once and are delayed inside the pipeline to the longer L_row until the job's first iteration boundary after the bulk rows have drained. The planner and the latency bound include the cost (interface specification, Row latency at a job switch).
-     - ``dv/tests/top/test_preempt.py::switch_from_longer_rows``, start latency and planned against issued cost (not built yet)
+     - ``dv/tests/core/test_preempt.py::switch_from_longer_rows``, ``dv/tests/top/test_preempt.py::switch_from_longer_rows`` and ``dv/tests/top/test_corners.py::urgent_with_heavier_rows`` on the large build, known issues because the larger-L_row rule is not built and the launch waits for the drain
    * - 18
      - Two urgent C64[142,71] jobs back to back on the small build. Packet 2 is accepted into the second sample buffer while job 1 runs ten iterations, so job 2 starts about 7,000 cycles after its last sample and its output leaves after more than 14,000 cycles.
      - high
      - The early beats of the next urgent packet are accepted, but its last beat is held with TREADY low until context 1 can start the job at once. The latency bound carries the queueing time as its own term (interface specification, Latency).
-     - ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (not built yet)
+     - ``dv/tests/top/test_stream.py::back_to_back_urgent_latency``, a known issue for the urgent start latency
