@@ -4,6 +4,8 @@ Irbid-LDPC design review
 Before design work began, the plan was checked by working concrete cases through it step by step: operations that meet on the same state, full queues, errors and resets in mid-operation, and a recomputation of its budgets.
 Each row below is a case that failed against the plan as first written, with the fix that the plan or the specification now carries.
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
+Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
+Their fixes are proposed and not yet applied, and each is listed among the README's known issues.
 
 A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
 
@@ -106,3 +108,43 @@ A covering test is named with the make target that runs it. A test listed as a k
      - high
      - The early beats of the next urgent packet are accepted, but its last beat is held with TREADY low until context 1 can start the job at once. The latency bound carries the queueing time as its own term (interface specification, Latency).
      - ``dv/tests/top/test_stream.py::back_to_back_urgent_latency``, a known issue for the urgent start latency
+   * - 19
+     - Preemption between a bulk launch and its first issue. The bulk job relaunches at cycle 1000 and announces four rows, and the next urgent go comes at 1010, before any bulk row has issued. The lists are dropped only FETCH_LAT after the context's last issue, which came before the earlier suspension, so the bulk lists stay in the two-row queues and the urgent row 0 can take bulk row r's list.
+     - high
+     - Cancel the abandoned launch's timed announcements when the issuer leaves, and drop that context's lists at the later of the leave and its last issue plus FETCH_LAT (proposed, not applied).
+     - ``dv/tests/core/test_preempt.py::urgent_go_in_bulk_launch_window``, go at every cycle from launch to launch + START_LAT (not built yet)
+   * - 20
+     - A stream job waits for a free sample buffer half, and a stale packet with another tag arrives after a reset. Only the engine's step that takes samples raises TREADY, so the stale packet is either taken as the job's samples or blocks the job's own packet until its deadline.
+     - high
+     - irb_host drives TREADY for dropped packets and for the rest of ended jobs' packets, and the engine takes beats only after the host has matched the packet (proposed, not applied).
+     - ``dv/tests/top/test_stream.py::stale_packet_while_head_job_waits`` (not built yet)
+   * - 21
+     - An urgent job fails in its sample stage after its core start (a read error on its last sample beat, STREAM_LENGTH, or MISSING_PACKET with DETAIL 2). It never gets its go, and a scheduler job ends only by converging, max iterations or a deadline cut, so context 1 holds the job for good and no later urgent job starts.
+     - high
+     - An abort from the sample stage releases the context's scheduler job, planner and buffer halves (proposed, not applied). Today the host starts the core only at the go, which avoids the hang but puts planning on the start path.
+     - ``dv/tests/top/test_stream.py::sample_error_after_core_start`` followed by an urgent job that must complete (not built yet)
+   * - 22
+     - A suspended bulk job is checked against its deadline once its new plan is ready, about M + 11 cycles after the suspension, while its own last rows may still be in flight. A cut then starts the syndrome pass while rows still write decisions, so the weight, the packed symbols and ROWS are undefined. With MAX_ITER reached at the suspension, the planner plans one more iteration and the job can be cut instead of stopping at max iterations.
+     - high
+     - Start the waiting check only after the job's own rows have drained, and skip it when the job has stopped or its kept row is past MAX_ITER (proposed, not applied).
+     - ``dv/tests/core/test_preempt.py::cut_with_own_rows_in_flight`` and ``::suspended_after_last_iteration`` (not built yet)
+   * - 23
+     - A stream job is queued, software posts a second urgent job and clears CTRL.EN before it is fetched. No condition of the first-beat rule can hold, so the queued job never gets its packet and STATUS.BUSY never reads 0.
+     - medium
+     - Add CTRL.EN = 0 to the conditions that let the first beat be matched (proposed, not applied).
+     - ``dv/tests/top/test_stream.py::quiesce_with_unfetched_urgent_descriptor`` (not built yet)
+   * - 24
+     - The second of two back-to-back urgent jobs starts only after the first job's done plus M + 11 cycles of planning, so its first row comes 117 cycles or more after the first job's stop, and for a stream job the held last beat adds to Q beyond the first job's stop, past the latency bound.
+     - medium
+     - The first-iteration plan from empty pipelines depends only on the table and L_row, so compute it at dispatch or at table load rather than after the previous job's done (proposed, not applied).
+     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency``, known issues
+   * - 25
+     - On the large build a GF(256) urgent job arrives while a GF(256) bulk job is in its first iteration. The last bulk announcement holds a generator for up to 38 cycles, and the urgent launch waits for it, so its first row can come about 75 cycles after the go.
+     - medium
+     - Squash a dropped start in the generator, or accept the miss and state its figure (not decided).
+     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` (not built yet)
+   * - 26
+     - The urgent ring dispatches strictly in ring order, so an urgent job on bank 1 waits behind an urgent job on bank 0 that waits for a pending load, while the interface specification's example says it runs at once. The same rule for bulk jobs holds a job on the other bank until the held job's samples are in.
+     - medium
+     - Let a job on the other bank pass a job held by a pending load in both rings, or state the blocking and correct the example (not decided).
+     - ``dv/tests/top/test_load.py::other_bank_passes_pending_load``, both rings (not built yet); ``dv/tests/top/test_corners.py::urgent_behind_long_bulk_queue`` posts the bank-1 job first for now
