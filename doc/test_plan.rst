@@ -59,23 +59,57 @@ The decoder-core test decodes frames of every code of each build over AWGN at se
 Hard decisions, iterations, converged, syndrome weight and rows kept equal the model's.
 It also runs two jobs back to back in one context with the second job's samples loaded while the first decodes, and it measures T_row, L_row and the cycles per iteration with every list at its cap.
 
-The top-level test loads the committed tables and corrupted images, runs encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
+The decoder-core preemption test (``dv/tests/core/test_preempt.py``) starts urgent jobs in context 1 while a bulk job runs in context 0.
+Every row issue of both contexts is replayed against the model's planner, including the switch rule, and every job is checked against the model decoding it alone, or, for a job cut by its deadline, against the model run for exactly the rows it kept.
+
+==========================  =================================================================================
+Case                        Stimulus
+==========================  =================================================================================
+phases                      urgent go while the bulk job loads, mid-iteration, a row before, at and after an
+                            iteration boundary, during the drain and during packing
+first_iteration             urgent go during the bulk job's first iteration
+near_convergence            preemption 0, 3, 5, 8, M/2 and M rows before the bulk job converges
+urgent_back_to_back         a second urgent job loaded during the first one's first iteration
+switch_from_longer_rows     a GF(64) urgent job behind GF(256) bulk rows (large build)
+suspended_deadline          a suspended bulk job whose deadline passes while the urgent job runs
+deadline_points             deadlines one cycle before, at and after an iteration's decision point, both
+                            contexts
+status_held                 a context's status held while its next job runs
+==========================  =================================================================================
+
+The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
+The urgent path adds these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
+
+==================  =========================================================================================
+File                Cases
+==================  =========================================================================================
+test_stream.py      stream and memory urgent jobs, a second packet during the first job's first iteration,
+                    back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
+                    short and long packets, reset in mid-packet with an access in the first cycle after it,
+                    a HARQ read error in mid-packet
+test_preempt.py     urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
+                    during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
+                    GF(256) rows of weight 8
+test_deadline.py    a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
+                    both contexts
+test_harq.py        a retransmission queued behind the job that writes its process, within one ring and across
+                    the rings with slow B responses, an urgent combining job's start latency
+test_mixed.py       a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
+                    every urgent job against the latency bound
+test_corners.py     a table reloaded with jobs for both banks queued, one-entry lists from the mu rule,
+                    all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
+                    fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
+test_weights.py     codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
+                    one-iteration jobs on tables in natural row order
+==================  =========================================================================================
+
+Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
+Tests that fail today are marked ``known_issue`` and listed in the README.
 
 Planned
 -------
 
-These cases wait for features that are not built yet.
-Each covers a row of ``doc/design_review.rst``.
-
-* Urgent preemption at every phase of a bulk job, start latency against 64 cycles.
-* Two urgent stream jobs back to back, the second packet during the first job's first iteration, and its last beat held.
-* A missing stream packet ending the skipped jobs with MISSING_PACKET.
-* A suspended bulk job whose deadline passes during a long urgent job.
-* A retransmission queued behind the job that writes its HARQ process, in both rings.
-* A table load posted behind 30 bulk decodes with an urgent job on the same bank.
-* A table reloaded while bulk jobs for both banks are queued, each job checked against the table its sequence number gives (this one needs no urgent ring).
-* Preemption of a bulk job a few rows short of converging.
-* A GF(64) urgent job started behind GF(256) bulk rows of larger L_row.
+The tests named in ``doc/design_review.rst`` rows 19 to 26 are planned with the fixes of those rows.
 
 Cover points
 ------------

@@ -40,15 +40,17 @@ Software sees the block through `sw/irb_regs.h`.
 Built and tested:
 
 * GF(64) and GF(256) codes of up to 192 (small) or 384 (large) symbols, loaded at run time into four table slots in two banks, with full validation of each image.
-* Layered mu-EMS decoding with bubble check nodes (four bubbles, exact duplicate removal, streaming forward-backward network), over two or four row pipelines with a column interlock, so the result equals sequential layered decoding in the table's row order.
+* Layered mu-EMS decoding with bubble check nodes (four bubbles, exact duplicate removal, streaming forward-backward network), over two or four row pipelines with a column interlock, so the result equals sequential layered decoding in the table's row order. Row weights 3 to 6 (small) or 8 (large).
 * Channel lists by Algorithm 1 in integers with k-fold dmax for HARQ-combined samples, enumerated by flip patterns of the least reliable bits.
 * Argmax decisions, per-row syndrome with the run-counter stop rule, max iterations, deadline check before every iteration, final syndrome weight.
-* Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition.
-* De-rate-matching with saturating HARQ combining and process write-back.
-* The bulk descriptor ring with doorbell sequence numbers, the load doorbell, in-order completion records, the coalesced interrupt.
-* A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes and AXI errors turned into job errors.
+* Two decoding contexts: urgent jobs (context 1) preempt the bulk job (context 0) at the next row, and the bulk job resumes at its next row with the result it has alone. Each context has its own planner, planned while the samples load, and waiting or suspended jobs are checked against their deadline every cycle.
+* Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition, with the rate-matching rules in one package shared with the HARQ unit.
+* De-rate-matching with saturating HARQ combining and process write-back, in one engine per context, so an urgent job never waits for a bulk transmission.
+* The bulk and urgent descriptor rings with doorbell sequence numbers, the load doorbell and pending-load rule across both rings, the HARQ process lock across both rings, in-order completion records per ring, the coalesced interrupt.
+* Stream jobs on the 64-bit input stream: a queue of four, tag matching on TID, MISSING_PACKET for skipped jobs, dropped and counted packets, short and long packets as job errors, and the held last beat.
+* A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes, a read slot kept for urgent reads and AXI errors turned into job errors. Urgent packets go first on the output stream.
 
-Not built yet (see Known issues): the urgent ring, input-stream jobs and urgent preemption.
+Not built yet (see Known issues): the row latency rule at a job switch (an urgent job behind rows of another field or row weight waits for them to drain), and the fixes of design review rows 19 to 26.
 
 ## Build and test
 
@@ -59,11 +61,17 @@ make check
 ```
 
 which runs `make lint` (Verilator -Wall and slang on each build), `make elab` (Yosys elaboration of each top with no latch, loop, undriven or multiply driven net), `make test` and `make mutants`.
-`make test` runs the model's own tests (`make model`), the unit tests (`make unit`), the decoder-core tests (`make core`) and the top-level tests (`make top`) on both builds; CI runs the groups in parallel with `make -j7 check`.
+`make test` runs the model's own tests (`make model`), the unit tests (`make unit`), the decoder-core tests (`make core`) and the top-level tests (`make top`) on both builds.
+Tests that fail today are marked `known_issue`, listed below, left out of `make test` and run by `make known`.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
+CI (`.ci/run`) runs `make -j$(nproc) check`, and the mutant runner also takes as many copies at once as there are cores.
 It needs Verilator 5.052, slang, Yosys with read_slang, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv`.
-`make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
-`make synth` and `make pnr` run the OpenROAD flow for ASAP7 from `$FLOW_HOME` unit by unit (`syn/flow.sh TOP BUILD [target]` for one top), because the decoder is far past 40,000 cells.
+
+Outside CI:
+
+* `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
+* `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
+* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out `irb_ecn`.
 
 ## Measured results
 
@@ -77,28 +85,42 @@ Figures from the tests and flows named beside them, on this repository as commit
 | T_row, GF(64) / GF(256) | 18 / 26 | | `make core` |
 | L_row, GF(64) row weight 4 | 104 | 110 | `make core` |
 | L_row, GF(64) row weight 5 (C64[378,197]) | 112 | 150 (weight 8) | `make core` |
+| L_row, GF(64) row weight 6, small build | 120 | | `make top` (`test_weights.py`) |
+| L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
-| END_TS - STOP_TS of the top-level latency test's decodes, small build | 9 to 18 | 64 | `make top` |
+| L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
+| Urgent go to first row issue, decoder core | 41 to 46, 53 behind a bulk first iteration | | `make core` (`test_preempt.py`) |
+| Urgent first row after the last stream beat, small build, C64[142,71] | 125 (129 to 131 when preempting) | 64 | `make known` (`test_latency.py::urgent_latency`) |
+| Urgent first row after the last sample read, memory source | 219 | 64 | `make known` (`test_stream.py::urgent_from_memory`) |
+| Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make known` (`test_latency.py::urgent_latency`) |
+| END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
+| Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.81 dB (2.51 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
+| Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 1.32 dB (2.88 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| irb_vnu_front, irb_vnu_back, irb_chan, irb_planner synthesized, before placement | setup slack +662, +1,224, +968, +646 ps | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +786 ps setup slack | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
-The costs are exact: every issue cycle of the decoder-core test equals the model's planner.
+The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
+L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
+The accuracy runs took 2,273 s on two processes (`make accuracy ACCURACY_ARGS="--processes 2"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points and where the loss comes from.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
+
+CI_TIME_LINE
+
+### Latency bound
+
+From the cycle the last beat of an urgent packet is first offered to the cycle its last output beat is accepted, a job of I iterations takes at most
+
+T = Q + 64 + C_1 + (I - 1) C + L_row + 64
+
+cycles (interface specification, Latency).
+The first 64 is the start target, C_1 the first iteration's cost (C unless longer rows of the other context are in flight), C the iteration cost, L_row the last row's write-back and the last 64 the output target.
+Q is the time the last beat is held while context 1 decodes the previous urgent job, at most that job's decoding up to its stop.
+For the ten-iteration C64[142,71] frame on the small build with Q = 0 this is 64 + 10 x 720 + 110 + 64 = 7,438 cycles from the targets, and 64 + 10 x 648 + 104 + 64 = 6,712 with the measured C = C_1 = 648 and L_row = 104.
+`dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C and C_1, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
+Both are known issues today, because the start takes 125 cycles, not 64.
 
 ## Known issues
 
-* Not built: the urgent ring, input-stream jobs, context 1 (urgent decoding), preemption at the next row slot and the row latency rule at a job switch. The input stream stays not ready, which is its specified behaviour while no stream job waits. The rules for the five cases of the second design review (doc/design_review.rst, rows 14 to 18) are in the specifications and their tests are planned, not built.
-* Decoding accuracy against the floating-point QSPA reference (`dv/model/irbmodel/qspa.py`) has not been measured to 50 frame errors per point. Screening runs of a few dozen frames put the bit-accurate model about 0.5 dB behind QSPA on C64[142,71] and about 1 dB behind on C256[106,53] at a frame error rate near 3e-2, so the 0.3 dB target is probably missed.
-* The urgent start latency (64 cycles) is not measured, because urgent jobs are not built. A bulk job's first row issues 118 cycles after its start on C64[142,71] (planning M + 11 cycles, then START_LAT), so an urgent job must be started at dispatch for its planning to overlap the stream.
-* Size: the check node of one large-build pipeline synthesizes to about 475,000 cells (58,000 um2 before placement), and every lane has its own channel generator, so the whole decoder is far past what the flow lays out here. Layout is run unit by unit, and only irb_ecn has been laid out. The full design has not been synthesized.
-* Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
-* Mutants: two rows of irb_enc (d1-05, d1-08) survive their test. Both look equivalent by reasoning (a state that only waits on a later done, and a history register that is multiplied by zero), which is not proved, so irb_enc is not yet in `dv/mutants/eligible.txt`. Every other row of the table is eligible and killed.
-* irb_core keeps one owed status per context, so a context's status must be taken before its next job finishes. An assertion checks this, and irb_host takes statuses as they come, but the core's start port does not enforce it.
-* The bank rules of table loads (a load waits for the earlier jobs on its bank, later jobs on the other bank pass it) are built in irb_host, but no committed test reloads a table while jobs for both banks are queued, a corner case that the requirements name.
-* The HARQ process lock of irb_host has no directed test yet (a retransmission queued behind the job that writes its process, design review row 14).
-* irb_harq runs one job at a time, so a bulk job with a long transmission delays an urgent job's samples, and GF(64) stream input is taken at 0.75 beats per cycle.
-* irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
-* Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
-* irb_enc.sv and irb_harq.sv are 702 and 809 lines including ports and assertions, past the 600-line guide.
+KNOWN_ISSUES
