@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known accuracy model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
+.PHONY: all venv check test known accuracy mutants-all model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
 
 all: check
 
@@ -58,8 +58,13 @@ codes: venv
 	$(PY) dv/codes/irb_codegen.py
 	$(PY) dv/codes/irb_codegen.py --report
 
-# Deliberate one-line RTL faults, each on its own copy of the tree, for the units in dv/mutants/eligible.txt
+# Deliberate one-line RTL faults, each on its own copy of the tree, for the units in dv/mutants/eligible.txt.
+# CI runs the rows caught by unit tests; the rows caught by decoder-core and top-level tests each build
+# the whole core or top, which two cores cannot fit in CI's time, so they run with make mutants-all.
 mutants: venv
+	$(PY) dv/mutants/run.py --eligible --scope unit --jobs $(JOBS)
+
+mutants-all: venv
 	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
 
 lint: $(addprefix lint-,$(BUILDS))

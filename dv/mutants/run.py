@@ -134,6 +134,8 @@ def main():
     picks.add_argument("--eligible", action="store_true", help=f"rows of the units in {ELIGIBLE.name}")
     picks.add_argument("--units", help="comma-separated units, named as their tests (dma, core, host)")
     picks.add_argument("--ids", help="comma-separated row ids")
+    parser.add_argument("--scope", default="all", choices=("all", "unit"),
+                        help="unit: only rows whose catching test is a unit test")
     parser.add_argument("--build", default="small", choices=("small", "large"))
     parser.add_argument("--jobs", type=int, default=4, help="copies run at once (default 4)")
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds per run")
@@ -156,6 +158,8 @@ def main():
         if unknown:
             sys.exit(f"mutants: no rows {sorted(unknown)}")
         rows = [row for row in rows if row["id"] in ids]
+    if args.scope == "unit":
+        rows = [row for row in rows if "/unit/" in row["test"]]
     if not rows:
         sys.exit("mutants: no rows selected")
 
