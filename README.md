@@ -123,4 +123,20 @@ Both are known issues today, because the start takes 125 cycles, not 64.
 
 ## Known issues
 
-KNOWN_ISSUES
+* Urgent start latency misses its 64-cycle target at the ports: the first row issues 125 cycles after the last stream beat (129 to 131 when preempting) and 219 cycles after the last sample read of a memory-source job. irb_host starts the decoder core only at irb_harq's go, so the core's M + 11 cycles of planning sit on the start path, and a memory job's samples reach the core at one symbol per cycle. Starting the core at dispatch needs the abort of design review row 21. These tests fail on it and are known issues: `test_stream.py` (stream_job, urgent_from_memory, second_packet_during_first_iteration, back_to_back_urgent_latency), `test_preempt.py` (urgent_every_phase, preempt_near_convergence, urgent_output_during_bulk_writes), `test_deadline.py::suspended_job_deadline`, `test_harq.py::urgent_combine_start_latency`, `test_latency.py::urgent_latency` and `test_mixed.py::random_mixed_run`. Apart from the start latency, these runs match the model (bulk results across preemption, the suspended job's cut, HARQ combining).
+* The mixed run also finds a bulk job that waits behind another bulk job cut 2,637 cycles after its deadline (seed 1101): a job that has not yet been started in the core is not checked every cycle.
+* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain and starts 161 to 162 cycles after its go (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, `dv/tests/top/test_preempt.py::switch_from_longer_rows`, `dv/tests/top/test_corners.py::urgent_with_heavier_rows`, all on the large build).
+* The second of two back-to-back urgent jobs starts 117 cycles or more after the first one's stop, because its planning waits for the first job's done (`dv/tests/core/test_preempt.py::urgent_back_to_back` and `::status_held` on both builds, design review row 24). A GF(256) urgent job behind a GF(256) bulk job in its first iteration is estimated at about 75 cycles and not measured (row 25).
+* Design review rows 19 to 23 and 26 are open: stale channel lists after a go inside a bulk launch window, stale stream packets while the head job waits, the hang of a job that fails after a core start (avoided today by starting at the go), a deadline cut while a suspended job's own rows are in flight, a queued stream job starved after CTRL.EN is cleared, and the order of jobs on the other bank behind a pending load in the urgent ring. The review also lists outcomes the interface specification leaves open (whether an ended stream job's packet counts as a drop, the ARID 4 data path while a job waits, the order at the core's hard-decision port).
+* A stream job whose deadline passes after its packet has reached irb_harq is not ended with MISSING_PACKET (DETAIL 2); it decodes and the core's deadline cut applies.
+* GF(64) stream input is taken at 0.75 beats per cycle, because the core's sample port takes one symbol per cycle.
+* The new urgent-path top-level tests have not been run on the large build, so they are marked as known issues there (`test_stream.py`, `test_preempt.py`, `test_deadline.py`, `test_harq.py`, `test_mixed.py` and `test_corners.py::urgent_behind_long_bulk_queue`, large). `test_corners.py::urgent_behind_long_bulk_queue` and `::urgent_with_heavier_rows` are known issues on the small build as well, written before the urgent ring landed and not rerun on the final RTL.
+* Decoding accuracy misses the 0.3 dB target: 0.81 dB on C64[142,71] and 1.32 dB on C256[106,53] (`make accuracy`). Lowering the out-of-list values of the check node and the channel lists (doc/architecture.rst, Decoding accuracy, Out-of-list offsets) gave 0.52 and 0.83 dB in the harness and is not yet in the specification, the model or the RTL. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
+* Size: the whole design has not been synthesized. A hierarchical run of the small top did not finish synthesis in 85 minutes on a loaded machine, the large decoder is about three million generic gates, and only irb_chan, irb_vnu_front, irb_vnu_back and irb_cnu have been synthesized and timed at full size. irb_sched, irb_dec, irb_host, irb_dma, irb_harq, irb_enc and irb_code are listed in `syn/synth_runs.txt` but were not run to the end, so their timing is unknown. The check node's area after its level-copy change has not been measured with the flow, and irb_harq_acc keeps its running sums in flip-flops (49,152 bits in the large build). Layout is run unit by unit, and only irb_ecn has been laid out.
+* Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
+* Mutants: CI runs the 17 rows caught by unit tests; the 10 rows caught by decoder-core and top-level tests run only with `make mutants-all`, because each builds the whole core or top and two cores cannot fit them in CI's time. Two rows are waived, d1-08 (equivalent by reasoning, not proved) and d1-01 (survives since the scheduler rewrite, not analysed). Rows d1-09, d1-15 and d1-30 were removed because the urgent-path rewrite removed their lines, and three more rows are still to be drawn.
+* One-entry lists from the mu rule occur only with a table of c = 0 and dmax 32 and the test's own samples, not with the documents' parameters, and the GF(256) case is not tested. The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
+* irb_core holds a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch.
+* irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
+* Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
+* irb_host_ring.sv is 908 lines and irb_enc.sv 665 lines including ports and assertions, past the 600-line guide, and the T_row spacing checker is still written out in irb_vnu_front, irb_vnu_back, irb_chan and irb_pipe.
