@@ -106,7 +106,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy runs took 2,273 s on two processes (`make accuracy ACCURACY_ARGS="--processes 2"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points and where the loss comes from.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI_TIME_LINE
+CI time: in a `.ci/run` on a clean clone with an empty HOME, on the eight-core development machine with the groups in parallel and other work running, the groups took from 10 minutes (model) and 20 minutes (unit tests of each build, decoder core small) to 41 minutes (decoder core large) and over 45 minutes (top level large, still running when this was written), and the mutants 200 s. It has not been measured on two cores, where it would need well over an hour, past the requirement (see Known issues).
 
 ### Latency bound
 
@@ -133,6 +133,7 @@ Both are known issues today, because the start takes 125 cycles, not 64.
 * The new urgent-path top-level tests have not been run on the large build, so they are marked as known issues there (`test_stream.py`, `test_preempt.py`, `test_deadline.py`, `test_harq.py`, `test_mixed.py` and `test_corners.py::urgent_behind_long_bulk_queue`, large). `test_corners.py::urgent_behind_long_bulk_queue` and `::urgent_with_heavier_rows` are known issues on the small build as well, written before the urgent ring landed and not rerun on the final RTL.
 * Decoding accuracy misses the 0.3 dB target: 0.81 dB on C64[142,71] and 1.32 dB on C256[106,53] (`make accuracy`). Lowering the out-of-list values of the check node and the channel lists (doc/architecture.rst, Decoding accuracy, Out-of-list offsets) gave 0.52 and 0.83 dB in the harness and is not yet in the specification, the model or the RTL. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
 * Size: the whole design has not been synthesized. A hierarchical run of the small top did not finish synthesis in 85 minutes on a loaded machine, the large decoder is about three million generic gates, and only irb_chan, irb_vnu_front, irb_vnu_back and irb_cnu have been synthesized and timed at full size. irb_sched, irb_dec, irb_host, irb_dma, irb_harq, irb_enc and irb_code are listed in `syn/synth_runs.txt` but were not run to the end, so their timing is unknown. The check node's area after its level-copy change has not been measured with the flow, and irb_harq_acc keeps its running sums in flip-flops (49,152 bits in the large build). Layout is run unit by unit, and only irb_ecn has been laid out.
+* CI time on two cores has not been measured and is estimated at well over an hour, past the requirement of well under an hour. The decoder-core preemption tests and the top-level tests of both builds are the longest groups.
 * Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
 * Mutants: CI runs the 17 rows caught by unit tests; the 10 rows caught by decoder-core and top-level tests run only with `make mutants-all`, because each builds the whole core or top and two cores cannot fit them in CI's time. Two rows are waived, d1-08 (equivalent by reasoning, not proved) and d1-01 (survives since the scheduler rewrite, not analysed). Rows d1-09, d1-15 and d1-30 were removed because the urgent-path rewrite removed their lines, and three more rows are still to be drawn.
 * One-entry lists from the mu rule occur only with a table of c = 0 and dmax 32 and the test's own samples, not with the documents' parameters, and the GF(256) case is not tested. The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
