@@ -56,7 +56,7 @@ struct IrbCode {
 
 namespace {
 
-enum FloorMode { FLOOR_PRODUCT = 0, FLOOR_EXACT = 1, FLOOR_LAST_MINUS = 2, FLOOR_FULL_MINUS = 3 };
+enum FloorMode { FLOOR_FULL_LAST = 0, FLOOR_EXACT = 1, FLOOR_LAST_MINUS = 2, FLOOR_FULL_MINUS = 3 };
 enum PostFloorMode { POST_FLOOR_SUM = 0, POST_FLOOR_DROPPED = 1, POST_FLOOR_KEPT_MINUS = 2, POST_FLOOR_SUM_MINUS = 3 };
 
 struct Msg {

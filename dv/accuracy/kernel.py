@@ -10,13 +10,13 @@ import subprocess
 import numpy as np
 
 from irbmodel.gf import mul_table
-from irbmodel.params import MBITS, NM, VMAX
+from irbmodel.params import CHAN_FLOOR_OFFSET, CN_FLOOR_OFFSET, MBITS, NM, VMAX
 
 SOURCE = pathlib.Path(__file__).resolve().with_name("irb_kernel.cpp")
 BUILD_DIR = pathlib.Path(__file__).resolve().parents[2] / "build" / "accuracy"
 COMPILE = ["g++", "-O2", "-std=c++17", "-shared", "-fPIC", "-Wall", "-Wextra", "-Werror"]
 
-FLOOR_MODES = {"product": 0, "exact": 1, "last_minus": 2, "full_minus": 3}
+FLOOR_MODES = {"full_last": 0, "exact": 1, "last_minus": 2, "full_minus": 3}
 POST_FLOOR_MODES = {"sum": 0, "dropped": 1, "kept_minus": 2, "sum_minus": 3}
 
 
@@ -34,7 +34,7 @@ class Options:
     offset: int = 0
     scale: int = 32
     ecn_exact: bool = False
-    floor_mode: str = "product"
+    floor_mode: str = "last_minus"
     floor_delta: int = 0
     bubble_rows: int = 2
     bubble_cols: int = 2
@@ -54,7 +54,8 @@ class Options:
 
 def product_options(table):
     return Options(nm=NM[table.q], vmax=VMAX[table.q], p=table.p, dmax=table.dmax,
-                   offset=table.offset, scale=table.scale)
+                   offset=table.offset, scale=table.scale, floor_delta=CN_FLOOR_OFFSET[table.q],
+                   chan_floor_delta=CHAN_FLOOR_OFFSET[table.q])
 
 
 class _Code(ctypes.Structure):

@@ -41,9 +41,9 @@ SEED = 20261
 # First Eb/N0 tried per code and decoder, in dB, and the grid step
 START_DB = {
     ("c64_142_small", "qspa"): 1.6,
-    ("c64_142_small", "model"): 2.4,
+    ("c64_142_small", "model"): 2.2,
     ("c256_106_large", "qspa"): 1.6,
-    ("c256_106_large", "model"): 2.6,
+    ("c256_106_large", "model"): 2.2,
 }
 DEFAULT_START_DB = 2.0
 STEP_DB = 0.2

@@ -2,7 +2,7 @@
 
 import dataclasses
 
-from irbmodel.params import NM, VMAX
+from irbmodel.params import CHAN_FLOOR_OFFSET, CN_FLOOR_OFFSET, NM, VMAX
 
 from kernel import Options, product_options
 
@@ -21,51 +21,49 @@ def _change(options, **fields):
     return dataclasses.replace(options, **fields)
 
 
+def full_last(table):
+    """The former out-of-list rule: a full check-node output takes its smallest value as its floor,
+    a short one the bound, and a channel list the value of its floor pattern."""
+    return _change(product_options(table), floor_mode="full_last", floor_delta=0, chan_floor_delta=0)
+
+
 def steps(table):
     """The product arithmetic built up one switch at a time, in (name, options) order."""
     out = [("float_full", _float_full(table))]
     out.append(("list_caps", _change(out[-1][1], nm=NM[table.q])))
     out.append(("mu_rule", _change(out[-1][1], mu_enable=True)))
     out.append(("bubble_cn", _change(out[-1][1], ecn_exact=False)))
-    out.append(("out_of_list", _change(out[-1][1], floor_mode="product")))
+    out.append(("out_of_list", _change(out[-1][1], floor_mode="full_last")))
     out.append(("integer_chan", _change(out[-1][1], chan_float=False, frac_bits=0, offset=table.offset)))
     out.append(("widths", _change(out[-1][1], vmax=VMAX[table.q])))
     out.append(("scaling", _change(out[-1][1], scale=table.scale)))
+    assert out[-1][1] == full_last(table)
+    out.append(("floor_offsets", _change(out[-1][1], floor_mode="last_minus", floor_delta=CN_FLOOR_OFFSET[table.q],
+                                         chan_floor_delta=CHAN_FLOOR_OFFSET[table.q])))
     assert out[-1][1] == product_options(table)
     return out
 
 
-def floor_offsets(table):
-    """Out-of-list values lowered below the last listed value, in steps that grow with p.
-
-    A full check-node output gets max(smallest value - 2^(p-5), bound) as its
-    floor, whatever its length, and a channel list gets its floor pattern's
-    value minus 2^(p-4): 8 and 16 for GF(64), 16 and 32 for GF(256).
-    """
-    return _change(product_options(table), floor_mode="last_minus", floor_delta=1 << (table.p - 5),
-                   chan_floor_delta=1 << (table.p - 4))
-
-
 def candidates(table):
-    """Changes to the free parameters, each on top of the product arithmetic."""
-    base = product_options(table)
+    """Changes to the free parameters, each on top of the former out-of-list rule unless named after
+    floor_offsets, which is the product arithmetic."""
+    base = full_last(table)
     vmax = VMAX[table.q]
-    delta = 1 << (table.p - 5)
+    delta = CN_FLOOR_OFFSET[table.q]
+    product = product_options(table)
     out = [
-        ("floor_offsets", floor_offsets(table)),
+        ("full_last", base),
         ("cn_floor_minus", _change(base, floor_mode="last_minus", floor_delta=delta)),
         ("cn_full_floor_minus", _change(base, floor_mode="full_minus", floor_delta=delta)),
-        ("chan_floor_minus", _change(base, chan_floor_delta=2 * delta)),
+        ("chan_floor_minus", _change(base, chan_floor_delta=CHAN_FLOOR_OFFSET[table.q])),
         ("cn_floor_exact", _change(base, floor_mode="exact")),
         ("post_floor_dropped", _change(base, post_floor_mode="dropped")),
         ("bubbles_3x3", _change(base, bubble_rows=3, bubble_cols=3)),
         ("steps_plus_8", _change(base, extra_steps=8)),
         ("vmax_x2", _change(base, vmax=2 * vmax + 1)),
-        ("floor_offsets_scale_30", _change(floor_offsets(table), scale=30)),
-        ("floor_offsets_post_floor_minus_16",
-         _change(floor_offsets(table), post_floor_mode="sum_minus", post_floor_delta=16)),
-        ("floor_offsets_post_floor_kept_64",
-         _change(floor_offsets(table), post_floor_mode="kept_minus", post_floor_delta=64)),
+        ("floor_offsets_scale_30", _change(product, scale=30)),
+        ("floor_offsets_post_floor_minus_16", _change(product, post_floor_mode="sum_minus", post_floor_delta=16)),
+        ("floor_offsets_post_floor_kept_64", _change(product, post_floor_mode="kept_minus", post_floor_delta=64)),
     ]
     return out
 

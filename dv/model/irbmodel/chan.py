@@ -1,7 +1,7 @@
 """Channel lists: Algorithm 1 in integers, with flip-pattern enumeration."""
 
 from .lists import Msg
-from .params import CHAN_AMP, COUNT_MAX, MBITS, NM, RECIP_FRAC, RECIP_BITS, VMAX
+from .params import CHAN_AMP, CHAN_FLOOR_OFFSET, COUNT_MAX, MBITS, NM, RECIP_FRAC, RECIP_BITS, VMAX
 
 
 def chan_par(p, dmax, k):
@@ -69,4 +69,5 @@ def chan_list(sums, count, shortened, q, p, dmax):
 
     shift = vmax - values[0]
     entries = [(hd ^ mask, value + shift) for (_, mask), value in zip(patterns[:nm], values[:nm])]
-    return Msg(entries, values[nm] + shift), hd
+    floor = max(values[nm] + shift - CHAN_FLOOR_OFFSET[q], 0)
+    return Msg(entries, floor), hd

@@ -1,7 +1,7 @@
 """Elementary check node: four bubbles walking an L of the candidate matrix."""
 
 from .lists import Msg
-from .params import NM, VMAX
+from .params import CN_FLOOR_OFFSET, NM, VMAX
 
 # Bubble start and advance, in priority order
 BUBBLE_START = ((0, 0), (1, 0), (2, 0), (2, 1))
@@ -50,6 +50,6 @@ def ecn(a, b, q, a_vis=None, b_vis=None, start=0):
         out.append((sym, max(best_sum - vmax, bound)))
         out_steps.append(step)
 
-    # A full list sets the floor from its own values, a short one from the bound
-    floor = min(val for _, val in out) if len(out) == nm else bound
+    # Unlisted symbols go a fixed step below the last listed value, never below the bound
+    floor = max(min(val for _, val in out) - CN_FLOOR_OFFSET[q], bound)
     return Msg(out, floor, bound), out_steps

@@ -6,6 +6,10 @@ VAL_BITS = {64: 9, 256: 10}
 MBITS = {64: 6, 256: 8}
 T_ROW = {64: 18, 256: 26}
 
+# Out-of-list values sit this far below the last listed value
+CN_FLOOR_OFFSET = {64: 8, 256: 16}
+CHAN_FLOOR_OFFSET = {64: 16, 256: 32}
+
 ECN_LAG = 8
 ECN_VIS = 4
 CHAN_AMP = 32

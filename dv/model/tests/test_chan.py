@@ -10,6 +10,7 @@ from irbmodel.params import MBITS, NM, VMAX
 
 PARAMS = {64: (8, 40), 256: (9, 70)}
 AMP = 32
+FLOOR_OFFSET = {64: 16, 256: 32}
 
 
 def reference_recip(p, dmax, k):
@@ -76,7 +77,7 @@ def test_chan_list_brute_force(q, coarse):
         expected, expected_hd = brute_list(sums, k, q)
         assert hd == expected_hd
         assert msg.entries == expected[: NM[q]]
-        assert msg.floor == expected[NM[q]][1]
+        assert msg.floor == max(expected[NM[q]][1] - FLOOR_OFFSET[q], 0)
         assert len(msg) == NM[q]
 
 
@@ -126,13 +127,13 @@ def test_shortened(q):
 
 
 def test_clipped_distance_floor():
-    # Strong samples: every pattern past one flip is beyond dmax, so the floor is VMAX - L(h)
+    # Strong samples: every pattern past one flip is beyond dmax, so the floor is VMAX - L(h) - 16
     sums = [100, -100, 100, -100, 100, -100]
     msg, hd = chan_list(sums, 1, False, 64, 8, 40)
     assert hd == 0b010101
     # D_hd = 6 * 68^2 = 27744, one flip adds 12800, two flips pass dmax = 40960
     l_hd = ((40960 - 27744) * 104448) >> 24
     assert msg.entries[0] == (0b010101, 511)
-    assert msg.floor == 511 - l_hd
+    assert msg.floor == 511 - l_hd - 16
     single = ((40960 - 27744 - 12800) * 104448) >> 24
     assert msg.entries[1] == (0b010101 ^ 1, 511 - l_hd + single)

@@ -8,6 +8,7 @@ from irbmodel.lists import Msg
 
 VMAX = {64: 511, 256: 1023}
 NM_OF = {64: 16, 256: 24}
+FLOOR_OFFSET = {64: 8, 256: 16}
 
 
 def max_sum(vectors, q):
@@ -23,6 +24,20 @@ def max_sum(vectors, q):
             np.maximum.at(combined, table[x], result[x] + vector)
         result = combined - VMAX[q]
     return result
+
+
+def reached(lists, q):
+    """Symbols that a sum of one listed symbol per list can give."""
+    symbols = {0}
+    for msg in lists:
+        symbols = {x ^ y for x in symbols for y in msg.symbols()}
+    return symbols
+
+
+def offset_floor(exact, listed, q):
+    """Exact values for the listed symbols, the rest lifted to the smallest listed value less the offset."""
+    floor = min(exact[x] for x in listed) - FLOOR_OFFSET[q]
+    return [int(v) if x in listed else max(floor, int(v)) for x, v in enumerate(exact)]
 
 
 def scaled(vector, q, scale):
@@ -47,8 +62,9 @@ def test_dc3_short_lists_exact(q):
         scale = [29, 32, 16, 0][trial % 4]
         outs = cnu(lists, q, scale)
         for k in range(3):
-            others = [lists[i].vector(q) for i in range(3) if i != k]
-            expected = scaled(max_sum(others, q), q, scale)
+            others = [lists[i] for i in range(3) if i != k]
+            exact = max_sum([msg.vector(q) for msg in others], q)
+            expected = scaled(offset_floor(exact, reached(others, q), q), q, scale)
             assert outs[k].vector(q) == expected
 
 
@@ -60,8 +76,9 @@ def test_one_entry_lists_exact(dc):
         lists = [short_list(rng, q, 1) for _ in range(dc)]
         outs = cnu(lists, q, 29)
         for k in range(dc):
-            others = [lists[i].vector(q) for i in range(dc) if i != k]
-            assert outs[k].vector(q) == scaled(max_sum(others, q), q, 29)
+            others = [lists[i] for i in range(dc) if i != k]
+            exact = max_sum([msg.vector(q) for msg in others], q)
+            assert outs[k].vector(q) == scaled(offset_floor(exact, reached(others, q), q), q, 29)
             assert len(outs[k]) == 1
 
 
@@ -84,9 +101,9 @@ def test_dc3_wiring():
 def test_scaling_hand_worked():
     lists = [Msg([(0, 511), (1, 411)], 11)] + [Msg([(0, 511)], 11)] * 2
     outs = cnu(lists, 64, 29)
-    # (511 - 411) * 29 >> 5 = 90, and the floor (500 * 29) >> 5 = 453
+    # (511 - 411) * 29 >> 5 = 90, and the floor 411 - 8 = 403 gives (108 * 29) >> 5 = 97
     assert outs[1].entries == [(0, 511), (1, 421)]
-    assert outs[1].floor == 511 - 453
+    assert outs[1].floor == 511 - 97
 
 
 def line_merge(a, b, a_vis, b_vis, start, q):
@@ -119,7 +136,7 @@ def line_merge(a, b, a_vis, b_vis, start, q):
             out.append((sym, max(-negative_sum, base) - VMAX[q]))
             steps.append(step)
     bound = base - VMAX[q]
-    floor = min(val for _, val in out) if len(out) == nm else bound
+    floor = max(min(val for _, val in out) - FLOOR_OFFSET[q], bound)
     return Msg(out, floor, bound), steps
 
 

@@ -7,6 +7,7 @@ from irbmodel.lists import Msg
 
 NM = {64: 16, 256: 24}
 VMAX = {64: 511, 256: 1023}
+FLOOR_OFFSET = {64: 8, 256: 16}
 
 
 def l_merge(a, b, q):
@@ -35,7 +36,7 @@ def l_merge(a, b, q):
         seen.add(sym)
         out.append((sym, max(-negative_sum, base) - VMAX[q]))
     bound = base - VMAX[q]
-    floor = min(val for _, val in out) if len(out) == NM[q] else bound
+    floor = max(min(val for _, val in out) - FLOOR_OFFSET[q], bound)
     return out, floor, bound
 
 
@@ -78,8 +79,19 @@ def test_one_entry_lists():
     b = Msg([(5, 511)], 420)
     out, steps = ecn(a, b, 64, start=16)
     assert out.entries == [(12 ^ 5, 511)]
-    assert out.floor == 420
+    # The bound is 420, and the floor sits 8 below the one value
+    assert out.bound == 420
+    assert out.floor == 503
     assert steps == [16]
+
+
+def test_one_entry_lists_gf256():
+    a = Msg([(200, 1023)], 0)
+    b = Msg([(17, 1023)], 0)
+    out, _ = ecn(a, b, 256)
+    assert out.entries == [(200 ^ 17, 1023)]
+    assert out.bound == 0
+    assert out.floor == 1007
 
 
 def test_duplicates_in_one_round():
@@ -89,7 +101,7 @@ def test_duplicates_in_one_round():
     out, steps = ecn(a, b, 64)
     assert out.entries == [(0, 511), (1, 511)]
     assert steps == [0, 1]
-    assert out.floor == 0
+    assert out.floor == 503
 
 
 def test_all_equal_lists():
@@ -107,9 +119,9 @@ def test_output_cap():
     out, steps = ecn(a, b, 64)
     assert len(out) == 16
     assert len(steps) == 16
-    # A full list takes its floor from its smallest value, not from the bound
+    # The floor follows the smallest value, not the bound
     assert out.bound == 0
-    assert out.floor == min(val for _, val in out.entries)
+    assert out.floor == min(val for _, val in out.entries) - 8
     assert out.floor > out.bound
 
 
@@ -119,7 +131,13 @@ def test_bound_chains_through_levels():
     b = Msg([(2, 511)], 200)
     out, _ = ecn(a, b, 64)
     assert out.bound == max(511 + 200, 40 + 511) - 511
-    assert out.floor == out.bound
+    assert out.floor == 503
+
+    # A bound above the offset floor wins
+    b = Msg([(2, 511)], 506)
+    out, _ = ecn(a, b, 64)
+    assert out.bound == 506
+    assert out.floor == 506
 
 
 def test_streaming_hand_worked():
