@@ -146,7 +146,7 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       for (int i = 0; i < BITS; i++) begin
-        s2_rank_r[i] <= rank_nxt[i];
+        s2_rank_r[i]  <= rank_nxt[i];
         s2_spare_r[i] <= !bit_used(s1_symbol_r.field, i);
       end
     end
@@ -191,20 +191,20 @@ module irb_chan
   logic square_first_r;
   dhd_t dhd_r;
 
-  assign square_run = s1_valid_r || square_run_r;
-  assign square_bit = s1_valid_r ? '0 : square_bit_r;
+  assign square_run  = s1_valid_r || square_run_r;
+  assign square_bit  = s1_valid_r ? '0 : square_bit_r;
   assign square_more = square_run && square_bit != BIT_INDEX_W'(BITS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      square_run_r <= 1'b0;
-      square_bit_r <= '0;
-      square_keep_r <= 1'b0;
+      square_run_r   <= 1'b0;
+      square_bit_r   <= '0;
+      square_keep_r  <= 1'b0;
       square_first_r <= 1'b0;
     end else begin
-      square_run_r <= square_more;
-      square_bit_r <= square_more ? square_bit + 1'b1 : '0;
-      square_keep_r <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
+      square_run_r   <= square_more;
+      square_bit_r   <= square_more ? square_bit + 1'b1 : '0;
+      square_keep_r  <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
       square_first_r <= s1_valid_r;
     end
   end
@@ -467,27 +467,27 @@ module irb_chan
     if (!i_rst_n) begin
       flip_valid_r <= 1'b0;
       flip_first_r <= 1'b0;
-      e0_valid_r <= 1'b0;
-      e0_first_r <= 1'b0;
-      e1_valid_r <= 1'b0;
-      e1_first_r <= 1'b0;
-      e2_valid_r <= 1'b0;
-      e2_first_r <= 1'b0;
-      e3_valid_r <= 1'b0;
-      e3_first_r <= 1'b0;
-      e4_valid_r <= 1'b0;
+      e0_valid_r   <= 1'b0;
+      e0_first_r   <= 1'b0;
+      e1_valid_r   <= 1'b0;
+      e1_first_r   <= 1'b0;
+      e2_valid_r   <= 1'b0;
+      e2_first_r   <= 1'b0;
+      e3_valid_r   <= 1'b0;
+      e3_first_r   <= 1'b0;
+      e4_valid_r   <= 1'b0;
     end else begin
       flip_valid_r <= stream_valid[BITS];
       flip_first_r <= stream_valid[BITS] && stream_first[BITS];
-      e0_valid_r <= flip_valid_r;
-      e0_first_r <= flip_first_r;
-      e1_valid_r <= e0_valid_r;
-      e1_first_r <= e0_first_r;
-      e2_valid_r <= e1_valid_r;
-      e2_first_r <= e1_first_r;
-      e3_valid_r <= e2_valid_r;
-      e3_first_r <= e2_first_r;
-      e4_valid_r <= e3_valid_r;
+      e0_valid_r   <= flip_valid_r;
+      e0_first_r   <= flip_first_r;
+      e1_valid_r   <= e0_valid_r;
+      e1_first_r   <= e0_first_r;
+      e2_valid_r   <= e1_valid_r;
+      e2_first_r   <= e1_first_r;
+      e3_valid_r   <= e2_valid_r;
+      e3_first_r   <= e2_first_r;
+      e4_valid_r   <= e3_valid_r;
     end
   end
 
@@ -540,27 +540,15 @@ module irb_chan
   assign o_hd    = hd_r;
 
 `ifndef SYNTHESIS
-  // Symbols must be a T_row of the previous symbol's field apart.
-  logic [$clog2(NM_GF256 + 2):0] since_valid_r;
-  field_e last_field_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_valid_r <= '1;
-      last_field_r  <= FIELD_GF64;
-    end else if (i_valid) begin
-      since_valid_r <= '0;
-      last_field_r  <= i_field;
-    end else if (since_valid_r != '1) begin
-      since_valid_r <= since_valid_r + 1'b1;
-    end
-  end
-
-  a_valid_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> since_valid_r == '1 || 32'(since_valid_r) >= t_row_of(
-      last_field_r
-  ) - 1);
+  // Symbols at least T_row apart
+  irb_trow_check #(
+      .UNIT("irb_chan")
+  ) u_trow_check (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_field(i_field)
+  );
 
   a_latency_gf64 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -448,21 +448,15 @@ module irb_cnu
   end
 
 `ifndef SYNTHESIS
-  // Row spacing
-  int unsigned gap_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_r <= 1000;
-    end else if (i_valid) begin
-      gap_r <= 1;
-    end else if (gap_r < 1000) begin
-      gap_r <= gap_r + 1;
-    end
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> gap_r >= t_row_of(i_field))
-  else $error("irb_cnu: rows closer than T_row");
+  // Rows at least T_row apart
+  irb_trow_check #(
+      .UNIT("irb_cnu")
+  ) u_trow_check (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_field(i_field)
+  );
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> i_dc >= dc_t'(DC_MIN) && i_dc <= i_dc_max && i_dc_max <= dc_t'(DC_MAX))

@@ -424,22 +424,14 @@ module irb_vnu_front
   localparam int unsigned LAT_GF256 = vnu_front_lat_of(FIELD_GF256);
 
   // Edges at least T_row apart
-  localparam int unsigned GAP_W = $clog2(NM_MAX + 2);
-
-  logic [GAP_W-1:0] gap_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_r <= '0;
-    end else if (i_valid) begin
-      gap_r <= GAP_W'(t_row_of(i_field) - 1);
-    end else if (gap_r != '0) begin
-      gap_r <= gap_r - 1'b1;
-    end
-  end
-
-  a_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> gap_r == '0);
+  irb_trow_check #(
+      .UNIT("irb_vnu_front")
+  ) u_trow_check (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_field(i_field)
+  );
 
   a_phases :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
