@@ -26,6 +26,9 @@ module irb_sched
     input  pipe_t                 i_start_offset,
     input  logic      [CTX_N-1:0] i_go,
 
+    // Release of a started job before its go, without a done record
+    input logic [CTX_N-1:0] i_abort,
+
     // Code table rows
     output logic                  o_tab_req,
     output slot_t                 o_tab_slot,
@@ -243,32 +246,32 @@ module irb_sched
   assign choose_ctx = (ready[URGENT] && !stop[URGENT]) ? ctx_t'(URGENT) : ctx_t'(0);
 
   // Table port
-  logic      [ TAB_LAT-1:0]             pf_read_r;
-  req_meta_t [ TAB_LAT-1:0]             pf_meta_r;
-  logic                                 pf_room;
-  logic                                 pf_req;
-  row_idx_t                             pf_pos_r;
-  iter_t                                pf_iter_r;
-  logic                                 pf_done_r;
-  logic      [   CTX_N-1:0]             plan_req;
-  row_idx_t  [   CTX_N-1:0]             plan_req_pos;
-  logic      [   CTX_N-1:0]             plan_gnt;
-  logic      [   CTX_N-1:0]             launch_have_r;
-  logic                                 pf_arrive;
-  logic      [BODY_CNT_W:0]             pf_pending;
-  logic                                 plan_first;
+  logic      [ TAB_LAT-1:0] pf_read_r;
+  req_meta_t [ TAB_LAT-1:0] pf_meta_r;
+  logic                     pf_room;
+  logic                     pf_req;
+  row_idx_t                 pf_pos_r;
+  iter_t                    pf_iter_r;
+  logic                     pf_done_r;
+  logic      [   CTX_N-1:0] plan_req;
+  row_idx_t  [   CTX_N-1:0] plan_req_pos;
+  logic      [   CTX_N-1:0] plan_gnt;
+  logic      [   CTX_N-1:0] launch_have_r;
+  logic                     pf_arrive;
+  logic      [BODY_CNT_W:0] pf_pending;
+  logic                     plan_first;
 
   // Body queue and head
-  entry_t                               body_q            [BODY_DEPTH];
-  body_ptr_t                            body_rd_r;
-  body_ptr_t                            body_wr_r;
-  body_cnt_t                            body_cnt_r;
-  logic                                 head_valid_r;
-  entry_t                               head_r;
-  col_mask_t                            head_mask_r;
-  pipe_t                                head_pipe;
-  logic                                 head_load;
-  entry_t                               arrive_entry;
+  entry_t                   body_q        [BODY_DEPTH];
+  body_ptr_t                body_rd_r;
+  body_ptr_t                body_wr_r;
+  body_cnt_t                body_cnt_r;
+  logic                     head_valid_r;
+  entry_t                   head_r;
+  col_mask_t                head_mask_r;
+  pipe_t                    head_pipe;
+  logic                     head_load;
+  entry_t                   arrive_entry;
 
   always_comb begin
     pf_pending = (BODY_CNT_W + 1)'(body_cnt_r) + (BODY_CNT_W + 1)'(head_valid_r);
@@ -384,14 +387,14 @@ module irb_sched
   assign head_pipe = pipe_of(pipe_t'(head_r.pos), act_offset);
 
   // Planners, one per context
-  logic  [CTX_N-1:0]           plan_valid;
-  iter_t [CTX_N-1:0]           plan_iter;
-  vt_t   [CTX_N-1:0]           plan_start;
-  vt_t   [CTX_N-1:0]           plan_last_wb;
-  iter_t [CTX_N-1:0]           plan_allow;
-  logic  [CTX_N-1:0]           planner_start;
-  logic  [CTX_N-1:0]           planner_clear;
-  logic  [CTX_N-1:0]           running;
+  logic  [CTX_N-1:0] plan_valid;
+  iter_t [CTX_N-1:0] plan_iter;
+  vt_t   [CTX_N-1:0] plan_start;
+  vt_t   [CTX_N-1:0] plan_last_wb;
+  iter_t [CTX_N-1:0] plan_allow;
+  logic  [CTX_N-1:0] planner_start;
+  logic  [CTX_N-1:0] planner_clear;
+  logic  [CTX_N-1:0] running;
 
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
@@ -401,7 +404,7 @@ module irb_sched
       else if (next_pos_r[c] == '0) plan_allow[c] = next_iter_r[c];
       else plan_allow[c] = next_iter_r[c] + 1'b1;
       planner_start[c] = (start_fire && i_start_ctx == ctx_t'(c)) || replan[c];
-      planner_clear[c] = stop[c];
+      planner_clear[c] = stop[c] || i_abort[c];
     end
   end
 
@@ -533,11 +536,11 @@ module irb_sched
 
   // Deadline: a fits flag says that the current cycle is no later than its limit. The timestamp is
   // taken two cycles ahead so that neither subtraction sits in the issue path.
-  ts_t                    now_ahead_r;
-  ts_t                    limit_r;
-  logic                   fits_r;
-  ts_t  [CTX_N-1:0]       launch_limit_r;
-  logic [CTX_N-1:0]       launch_fits_r;
+  ts_t              now_ahead_r;
+  ts_t              limit_r;
+  logic             fits_r;
+  ts_t  [CTX_N-1:0] launch_limit_r;
+  logic [CTX_N-1:0] launch_fits_r;
 
   always_ff @(posedge i_clk) begin
     now_ahead_r <= i_now + ts_t'(2);
@@ -545,16 +548,16 @@ module irb_sched
     fits_r <= act_job.deadline == '0 || $signed(limit_r - now_ahead_r) >= 0;
     for (int c = 0; c < CTX_N; c++) begin
       launch_limit_r[c] <= job_r[c].deadline - launch_span_r[c] - ts_t'(job_r[c].start_lat) - 1'b1;
-      launch_fits_r[c] <= job_r[c].deadline == '0 || $signed(launch_limit_r[c] - now_ahead_r) >= 0;
+      launch_fits_r[c]  <= job_r[c].deadline == '0 || $signed(launch_limit_r[c] - now_ahead_r) >= 0;
     end
   end
 
   // Generators: cycles until an announcement to each pipeline would start its generators at once
-  gen_t  [PIPES-1:0] gen_wait_r;
-  pipe_t             last_prep_pipe_r;
+  gen_t  [  PIPES-1:0] gen_wait_r;
+  pipe_t               last_prep_pipe_r;
   logic  [QUIET_W-1:0] prep_quiet_r;
-  logic              gens_idle;
-  logic              gens_free;
+  logic                gens_idle;
+  logic                gens_free;
 
   always_comb begin
     gens_idle = 1'b1;
@@ -623,8 +626,9 @@ module irb_sched
   always_comb begin
     gens_free = 1'b1;
     for (int k = 0; k < PIPES; k++) begin
-      if ((ROW_W + 1)'(k) < launch_rows &&
-          gen_wait_r[pipe_of(pipe_t'(next_pos_r[act_r]) + pipe_t'(k), launch_offset)] > gen_t'(k + 1))
+      if ((ROW_W + 1)'(k) < launch_rows && gen_wait_r[pipe_of(
+              pipe_t'(next_pos_r[act_r])+pipe_t'(k), launch_offset
+          )] > gen_t'(k + 1))
         gens_free = 1'b0;
     end
   end
@@ -746,7 +750,7 @@ module irb_sched
       logic launched_now;
       launched_now = act_r == ctx_t'(c) && (state_r == ISS_LAUNCH || state_r == ISS_RUN);
       // A job with no iterations stops before planning, with nothing to launch
-      stop_max[c] = present_r[c] && !stopped_r[c] && job_r[c].max_iter == '0;
+      stop_max[c]  = present_r[c] && !stopped_r[c] && job_r[c].max_iter == '0;
       if (issue && act_r == ctx_t'(c) && head_r.iter == job_r[c].max_iter &&
           ROW_W'(head_r.pos) == ROW_W'(job_r[c].m - 1'b1))
         stop_max[c] = 1'b1;
@@ -784,8 +788,8 @@ module irb_sched
           if (leave) state_r <= ISS_IDLE;
           else if (launch_cnt_r == act_job.start_lat - 1'b1) state_r <= ISS_RUN;
         end
-        ISS_RUN:  if (leave) state_r <= ISS_IDLE;
-        default:  state_r <= ISS_IDLE;
+        ISS_RUN: if (leave) state_r <= ISS_IDLE;
+        default: state_r <= ISS_IDLE;
       endcase
     end
   end
@@ -885,7 +889,7 @@ module irb_sched
     end
     done_take = '0;
     for (int c = CTX_N - 1; c >= 0; c--) begin
-      if (done_pend_r[c] && !i_done_hold[c] && done_take == '0) done_take[c] = 1'b1;
+      if (done_pend_r[c] && !i_done_hold[c] && !i_abort[c] && done_take == '0) done_take[c] = 1'b1;
     end
   end
 
@@ -928,7 +932,7 @@ module irb_sched
           if (stopped_r[c] && flight_nxt[c] == '0 && !done_pend_r[c] && present_r[c]) begin
             done_pend_r[c] <= 1'b1;
           end
-          if (done_take[c]) begin
+          if (done_take[c] || i_abort[c]) begin
             done_pend_r[c] <= 1'b0;
             present_r[c]   <= 1'b0;
             stopped_r[c]   <= 1'b0;
@@ -989,8 +993,7 @@ module irb_sched
   // Issue rule
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> (head_mask_r & busy_r[act_r] & ~clear_mask[act_r]) == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> pipe_wait_r[head_pipe] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> pipe_wait_r[head_pipe] == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> 32'(head_pipe) == (32'(head_r.pos) + 32'(offset_r[act_r])) % PIPES);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1072,8 +1075,7 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && head_r.pos == '0 && !first_issue |->
       plan_iter_r[act_r] == head_r.iter && issued_start == plan_start_r[act_r]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      first_issue |-> launch_have_r[act_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_issue |-> launch_have_r[act_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && ROW_W'(head_r.pos) == ROW_W'(act_job.m - 1'b1) |->
       vt_t'(issued_start + vt_t'(act_job.l_row)) == plan_wb_q[act_r][head_r.iter]);
@@ -1092,6 +1094,12 @@ module irb_sched
 
   // Handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(done_take));
+  for (genvar c = 0; c < CTX_N; c++) begin : g_abort_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_abort[c] |-> present_r[c] && !i_go[c] && !(start_fire && i_start_ctx == ctx_t'(c)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_abort[c] |-> flight_r[c] == '0 && !(state_r != ISS_IDLE && act_r == ctx_t'(c)));
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conv_valid |-> present_r[i_conv_ctx]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> !(i_conv_valid && i_conv_ctx == act_r));

@@ -46,6 +46,7 @@ class Bench:
         self.wb_due = {}
         self.start_req = None
         self.go = [0, 0]
+        self.abort = 0
         self.conv = None
         self.ready = 0
         self.rst_n = 1
@@ -134,6 +135,7 @@ class Bench:
         else:
             dut.i_start_valid.value = 0
         dut.i_go.value = self.go[0] | (self.go[1] << 1)
+        dut.i_abort.value = self.abort
         dut.i_conv_valid.value = int(self.conv is not None and self.conv[0] == c)
         dut.i_conv_ctx.value = self.conv[1] if self.conv is not None else 0
 
@@ -329,6 +331,7 @@ async def reset(dut, bench):
 
     dut.i_start_valid.value = 0
     dut.i_go.value = 0
+    dut.i_abort.value = 0
     dut.i_conv_valid.value = 0
     dut.i_wb_valid.value = 0
     dut.i_rst_n.value = 0
@@ -425,6 +428,32 @@ async def reset_mid_job(dut):
     await bench.reset(4)
     issues, plans, done, _ = await bench.job(table, 0, 0, 2, wait_ready=False)
     check_issues(table, lay, 0, 2, 0, issues, plans, done, "job after a reset")
+
+
+@cocotb.test()
+async def abort_before_go(dut):
+    # A started job released before its go, from the cycle after its start to well after its first plan,
+    # leaves no done record, and the context takes and runs the next job normally
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][-1])
+    bench = Bench(dut, lay, random.Random(9))
+    await reset(dut, bench)
+    for ctx, wait in ((0, 0), (0, 3), (1, 12), (0, 200)):
+        label = f"context {ctx} aborted {wait} cycles after its start"
+        await bench.job(table, ctx, 1, 3, go_delay=10**9, stop_after=wait)
+        assert not bench.issues, f"{label}: a row issued without a go"
+        if wait:
+            assert not (bench.ready >> ctx) & 1, f"{label}: context ready while its job is held"
+        bench.abort = 1 << ctx
+        await bench.step()
+        bench.abort = 0
+        await bench.step()
+        assert (bench.ready >> ctx) & 1, f"{label}: context not ready in the cycle after the abort"
+        assert not (bench.dut.o_busy.value.to_unsigned() >> ctx) & 1, f"{label}: context still busy"
+        assert not bench.dones, f"{label}: done record {bench.dones[0]} for an aborted job"
+        issues, plans, done, _ = await bench.job(table, ctx, 0, 2, wait_ready=False)
+        assert all(issue["ctx"] == ctx for issue in issues), f"{label}: a row of another context"
+        check_issues(table, lay, 0, 2, ctx, issues, plans, done, f"job after {label}")
 
 
 @cocotb.test()
