@@ -32,6 +32,10 @@ module irb_core
     input logic i_go_valid,
     input ctx_t i_go_ctx,
 
+    // The started job failed before its go
+    input logic i_abort_valid,
+    input ctx_t i_abort_ctx,
+
     // Sample load
     input  logic         i_smp_valid,
     output logic         o_smp_ready,
@@ -169,6 +173,15 @@ module irb_core
     end
   end
 
+  // A job that failed in its sample stage leaves the scheduler without a record. Its loaded halves are
+  // never swapped in, so the next job's loads simply overwrite them.
+  logic [CTX_N-1:0] abort;
+
+  always_comb begin
+    abort = '0;
+    if (i_abort_valid && alive_r) abort[i_abort_ctx] = 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (start_fire) begin
       job_slot_r[i_start_ctx] <= i_start_slot;
@@ -192,12 +205,12 @@ module irb_core
 
   // Pipeline constants of the launched job. Field and largest row weight set the pipelines' stage
   // timing, so they are reset and change only at a launch.
-  logic                           launch_valid;
-  ctx_t                           launch_ctx;
-  field_e                         pipe_field_r;
-  dc_t                            pipe_dc_max_r;
-  offset_t   [CTX_N-1:0]          ctx_offset;
-  scale_t    [CTX_N-1:0]          ctx_scale;
+  logic                                 launch_valid;
+  ctx_t                                 launch_ctx;
+  field_e                               pipe_field_r;
+  dc_t                                  pipe_dc_max_r;
+  offset_t   [CTX_N-1:0]                ctx_offset;
+  scale_t    [CTX_N-1:0]                ctx_scale;
   chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_par_r;
 
   always_ff @(posedge i_clk) begin
@@ -272,6 +285,7 @@ module irb_core
       .i_start_deadline   (i_start_deadline),
       .i_start_offset     ('0),
       .i_go               (go_r),
+      .i_abort            (abort),
       .o_tab_req          (o_tab_req),
       .o_tab_slot         (o_tab_slot),
       .o_tab_pos          (o_tab_pos),
@@ -522,13 +536,13 @@ module irb_core
   // Record timestamps: the first issue and the last kept write-back of each context's job, or its
   // stop when it issued nothing
 
-  logic             first_issue;
-  logic [CTX_N-1:0] wb_keep_ctx;
-  ts_t  [CTX_N-1:0] first_issue_ts_r;
-  ts_t  [CTX_N-1:0] last_keep_ts_r;
+  logic                  first_issue;
+  logic [CTX_N-1:0]      wb_keep_ctx;
+  ts_t  [CTX_N-1:0]      first_issue_ts_r;
+  ts_t  [CTX_N-1:0]      last_keep_ts_r;
   ts_t  [CTX_N-1:0][1:0] start_ts_r;
   ts_t  [CTX_N-1:0][1:0] stop_ts_r;
-  ts_t  [CTX_N-1:0] cut_ts_r;
+  ts_t  [CTX_N-1:0]      cut_ts_r;
 
   assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0;
 
@@ -596,6 +610,11 @@ module irb_core
   // No hard decision is taken in the cycle of its context's go
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_fire |-> !(init_write && i_init_ctx == i_go_ctx));
+
+  // Abort only a started job without its go, and never with a start or go of its context
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort_valid |-> busy[i_abort_ctx] && !go_r[i_abort_ctx] &&
+      !(go_fire && i_go_ctx == i_abort_ctx) && !(start_fire && i_start_ctx == i_abort_ctx));
 
   // Go follows its own start, once
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,6 +30,9 @@ module irb_harq
     input  logic             i_job_harq_combine,
     input  logic      [31:0] i_job_harq_base,
 
+    // Deadline of a stream job passed
+    input logic [CTX_N-1:0] i_expire,
+
     // Samples complete
     output logic o_go_valid,
     output ctx_t o_go_ctx,
@@ -153,6 +156,7 @@ module irb_harq
         .i_job_harq_en     (i_job_harq_en),
         .i_job_harq_combine(i_job_harq_combine),
         .i_job_harq_base   (i_job_harq_base),
+        .i_expire          (i_expire[c]),
         .o_go_valid        (go_valid[c]),
         .i_go_ready        (go_ready[c]),
         .o_done_valid      (done_valid[c]),

@@ -12,6 +12,8 @@ module irb_harq_job
   import irb_host_pkg::ERR_FIELD;
   import irb_host_pkg::ERR_LENGTH;
   import irb_host_pkg::ERR_STREAM_LENGTH;
+  import irb_host_pkg::ERR_MISSING_PACKET;
+  import irb_host_pkg::DETAIL_MISSING_DEADLINE;
   import irb_dma_pkg::*;
   import irb_rm_pkg::*;
 #(
@@ -37,6 +39,7 @@ module irb_harq_job
     input  logic             i_job_harq_en,
     input  logic             i_job_harq_combine,
     input  logic      [31:0] i_job_harq_base,
+    input  logic             i_expire,
 
     // Samples complete
     output logic o_go_valid,
@@ -364,7 +367,7 @@ module irb_harq_job
 
   assign init_op = state_r == HQ_INIT && init_idx_r != n_r && !map_empty && rec_avail && op_credit;
   assign add_op = state_r == HQ_SAMPLES && sent_r != e_r && smp_in_valid && seq_ready && op_credit &&
-      !(stream_r && strm_done && error_r != ERR_NONE);
+      !(stream_r && error_r != ERR_NONE);
   assign read_op = state_r == HQ_WB && wb_idx_r != n_r && wb_credit;
 
   always_ff @(posedge i_clk) begin
@@ -521,7 +524,7 @@ module irb_harq_job
   logic samples_in;
 
   assign pipe_empty = !op_valid_r && !acc_valid && out_empty;
-  assign samples_in = stream_r ? (strm_done && (sent_r == e_r || error_r != ERR_NONE)) :
+  assign samples_in = stream_r ? ((strm_done && sent_r == e_r) || error_r != ERR_NONE) :
       (sent_r == e_r && rd_last_seen_r && !rd_req_pending_r);
 
   always_comb begin
@@ -562,6 +565,13 @@ module irb_harq_job
     else state_r <= state_nxt;
   end
 
+  // A stream job's deadline counts until its last beat is in. The job still runs through its HARQ read and
+  // column pass, so no read response is left behind, and leaves its sample pass at once.
+  logic strm_expire;
+
+  assign strm_expire = URGENT && stream_r && i_expire && !strm_done &&
+      (state_r == HQ_WAIT_CORE || state_r == HQ_INIT || state_r == HQ_SAMPLES);
+
   // Error code: the first one found
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -583,6 +593,9 @@ module irb_harq_job
       end else if (strm_missing_last) begin
         error_r  <= ERR_STREAM_LENGTH;
         detail_r <= 8'd2;
+      end else if (strm_expire) begin
+        error_r  <= ERR_MISSING_PACKET;
+        detail_r <= DETAIL_MISSING_DEADLINE;
       end else if (state_r == HQ_WB_DONE && i_wr_done && i_wr_done_err) begin
         error_r  <= ERR_WRITE;
         detail_r <= DETAIL_WRITE_HARQ;

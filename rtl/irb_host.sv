@@ -120,29 +120,30 @@ module irb_host
     input  ts_t              i_enc_done_end_ts,
 
     // Decode jobs, sample side
-    output logic             o_harq_valid,
-    input  logic             i_harq_ready,
-    output ctx_t             o_harq_ctx,
-    output slot_t            o_harq_slot,
-    output code_par_t        o_harq_par,
-    output logic      [15:0] o_harq_s,
-    output logic      [15:0] o_harq_pn,
-    output logic      [ 1:0] o_harq_rv,
-    output logic      [15:0] o_harq_e,
-    output iter_t            o_harq_max_iter,
-    output logic             o_harq_src_stream,
-    output logic      [31:0] o_harq_src_addr,
-    output logic      [31:0] o_harq_src_len,
-    output logic             o_harq_harq_en,
-    output logic             o_harq_harq_combine,
-    output logic      [31:0] o_harq_harq_base,
-    input  logic             i_harq_go_valid,
-    input  ctx_t             i_harq_go_ctx,
-    input  logic             i_harq_done_valid,
-    output logic             o_harq_done_ready,
-    input  ctx_t             i_harq_done_ctx,
-    input  logic      [ 7:0] i_harq_done_error,
-    input  logic      [ 7:0] i_harq_done_detail,
+    output logic                  o_harq_valid,
+    input  logic                  i_harq_ready,
+    output ctx_t                  o_harq_ctx,
+    output slot_t                 o_harq_slot,
+    output code_par_t             o_harq_par,
+    output logic      [     15:0] o_harq_s,
+    output logic      [     15:0] o_harq_pn,
+    output logic      [      1:0] o_harq_rv,
+    output logic      [     15:0] o_harq_e,
+    output iter_t                 o_harq_max_iter,
+    output logic                  o_harq_src_stream,
+    output logic      [     31:0] o_harq_src_addr,
+    output logic      [     31:0] o_harq_src_len,
+    output logic                  o_harq_harq_en,
+    output logic                  o_harq_harq_combine,
+    output logic      [     31:0] o_harq_harq_base,
+    input  logic                  i_harq_go_valid,
+    input  ctx_t                  i_harq_go_ctx,
+    input  logic                  i_harq_done_valid,
+    output logic                  o_harq_done_ready,
+    input  ctx_t                  i_harq_done_ctx,
+    input  logic      [      7:0] i_harq_done_error,
+    input  logic      [      7:0] i_harq_done_detail,
+    output logic      [CTX_N-1:0] o_harq_expire,
 
     // Decoder core
     output logic                      o_core_start_valid,
@@ -156,6 +157,8 @@ module irb_host
     output chan_par_t [CHAN_PARS-1:0] o_core_start_chan_par,
     output logic                      o_core_go_valid,
     output ctx_t                      o_core_go_ctx,
+    output logic                      o_core_abort_valid,
+    output ctx_t                      o_core_abort_ctx,
     input  logic                      i_core_stat_valid,
     output logic                      o_core_stat_ready,
     input  ctx_t                      i_core_stat_ctx,
@@ -823,6 +826,63 @@ module irb_host
   assign o_core_go_valid = |core_go;
   assign o_core_go_ctx = core_go[1] ? CTX_URGENT : CTX_BULK;
 
+  // Abort of a job that ended in irb_harq without a go after the core took its start. A start that is still
+  // offered then is withdrawn by the ring instead.
+  logic [1:0] core_started_r;
+  logic [1:0] harq_go_seen_r;
+  logic [1:0] core_abort_r;
+  logic [1:0] start_take;
+  logic [1:0] sample_fail;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      start_take[r]  = start_valid[r] && start_ready[r];
+      sample_fail[r] = harq_done[r] && !harq_go_seen_r[r] && !harq_go[r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_started_r <= '0;
+      harq_go_seen_r <= '0;
+      core_abort_r   <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        core_abort_r[r] <= sample_fail[r] && (core_started_r[r] || start_take[r]);
+        if (start_take[r]) begin
+          core_started_r[r] <= !sample_fail[r];
+        end else if (core_go[r] || sample_fail[r]) begin
+          core_started_r[r] <= 1'b0;
+        end
+        if (harq_go[r]) begin
+          harq_go_seen_r[r] <= 1'b1;
+        end else if (harq_done[r]) begin
+          harq_go_seen_r[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_core_abort_valid = |core_abort_r;
+  assign o_core_abort_ctx   = core_abort_r[1] ? CTX_URGENT : CTX_BULK;
+
+  // A stream job whose deadline passes before its last beat is in ends in irb_harq. The ring's core start holds
+  // the descriptor of the job in irb_harq from its dispatch on.
+  logic [1:0] harq_expire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      harq_expire_r <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        harq_expire_r[r] <= harq_src_stream[r] && (start_deadline[r] != '0) &&
+            ts_later(o_now, start_deadline[r]);
+      end
+    end
+  end
+
+  assign o_harq_expire = harq_expire_r;
+
   // Output writer
   logic out_sel;
   assign out_sel = out_valid[1];
@@ -865,7 +925,7 @@ module irb_host
       .o_owner_idx     (owner_idx),
       .i_owner_fwd     (owner_fwd),
       .i_owner_dead    (owner_dead),
-      .i_ctx_busy      (ctx_busy[1] || !i_core_start_ready[CTX_URGENT]),
+      .i_ctx_busy      (ctx_busy[1]),
       .o_drop          (drop),
       .o_busy          (stream_busy),
       .o_wait          (stream_wait)
@@ -941,6 +1001,12 @@ module irb_host
 
   a_one_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_go[0] && core_go[1]));
+
+  a_one_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_abort_r[0] && core_abort_r[1]));
+
+  a_abort_not_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (core_abort_r & core_go) == '0);
 
   a_urgent_start_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid[1] |-> !start_ready[0]);

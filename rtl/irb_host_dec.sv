@@ -1,9 +1,10 @@
 // Decode jobs of one ring from dispatch to the end of their output
 //
-// A dispatched decode job goes to irb_harq on the ring's context and takes the HARQ lock of its process. When
-// irb_harq reports the samples in, we start irb_core on the same context and queue the job for the output writer.
-// Two small FIFOs keep the window index of every job in the core and in the output writer, because both report
-// their results in start order.
+// A dispatched decode job goes to irb_harq on the ring's context and takes the HARQ lock of its process. We start
+// irb_core on the same context at dispatch, so the core plans the job while its samples load, and give the core
+// its go once irb_harq reports the samples in. A job that fails in its sample stage never gets a go, and irb_host
+// aborts it in the core instead. Two small FIFOs keep the window index of every job that had its go, because the
+// core and the output writer report their results in go order.
 module irb_host_dec
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -86,9 +87,8 @@ module irb_host_dec
   logic go_seen_r;
 
   logic go_pend_r;
-  job_idx_t go_idx_r;
   logic start_valid_r;
-  job_idx_t start_idx_r;
+  logic started_r;
   logic core_go_r;
   logic out_valid_r;
   job_idx_t [DEC_FIFO_DEPTH-1:0] core_fifo_r;
@@ -103,21 +103,31 @@ module irb_host_dec
   // Each job register keeps the whole descriptor, and its engine takes only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t harq_desc_r;
-  desc_t start_desc_r;
+  desc_t out_desc_r;
   /* verilator lint_on UNUSEDSIGNAL */
   code_par_t harq_par_r;
   logic [31:0] harq_base_r;
-  code_par_t start_par_r;
   chan_par_t [CHAN_PARS-1:0] start_chan_r;
   logic [COL_W:0] start_info_r;
+  dma_len_t disp_len_r;
   dma_len_t out_len_r;
 
-  logic start_load;
   logic start_take;
+  logic start_cancel;
+  logic sample_fail;
+  logic go_issue;
+  logic abort_issue;
 
-  assign start_load = go_pend_r && !start_valid_r && !out_valid_r &&
-      (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
   assign start_take = start_valid_r && i_core_start_ready;
+
+  // A job that ends in irb_harq without a go failed in its sample stage. If the core has not yet taken its
+  // start, we withdraw the start. Otherwise irb_host aborts the job in the core, from the same events.
+  assign sample_fail = i_harq_done_valid && !go_seen_r && !i_harq_go_valid;
+  assign start_cancel = sample_fail && start_valid_r && !i_core_start_ready;
+  assign abort_issue = sample_fail && (started_r || start_take);
+
+  assign go_issue = go_pend_r && (started_r || start_take) && !out_valid_r &&
+      (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,6 +138,7 @@ module irb_host_dec
       go_seen_r <= 1'b0;
       go_pend_r <= 1'b0;
       start_valid_r <= 1'b0;
+      started_r <= 1'b0;
       core_go_r <= 1'b0;
       out_valid_r <= 1'b0;
       core_wr_r <= '0;
@@ -160,26 +171,27 @@ module irb_host_dec
         go_seen_r <= 1'b1;
       end
 
-      // Go from irb_harq becomes the core start, and go follows the accept
-      if (i_harq_go_valid) begin
-        go_pend_r <= 1'b1;
-      end else if (start_load) begin
-        go_pend_r <= 1'b0;
-      end
-      if (start_load) begin
+      // Core start at dispatch, go after the samples, abort after a failed sample stage
+      if (i_disp) begin
         start_valid_r <= 1'b1;
-      end else if (start_take) begin
+      end else if (start_take || start_cancel) begin
         start_valid_r <= 1'b0;
       end
-      core_go_r <= start_take;
-      if (start_take) begin
+      started_r <= (started_r || start_take) && !go_issue && !abort_issue;
+      if (i_harq_go_valid) begin
+        go_pend_r <= 1'b1;
+      end else if (go_issue) begin
+        go_pend_r <= 1'b0;
+      end
+      core_go_r <= go_issue;
+      if (go_issue) begin
         out_valid_r <= 1'b1;
       end else if (i_out_ready) begin
         out_valid_r <= 1'b0;
       end
 
-      // Jobs in the core and in the output writer, in start order
-      if (start_take) begin
+      // Jobs in the core and in the output writer, in go order
+      if (go_issue) begin
         core_wr_r <= core_wr_r + 1'b1;
         out_wr_r  <= out_wr_r + 1'b1;
       end
@@ -189,18 +201,20 @@ module irb_host_dec
       if (i_out_done_valid) begin
         out_rd_r <= out_rd_r + 1'b1;
       end
-      core_cnt_r <= core_cnt_r + DEC_CNT_W'(start_take) - DEC_CNT_W'(i_core_stat_valid);
-      out_cnt_r  <= out_cnt_r + DEC_CNT_W'(start_take) - DEC_CNT_W'(i_out_done_valid);
+      core_cnt_r <= core_cnt_r + DEC_CNT_W'(go_issue) - DEC_CNT_W'(i_core_stat_valid);
+      out_cnt_r  <= out_cnt_r + DEC_CNT_W'(go_issue) - DEC_CNT_W'(i_out_done_valid);
     end
   end
 
-  // Payloads
-  logic [  COL_W:0] start_info;
-  logic [COL_W+3:0] out_bits;
-  logic [COL_W+3:0] out_bytes;
+  // Payloads, all taken at dispatch
+  logic      [  COL_W:0] start_info;
+  logic      [COL_W+3:0] out_bits;
+  logic      [COL_W+3:0] out_bytes;
+  code_par_t             disp_par;
 
-  assign start_info = i_slot_par[harq_desc_r.slot].k - harq_desc_r.s[COL_W:0];
-  assign out_bits = (i_slot_par[harq_desc_r.slot].field == FIELD_GF256) ?
+  assign disp_par = i_slot_par[i_disp_desc.slot];
+  assign start_info = disp_par.k - i_disp_desc.s[COL_W:0];
+  assign out_bits = (disp_par.field == FIELD_GF256) ?
       {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
   assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
 
@@ -208,30 +222,24 @@ module irb_host_dec
     if (i_disp) begin
       harq_idx_r <= i_disp_idx;
       harq_desc_r <= i_disp_desc;
-      harq_par_r <= i_slot_par[i_disp_desc.slot];
+      harq_par_r <= disp_par;
       harq_base_r <= i_harq_base[i_disp_desc.harq_proc];
       harq_lock_proc_r <= i_disp_desc.harq_proc;
-    end
-    if (i_harq_go_valid) begin
-      go_idx_r <= harq_idx_r;
-    end
-    if (start_load) begin
-      start_idx_r <= go_idx_r;
-      start_desc_r <= harq_desc_r;
-      start_par_r <= i_slot_par[harq_desc_r.slot];
-      start_chan_r <= i_slot_chan[harq_desc_r.slot];
+      start_chan_r <= i_slot_chan[i_disp_desc.slot];
       start_info_r <= start_info;
-      out_len_r <= DMA_LEN_W'(out_bytes);
+      disp_len_r <= DMA_LEN_W'(out_bytes);
     end
-    if (start_take) begin
-      core_fifo_r[core_wr_r] <= start_idx_r;
-      out_fifo_r[out_wr_r]   <= start_idx_r;
+    if (go_issue) begin
+      out_desc_r <= harq_desc_r;
+      out_len_r <= disp_len_r;
+      core_fifo_r[core_wr_r] <= harq_idx_r;
+      out_fifo_r[out_wr_r] <= harq_idx_r;
     end
   end
 
-  assign o_free = !harq_busy_r && !go_pend_r && !start_valid_r && !core_go_r;
+  assign o_free = !harq_busy_r && !go_pend_r && !start_valid_r && !started_r && !core_go_r;
   assign o_lock = lock_r;
-  assign o_ctx_busy = start_valid_r || core_go_r;
+  assign o_ctx_busy = start_valid_r;
 
   assign o_harq_done = i_harq_done_valid;
   assign o_harq_done_go = go_seen_r || i_harq_go_valid;
@@ -258,19 +266,19 @@ module irb_host_dec
   assign o_harq_harq_base = harq_base_r;
 
   assign o_core_start_valid = start_valid_r;
-  assign o_core_start_slot = start_desc_r.slot;
-  assign o_core_start_par = start_par_r;
-  assign o_core_start_max_iter = start_desc_r.max_iter;
-  assign o_core_start_deadline = start_desc_r.deadline;
+  assign o_core_start_slot = harq_desc_r.slot;
+  assign o_core_start_par = harq_par_r;
+  assign o_core_start_max_iter = harq_desc_r.max_iter;
+  assign o_core_start_deadline = harq_desc_r.deadline;
   assign o_core_start_info = start_info_r;
   assign o_core_start_chan_par = start_chan_r;
   assign o_core_go_valid = core_go_r;
 
   assign o_out_valid = out_valid_r;
-  assign o_out_dst_stream = start_desc_r.dst_stream;
-  assign o_out_dst_addr = start_desc_r.dst_addr;
+  assign o_out_dst_stream = out_desc_r.dst_stream;
+  assign o_out_dst_addr = out_desc_r.dst_addr;
   assign o_out_len = out_len_r;
-  assign o_out_tag = start_desc_r.tag;
+  assign o_out_tag = out_desc_r.tag;
 
 `ifndef SYNTHESIS
   a_harq_held :
@@ -279,11 +287,22 @@ module irb_host_dec
       o_harq_src_addr
   ));
 
+  // A start is withdrawn only for a job that has failed in its sample stage
   a_start_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_core_start_valid && !i_core_start_ready |=> o_core_start_valid && $stable(
+      o_core_start_valid && !i_core_start_ready && !start_cancel |=> o_core_start_valid && $stable(
       o_core_start_deadline
   ));
+
+  a_fail_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample_fail |-> start_valid_r || started_r);
+
+  a_go_or_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(go_issue && abort_issue));
+
+  a_go_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      core_go_r |-> !started_r && !start_valid_r);
 
   a_out_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -263,6 +263,9 @@ module irb_top
   chan_par_t    [CHAN_PARS-1:0]                core_start_chan_par;
   logic                                        core_go_valid;
   ctx_t                                        core_go_ctx;
+  logic                                        core_abort_valid;
+  ctx_t                                        core_abort_ctx;
+  logic         [    CTX_N-1:0]                harq_expire;
   logic                                        core_stat_valid;
   logic                                        core_stat_ready;
   ctx_t                                        core_stat_ctx;
@@ -432,6 +435,7 @@ module irb_top
       .i_harq_done_ctx         (harq_done_ctx),
       .i_harq_done_error       (harq_done_error),
       .i_harq_done_detail      (harq_done_detail),
+      .o_harq_expire           (harq_expire),
       .o_core_start_valid      (core_start_valid),
       .i_core_start_ready      (core_start_ready),
       .o_core_start_ctx        (core_start_ctx),
@@ -443,6 +447,8 @@ module irb_top
       .o_core_start_chan_par   (core_start_chan_par),
       .o_core_go_valid         (core_go_valid),
       .o_core_go_ctx           (core_go_ctx),
+      .o_core_abort_valid      (core_abort_valid),
+      .o_core_abort_ctx        (core_abort_ctx),
       .i_core_stat_valid       (core_stat_valid),
       .o_core_stat_ready       (core_stat_ready),
       .i_core_stat_ctx         (core_stat_ctx),
@@ -669,6 +675,7 @@ module irb_top
       .i_job_harq_en     (harq_harq_en),
       .i_job_harq_combine(harq_harq_combine),
       .i_job_harq_base   (harq_harq_base),
+      .i_expire          (harq_expire),
       .o_go_valid        (harq_go_valid),
       .o_go_ctx          (harq_go_ctx),
       .o_done_valid      (harq_done_valid),
@@ -755,6 +762,8 @@ module irb_top
       .i_start_chan_par   (core_start_chan_par),
       .i_go_valid         (core_go_valid),
       .i_go_ctx           (core_go_ctx),
+      .i_abort_valid      (core_abort_valid),
+      .i_abort_ctx        (core_abort_ctx),
       .i_smp_valid        (smp_valid),
       .o_smp_ready        (smp_ready),
       .i_smp_ctx          (smp_ctx),

@@ -14,6 +14,7 @@ from irbmodel.ratematch import circular_buffer, derate
 CODES = irb_unit.ROOT / "dv" / "codes"
 TABLES = {"small": ("c64_142_small",), "large": ("c64_142_large", "c256_106_large", "c64_378_large")}
 ERR_READ, ERR_WRITE, ERR_FIELD, ERR_LENGTH, ERR_STREAM_LENGTH = 0x01, 0x02, 0x06, 0x07, 0x09
+ERR_MISSING_PACKET, DETAIL_MISSING_DEADLINE = 0x0A, 2
 JOB_TIMEOUT = 30000
 CTX_N = 2
 
@@ -37,6 +38,7 @@ class HarqJob:
         self.read_fault = None
         self.write_fault = False
         self.tlast_at = None
+        self.expire_at = None
 
     def check_error(self):
         t = self.table
@@ -107,6 +109,8 @@ class Stream:
         self.offered = None
         self.hold = 0
         self.stream_job = False
+        self.expire_at = None
+        self.taken = 0
 
     def load(self, job):
         data = job.samples
@@ -122,6 +126,8 @@ class Stream:
         self.last_beat = count - 1
         self.beats = deque((word, int(b == last), b) for b, word in enumerate(beats[:last + 1]))
         self.stream_job = True
+        self.expire_at = job.expire_at
+        self.taken = 0
 
     def drive(self, bench):
         bus = bench.bus
@@ -133,17 +139,29 @@ class Stream:
         bus.set("i_strm_data", word)
         bus.set("i_strm_last", last)
 
+        # The deadline flag of context 1 rises once expire_at beats of the packet are in. It is random on
+        # context 0 and, between stream jobs, on context 1, where no engine may act on it.
+        expire = self.rng.getrandbits(1)
+        if not self.stream_job:
+            expire |= self.rng.getrandbits(1) << 1
+        elif self.expire_at is not None and self.taken >= self.expire_at:
+            expire |= 2
+        bus.set("i_expire", expire)
+
     def sample(self, bench):
         ready = bench.bus.get("o_strm_ready")
         if ready and not self.stream_job:
             self.violations.append(f"cycle {bench.cycle}: o_strm_ready high without a stream job")
         if self.offered is not None and ready:
             _, last, index = self.offered
-            # Beats after the job's own last beat are a drain, which the hold does not cover
-            if self.hold and index <= self.last_beat and (last or index == self.last_beat):
+            # Beats after the job's own last beat, and beats of a job whose deadline has passed, are a drain,
+            # which the hold does not cover
+            expired = self.expire_at is not None and self.taken >= self.expire_at
+            if self.hold and index <= self.last_beat and (last or index == self.last_beat) and not expired:
                 self.violations.append(f"cycle {bench.cycle}: last beat {index} taken while held")
             self.beats.popleft()
             self.accepted += 1
+            self.taken += 1
 
 
 # Job port
@@ -295,6 +313,8 @@ class HarqBench:
             error = (ERR_READ, 4 if job.read_fault[0] == "records" else 3)
         if error is None and job.stream and job.tlast_at is not None:
             error = (ERR_STREAM_LENGTH, 1 if job.tlast_at < self.stream.last_beat else 2)
+        if error is None and job.stream and job.expire_at is not None and job.expire_at <= self.stream.last_beat:
+            error = (ERR_MISSING_PACKET, DETAIL_MISSING_DEADLINE)
         if error is None and job.write_fault and job.harq_en:
             error = (ERR_WRITE, 2)
         seen = (result["error"], result["detail"])
@@ -309,7 +329,7 @@ class HarqBench:
         if error and error[0] == ERR_READ and error[1] == 4:
             want_reads = want_reads[:1]
         assert got_reads == want_reads, f"{job}: reads {got_reads}, expected {want_reads}"
-        if error and error[0] in (ERR_READ, ERR_STREAM_LENGTH):
+        if error and error[0] in (ERR_READ, ERR_STREAM_LENGTH, ERR_MISSING_PACKET):
             assert not go and not new_writes[job.ctx], f"{job}: o_go or write-back after {error}"
             return
 
@@ -577,6 +597,27 @@ async def urgent_beside_stalled_bulk(dut):
         sums, counts = check_core(hb, bulk, stored)
         want = process_bytes(q, pack_process(q, sums, counts))
         assert bytes(hb.wr[0].requests[-1].data[:len(want)]) == want, f"{bulk}: write-back contents"
+    hb.finish()
+
+
+@cocotb.test()
+async def stream_deadline(dut):
+    # The deadline passes before the first beat, in mid-packet, with only the last beat left, and after it
+    hb = await harq_bench(dut, 1300)
+    names = TABLES[hb.lay.build]
+    for n, where in enumerate(("start", "middle", "before_last", "after_last", "middle")):
+        name = names[n % len(names)]
+        table = load_table(CODES / f"{name}.json")
+        combine = n in (0, 4)
+        job = hb.job(name, ctx=1, stream=True, rv=n % 4, harq_en=combine, combine=combine)
+        if combine:
+            hb.store_process(job)
+        beats = -(-job.e * job.m // 8)
+        job.expire_at = {"start": 0, "middle": beats // 2, "before_last": beats - 1, "after_last": beats}[where]
+        await hb.run(job)
+        # A clean job on the same engine afterwards
+        await hb.run(hb.job(name, ctx=1, stream=n % 2 == 0, rv=(n + 1) % 4))
+    assert hb.checked == 6
     hb.finish()
 
 
