@@ -754,8 +754,10 @@ module irb_sched
       if (issue && act_r == ctx_t'(c) && head_r.iter == job_r[c].max_iter &&
           ROW_W'(head_r.pos) == ROW_W'(job_r[c].m - 1'b1))
         stop_max[c] = 1'b1;
+      // A suspended job is checked only once its own rows have drained, so that a cut never meets a
+      // write-back, and not at all once its kept row is past its last iteration
       stop_wait_cut[c] = ready[c] && !launched_now && launch_ready[c] && !launch_fits_r[c] &&
-          job_r[c].max_iter != '0;
+          job_r[c].max_iter != '0 && flight_r[c] == '0 && next_iter_r[c] <= job_r[c].max_iter;
       stop[c] = stop_conv[c] || stop_max[c] || stop_wait_cut[c] ||
           (stop_boundary_cut && act_r == ctx_t'(c));
     end
