@@ -148,7 +148,8 @@ def test_latency(build, test):
 
 
 @pytest.mark.known_issue(reason="urgent start latency: the first row issues 125 cycles after the last beat, and 219 "
-                         "after the last sample read, against 64")
+                         "after the last sample read, against 64, because the decoder core is started only at the "
+                         "sample engine's go, so its M + 11 cycles of planning are on the start path")
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_urgent_latency(build):
     top_bench.run_top(build, "test_latency", "urgent_latency")

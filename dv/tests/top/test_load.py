@@ -5,9 +5,22 @@ import pytest
 import irb_image
 import irb_regs as regs
 import top_bench
-from top_bench import BUILD_CODES, Bench
+from top_bench import BUILD_CODES, Bench, ts_later
 
-TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors")
+TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors", "other_bank_passes_pending_load_bulk",
+         "other_bank_passes_pending_load_urgent")
+
+# The code in each bank, and the code bank 0 is reloaded with
+BANK_CODES = {"small": ("c64_142_small", "c64_142_small", "c64_w6_small"),
+              "large": ("c64_142_large", "c64_142_large", "c256_106_large")}
+
+KNOWN = {
+    "other_bank_passes_pending_load_urgent": (
+        "the urgent ring dispatches strictly in ring order, so the slot-2 urgent job waits behind the slot-0 urgent "
+        "job that the pending load holds and starts in cycle 10046, after that job's stop (9806) and long after the "
+        "bulk decode ahead of the load stopped (7025)"),
+}
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS[3:] if test not in KNOWN})
 
 
 def slots_expected(loaded):
@@ -208,7 +221,81 @@ async def load_doorbell_errors(dut):
     bench.finish()
 
 
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+async def bank_bench(dut, seed):
+    """Both rings configured, bank 0 and bank 1 each holding a table, and the table that reloads bank 0."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    await bench.configure(urgent_log2=5)
+    first, second, reload = BANK_CODES[bench.build]
+    await bench.run_jobs([bench.load_job(f"{first} into slot 0", 0, irb_image.read_hex(first)),
+                          bench.load_job(f"{second} into slot 2", 2, irb_image.read_hex(second))])
+    assert not bench.failures, "code tables did not load:\n" + "\n".join(bench.failures)
+    return bench, top_bench.code_table(first), top_bench.code_table(second), reload
+
+
+def started_before(bench, earlier, later, what):
+    if earlier.record is None or later.record is None:
+        return
+    bench.expect(earlier, ts_later(later.record.start, earlier.record.start),
+                 f"START_TS {earlier.record.start} is not before the START_TS {later.record.start} of {later} ({what})")
+
+
+def started_after_stop(bench, later, earlier, what):
+    if earlier.record is None or later.record is None:
+        return
+    bench.expect(later, ts_later(later.record.start, earlier.record.stop),
+                 f"START_TS {later.record.start} is not after the STOP_TS {earlier.record.stop} of {earlier} ({what})")
+
+
+@cocotb.test()
+async def other_bank_passes_pending_load_bulk(dut):
+    bench, table0, table2, reload = await bank_bench(dut, 104)
+    new0 = top_bench.code_table(reload)
+
+    # The load waits for the decode ahead of it on bank 0, and holds the bank-0 decode behind it
+    ahead = bench.decode_job("bulk decode on slot 0 ahead of the load", table0, 0, 0.5, 4)
+    load = bench.load_job(f"reload slot 0 with {reload}", 0, irb_image.read_hex(reload))
+    held = bench.decode_job("bulk decode on slot 0 behind the load", new0, 0, 4.0, 6)
+    passing = bench.decode_job("bulk decode on slot 2 behind the load", table2, 2, 4.0, 6)
+    await bench.post([ahead])
+    await bench.post_load(load)
+    await bench.post([held, passing])
+    await bench.collect()
+    jobs = [ahead, load, held, passing]
+    await bench.check_all(jobs)
+    started_after_stop(bench, load, ahead, "a load waits for the earlier jobs on its bank")
+    started_after_stop(bench, held, load, "a later job on the bank waits for the load")
+    started_before(bench, passing, held, "a job on the other bank passes the job held by the pending load")
+    bench.finish()
+
+
+@cocotb.test()
+async def other_bank_passes_pending_load_urgent(dut):
+    """The example of the interface specification, Sequence numbers and table loads, with one bulk decode."""
+    bench, table0, table2, reload = await bank_bench(dut, 105)
+    new0 = top_bench.code_table(reload)
+
+    # A long bulk decode keeps the load of slot 0 pending while both urgent jobs are posted
+    ahead = bench.decode_job("bulk decode on slot 0 ahead of the load", table0, 0, 0.5, 8)
+    assert ahead.model.iterations == 8, "the bulk frame converges"
+    load = bench.load_job(f"reload slot 0 with {reload}", 0, irb_image.read_hex(reload))
+    held = bench.decode_job("urgent decode on slot 0 behind the load", new0, 0, 4.0, 6, queue="urgent")
+    passing = bench.decode_job("urgent decode on slot 2 behind it", table2, 2, 4.0, 6, queue="urgent")
+    await bench.post([ahead])
+    await bench.post_load(load)
+    await bench.post([held, passing])
+    await bench.collect()
+    jobs = [ahead, load, held, passing]
+    await bench.check_all(jobs)
+    started_after_stop(bench, load, ahead, "a load waits for the earlier jobs on its bank")
+    started_after_stop(bench, held, load, "a later job on the bank waits for the load")
+    if passing.record is not None and ahead.record is not None:
+        bench.expect(passing, ts_later(ahead.record.stop, passing.record.start),
+                     f"START_TS {passing.record.start} is not before the STOP_TS {ahead.record.stop} of the bulk "
+                     "decode, so it did not run at once")
+    bench.finish()
+
+
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
 def test_load(build, test):
     top_bench.run_top(build, "test_load", test)

@@ -7,7 +7,8 @@ from top_bench import ts_diff, ts_later, urgent_bench
 
 TESTS = ("random_mixed_run",)
 
-KNOWN = {"random_mixed_run": "urgent start latency of 120 to 126 cycles against 64, and bulk jobs waiting behind "
+KNOWN = {"random_mixed_run": "urgent start latency of 120 to 126 cycles against 64 (the core is started only at the "
+                             "sample engine's go), and bulk jobs waiting behind "
                              "another bulk job are cut by their deadline only after that job stops (2,637 cycles "
                              "late for bulk decode 6)"}
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})

@@ -6,15 +6,24 @@ from cocotbext.axi import AxiResp
 
 import irb_regs as regs
 import top_bench
-from top_bench import load_codes, ts_diff, urgent_bench
+from top_bench import load_codes, ts_diff, ts_later, urgent_bench
 
 TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iteration", "back_to_back_urgent_latency",
          "missing_packet", "wrong_tag_and_extra_packet", "short_and_long_packet", "reset_mid_packet",
-         "harq_read_error_mid_packet")
+         "harq_read_error_mid_packet", "stale_packet_while_head_job_waits", "sample_error_after_core_start",
+         "quiesce_with_unfetched_urgent_descriptor")
 
-START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat, and 219 after the "
-                 "last sample read, against 64")
+START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat (129 to 131 when "
+                 "preempting), and 219 after the last sample read, against 64, because the decoder core is "
+                 "started only at the sample engine's go, so its M + 11 cycles of planning are on the start path")
 KNOWN = {
+    "sample_error_after_core_start": (
+        "a stream job whose deadline passes while its packet comes in is cut by the core (ERROR 0, DEADLINE_CUT 1, "
+        "ITERATIONS 0) instead of ending with MISSING_PACKET DETAIL 2, and the urgent stream job after it gets no "
+        "record within 60,000 cycles"),
+    "quiesce_with_unfetched_urgent_descriptor": (
+        "with CTRL.EN cleared and an urgent descriptor posted and not fetched, the queued stream job's packet is "
+        "never taken and its record does not come within 20,000 cycles (no first-beat condition holds)"),
     "stream_job": START_LATENCY,
     "urgent_from_memory": START_LATENCY,
     "second_packet_during_first_iteration": START_LATENCY,
@@ -278,6 +287,149 @@ async def harq_read_error_mid_packet(dut):
     # Whether the failed job's packet counts as a drop depends on when the job ended, which the spec leaves open
     drops = await expect_count(bench, "DROP_COUNT", (0, 1))
     bench.log.info("DROP_COUNT %d after the failed job's packet", drops)
+    bench.finish()
+
+
+@cocotb.test()
+async def stale_packet_while_head_job_waits(dut):
+    bench, slots = await urgent_bench(dut, 710)
+    table, slot = slots["c64_142"]
+    bench.set_stream_gaps(0.2)
+
+    # A reset cuts a packet, so its source sends the rest with the old tag afterwards
+    cut = bench.decode_job("job cut by reset", table, slot, 4.0, 10, queue="urgent", from_stream=True)
+    await bench.submit([cut])
+    beats = len(cut.packet) // 8
+    await bench.wait_until(lambda: bench.monitor.in_beats >= beats // 2, 20_000, "half of the packet accepted")
+    await bench.reset()
+    bench.source.clear()
+    stale = cut.packet[8 * bench.monitor.beats_at_reset:]
+    await bench.configure(urgent_log2=5)
+    slots = await load_codes(bench)
+    table, slot = slots["c64_142"]
+
+    # Two memory jobs fill both halves of context 1's sample buffer, so the stream job behind them waits
+    decoding = bench.decode_job("long urgent job", table, slot, 0.5, 10, queue="urgent")
+    ready = bench.decode_job("urgent job ready behind it", table, slot, 4.0, 10, queue="urgent")
+    waiting = bench.decode_job("stream job waiting for a buffer half", table, slot, 4.0, 10, queue="urgent",
+                               from_stream=True)
+    assert decoding.model.iterations == 10 and not decoding.model.converged, "the long urgent frame converges"
+    waiting.send = False
+    await bench.post([decoding, ready, waiting])
+    src, length = ready.words[4], ready.words[5]
+    await bench.wait_until(lambda: bench.monitor.last_read_cycle(src, src + length) is not None, 20_000,
+                           "the second job's sample reads")
+    await bench.cycles(50)
+    status = await bench.read("STATUS")
+    if not regs.get("STATUS_STREAM_WAIT", status):
+        bench.fail(f"STATUS {status:#x} while the stream job waits for its packet")
+
+    # The stale packet matches no queued job and is dropped while the head job still waits
+    await bench.send_packet(None, data=stale, tid=cut.tag)
+    await bench.send_packet(waiting)
+    await bench.collect()
+    await bench.check_all([decoding, ready, waiting])
+    dropped = next((packet for packet in bench.monitor.in_packets if packet.tid == cut.tag), None)
+    if dropped is None:
+        bench.fail("the stale packet was never taken")
+    elif decoding.record is not None:
+        bench.expect(decoding, ts_later_or_equal(decoding.record.stop, dropped.last),
+                     f"the stale packet's last beat was taken in cycle {dropped.last}, only after this job "
+                     f"stopped in cycle {decoding.record.stop}, so it waited for a sample buffer half")
+    if waiting.in_packet is not None and decoding.record is not None:
+        bench.expect(waiting, ts_later_or_equal(waiting.in_packet.first, decoding.record.stop),
+                     f"its first beat was taken in cycle {waiting.in_packet.first}, before the job in its buffer "
+                     f"half stopped in cycle {decoding.record.stop}")
+    await expect_count(bench, "DROP_COUNT", (1,))
+    bench.finish()
+
+
+@cocotb.test()
+async def sample_error_after_core_start(dut):
+    bench, slots = await urgent_bench(dut, 711)
+    table, slot = slots["c64_142"]
+
+    # Each failing job is followed by an urgent job that must decode, so a failure never holds context 1
+    def good(label):
+        return bench.decode_job(label, table, slot, 4.0, 10, queue="urgent", from_stream=True, to_stream=True)
+
+    # A read error on the last sample beat of a memory job
+    unreadable = bench.decode_job("urgent job with its last sample beat unreadable", table, slot, 4.0, 10,
+                                  queue="urgent")
+    unreadable.expect_error = error("READ", regs.const("READ_SAMPLES"))
+    unreadable.checks.append(same_timestamps)
+    src, length = unreadable.words[4], unreadable.words[5]
+    region = bench.mem.faults.add(src + length - 1, 1, AxiResp.SLVERR, writes=False)
+    jobs = [unreadable, good("stream job after the read error")]
+    await bench.run_jobs(jobs)
+    bench.mem.faults.remove(region)
+    await expect_count(bench, "RD_ERR_COUNT", (1,))
+
+    # A packet short by one beat
+    short = bench.decode_job("short packet", table, slot, 4.0, 10, queue="urgent", from_stream=True)
+    short.packet = short.packet[:-8]
+    short.expect_error = error("STREAM_LENGTH", regs.const("STREAM_SHORT"))
+    short.checks.append(same_timestamps)
+    after_short = good("stream job after the short packet")
+    await bench.run_jobs([short, after_short])
+
+    # A deadline that passes while the packet trickles in
+    bench.set_stream_gaps(0.9)
+    now = await bench.read("TIMESTAMP")
+    late = bench.decode_job("packet past its deadline", table, slot, 4.0, 10, queue="urgent", from_stream=True,
+                            deadline=(now + 800) % 2**32)
+    late.send = False
+    await bench.post([late])
+    late.expect_error = error("MISSING_PACKET", regs.const("MISSING_DEADLINE"))
+    late.checks.append(same_timestamps)
+    await bench.send_packet(late)
+    await bench.collect()
+    bench.log.info("late packet: %d beats taken by its record in cycle %d, deadline %d", bench.monitor.in_beats,
+                   bench.now, late.deadline)
+    bench.set_stream_gaps(0.0)
+    after_late = good("stream job after the late packet")
+    await bench.run_jobs([after_late])
+    await bench.check_all([late])
+    if late.record is not None and late.in_packet is not None:
+        bench.expect(late, ts_later(late.in_packet.last, late.deadline),
+                     f"its last beat was taken in cycle {late.in_packet.last}, before its deadline {late.deadline}")
+    for job in (jobs[1], after_short, after_late):
+        bench.urgent_figures(job)
+    bench.finish()
+
+
+@cocotb.test()
+async def quiesce_with_unfetched_urgent_descriptor(dut):
+    bench, slots = await urgent_bench(dut, 712)
+    table, slot = slots["c64_142"]
+
+    # A stream job is queued, then fetching stops with a second urgent job posted and not fetched
+    queued = bench.decode_job("queued stream job", table, slot, 4.0, 10, queue="urgent", from_stream=True)
+    queued.send = False
+    await bench.post([queued])
+    await bench.wait_until(lambda: bench.monitor.last_read_cycle(bench.ring_entry(queued.index, "urgent"),
+                                                                 bench.ring_entry(queued.index, "urgent") + 32)
+                           is not None, 5_000, "the stream job's descriptor fetch")
+    await bench.write("CTRL", 0)
+    unfetched = bench.decode_job("urgent job posted with fetching stopped", table, slot, 4.0, 10, queue="urgent")
+    await bench.post([unfetched])
+
+    # The queued job still gets its packet, and the block goes quiet
+    await bench.send_packet(queued)
+    await bench.collect(count=1, limit=20_000)
+    for _ in range(20):
+        status = await bench.read("STATUS")
+        if not regs.get("STATUS_BUSY", status):
+            break
+        await bench.cycles(200)
+    else:
+        bench.fail(f"STATUS reads {status:#x} long after the queued stream job retired")
+    await bench.expect_register("URG_HEAD", unfetched.index)
+
+    # Fetching again runs the posted job
+    await bench.write("CTRL", 1)
+    await bench.collect()
+    await bench.check_all([queued, unfetched])
     bench.finish()
 
 
