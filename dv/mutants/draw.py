@@ -18,6 +18,7 @@ The first draw writes the table. Later draws (--add N) only append rows, on line
 import argparse
 import csv
 import hashlib
+import io
 import re
 import subprocess
 import sys
@@ -396,11 +397,12 @@ def read_table():
 
 
 def write_table(rows):
-    with TABLE.open("w", newline="") as handle:
-        handle.write("\n".join(HEADER) + "\n")
-        writer = csv.DictWriter(handle, COLUMNS, lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+    # The whole table is formed before the file is opened, so a bad row leaves the old table intact
+    text = io.StringIO()
+    writer = csv.DictWriter(text, COLUMNS, lineterminator="\n")
+    writer.writeheader()
+    writer.writerows(rows)
+    TABLE.write_text("\n".join(HEADER) + "\n" + text.getvalue())
 
 
 def draw(count, draw_index, taken):
