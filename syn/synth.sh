@@ -9,8 +9,9 @@ builds=("$@")
 export SYNTH_HIERARCHICAL=1
 fail=0
 
-while read -r build top; do
+while read -r build top blackboxes; do
   case "$build" in ''|'#'*) continue ;; esac
+  export SYNTH_BLACKBOXES="$blackboxes"
   [[ " ${builds[*]} " == *" $build "* ]] || continue
   nick="${top}_${build}"
   work="build/flow/$nick"
