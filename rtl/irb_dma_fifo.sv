@@ -24,12 +24,13 @@ module irb_dma_fifo #(
     return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
+  // No write while in reset, because the pointers hold no value until the first reset edge
   irb_ram_ff #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_mem (
       .i_clk    (i_clk),
-      .i_wr_en  (i_push),
+      .i_wr_en  (i_push && i_rst_n),
       .i_wr_addr(wr_ptr_r),
       .i_wr_data(i_data),
       .i_rd_addr(rd_ptr_r),
