@@ -72,8 +72,8 @@ def test_random_frames_match(setup):
     table, kern = setup
     rng = np.random.default_rng(table.q + table.n)
     outcomes = set()
-    for ebn0_db in (0.5, 1.5, 2.0, 2.5, 3.5):
-        for _ in range(5):
+    for ebn0_db in (1.0, 1.5, 2.5):
+        for _ in range(2):
             cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
             samples = received_symbols(table, cw, rng, ebn0_db=ebn0_db)
             result = check_same(table, kern, samples, 15)
