@@ -103,8 +103,14 @@ Flip order
   The model sorts all q patterns with the same key.
 
 Normalization
-  The values are normalized so that entry 0 has VMAX: ``v = L(x) - L(h) + VMAX``, and the floor is normalized with the same offset.
+  The values are normalized so that entry 0 has VMAX: ``v = L(x) - L(h) + VMAX``.
   The list length is n_m.
+
+Floor
+  The floor is placed CHAN_FLOOR_OFFSET below the normalized value of the floor pattern: ``floor = max(L(floor pattern) - L(h) + VMAX - CHAN_FLOOR_OFFSET, 0)``.
+  CHAN_FLOOR_OFFSET is 16 for GF(64) and 32 for GF(256).
+  The floor pattern's own value is too optimistic for the many symbols behind it, which is why it is lowered (see Decoding accuracy).
+  Punctured and shortened symbols below keep their fixed floors.
 
 Punctured symbol (k = 0, not shortened)
   All-equal list: symbols 0 to n_m - 1 in order, every value VMAX, floor VMAX, length n_m.
@@ -149,9 +155,10 @@ Bound and candidate value
   Inputs are normalized, so entry 0 of the output is always (A.sym[0] XOR B.sym[0], VMAX).
 
 Output floor
-  When the output list ends the row with n_m entries, its floor is the smallest of its values.
-  Otherwise (fewer entries) its floor is the bound b.
-  We take the floor from a full list because the pairs that did not fit are about as likely as its last entries, while the bound alone makes unlisted symbols far too unlikely and the decoder then diverges.
+  At the end of the row the output floor is ``max(min - CN_FLOOR_OFFSET, b)``, where min is the smallest value in the output list, whatever its length.
+  CN_FLOOR_OFFSET is 8 for GF(64) and 16 for GF(256).
+  The bound alone makes unlisted symbols far too unlikely and the decoder then diverges, while the smallest listed value makes them too likely, so we go a fixed step below it.
+  For example, a GF(64) output with values 511, 480 and 470 and a bound of 200 gets the floor 462, and with a bound of 465 it gets 465.
   A consumer ECN uses only its producer's bound, which is known from the producer's first step, so the floor rule does not affect streaming.
 
 Bubbles
@@ -607,13 +614,14 @@ Its tests compare the check node with a brute-force sum over all symbol pairs, t
 Results
 ~~~~~~~
 
-The complete run (``make accuracy ACCURACY_ARGS="--processes 2"``) took 2,273 s on two processes of a shared machine.
+The complete run (``make accuracy ACCURACY_ARGS="--processes 4"``) took 1,991 s on four processes of a shared machine.
+It misses the 0.3 dB target on both codes.
 
 ==============  ========================  ==========================  ========  ========
 Code            QSPA, 30 iterations       Model, 15 iterations        Gap       Target
 ==============  ========================  ==========================  ========  ========
-C64[142,71]     1.70 dB                   2.51 dB                     0.81 dB   missed
-C256[106,53]    1.56 dB                   2.88 dB                     1.32 dB   missed
+C64[142,71]     1.70 dB                   2.22 dB                     0.52 dB   missed
+C256[106,53]    1.56 dB                   2.38 dB                     0.83 dB   missed
 ==============  ========================  ==========================  ========  ========
 
 ==============  ========  ======  ======  ======  ========  ===============
@@ -621,14 +629,17 @@ Code            Decoder   Eb/N0   Frames  Errors  FER       Mean iterations
 ==============  ========  ======  ======  ======  ========  ===============
 C64[142,71]     QSPA      1.6     3,200   52      1.63e-2   7.84
 C64[142,71]     QSPA      1.8     8,200   51      6.22e-3   6.61
-C64[142,71]     model     2.4     3,000   50      1.67e-2   4.96
-C64[142,71]     model     2.6     7,600   50      6.58e-3   4.34
+C64[142,71]     model     2.2     4,600   51      1.11e-2   4.66
+C64[142,71]     model     2.4     11,800  50      4.24e-3   4.18
 C256[106,53]    QSPA      1.4     2,200   53      2.41e-2   8.42
 C256[106,53]    QSPA      1.6     6,600   51      7.73e-3   6.82
-C256[106,53]    model     2.6     1,600   58      3.62e-2   5.24
-C256[106,53]    model     2.8     3,600   52      1.44e-2   4.53
-C256[106,53]    model     3.0     9,000   50      5.56e-3   3.95
+C256[106,53]    model     2.2     2,600   55      2.12e-2   4.96
+C256[106,53]    model     2.4     5,600   52      9.29e-3   4.34
 ==============  ========  ======  ======  ======  ========  ===============
+
+Before the out-of-list offsets were adopted, the model's check node gave a full output list its smallest value as the floor and a short one the bound, and a channel list took the value of its floor pattern.
+With that rule the complete run (``make accuracy ACCURACY_ARGS="--processes 2"``, 2,273 s) crossed at 2.51 dB and 2.88 dB, gaps of 0.81 dB and 1.32 dB to the same QSPA points.
+The harness keeps that rule as the decoder ``full_last``.
 
 Where the loss comes from
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -644,15 +655,17 @@ float_full      full lists of q entries, exact max-sum check node, no mu rule, n
 list_caps       lists capped at n_m, the exact check node's out-of-list value is its (n_m + 1)-th value
 mu_rule         the mu rule with the table's offset c
 bubble_cn       the four-bubble check node with its streaming, still with the exact out-of-list value
-out_of_list     the check node's floor rule of the specification
+out_of_list     the former floor rule (smallest value of a full output, bound of a short one)
 integer_chan    Algorithm 1 with the table's p and dmax
 widths          VAL bits and VMAX of the specification
-scaling         output scaling by s/32 with the table's s, which is the model
+scaling         output scaling by s/32 with the table's s, which is ``full_last``
+floor_offsets   CN_FLOOR_OFFSET and CHAN_FLOOR_OFFSET, which is the model
 ==============  =======================================================================================
 
 This comparison gives a FER per step at one Eb/N0 rather than a crossing, so it is not held to the 50-error rule.
 It was run with ``make accuracy ACCURACY_ARGS="--fixed-db 2.2 --frames N --codes CODE --decoders STEPS"`` on 1,000 frames of C64[142,71] and 400 frames of C256[106,53], both at 2.2 dB.
 At 2.2 dB the QSPA is already below FER 1e-2 on both codes, as the points above show.
+The rows up to scaling were measured before the offsets were adopted, and the last two rows were run again on the current harness and gave the same counts.
 
 ==============  ====================  =====================
 Step            C64[142,71] errors    C256[106,53] errors
@@ -665,43 +678,32 @@ out_of_list     31                    60
 integer_chan    30                    60
 widths          30                    60
 scaling         48                    92
+floor_offsets   11                    7
 ==============  ====================  =====================
 
 On C64[142,71] the float_full decoder itself crosses FER 1e-2 at 1.85 dB (1.8 dB: 51 errors in 3,800 frames, 2.0 dB: 50 in 12,400), which is 0.15 dB behind the QSPA (``make accuracy ACCURACY_ARGS="--codes c64_142_small --decoders float_full --start-db 1.8"``, 856 s on two processes).
-The layered schedule and the max-sum check node therefore account for only a small part of the 0.81 dB.
+The layered schedule and the max-sum check node therefore account for only a small part of the gap.
 Capping the lists costs the most, and much of that comes from the values given to the symbols outside a list rather than from the cap itself.
-The (n_m + 1)-th value seems too optimistic for the many symbols below it, and the specification's floor rule is no better.
+The (n_m + 1)-th value is too optimistic for the many symbols below it, and the former floor rule is no better.
 The four-bubble check node costs little, and the mu rule with these offsets changes neither the error count nor the mean iterations on these frames.
-Integer channel values and message widths cost nothing we can see, while scaling by 29/32 costs a lot with the specification's out-of-list values.
+Integer channel values and message widths cost nothing we can see, while scaling by 29/32 costs a lot with the former out-of-list values.
 
 Out-of-list offsets
 ~~~~~~~~~~~~~~~~~~~
 
-Lowering two out-of-list values below the last listed value recovers a large part of the loss.
-The change keeps n_m, the mu rule, Algorithm 1, the bubbles, the widths, the scaling and the timing of every unit.
-
-* An ECN output gets the floor ``max(min(listed values) - CN_FLOOR_OFFSET, b)``, whatever its length, in place of the smallest value for a full list and b for a short one.
-* A channel list gets the floor ``max(L(floor pattern) - L(h) + VMAX - CHAN_FLOOR_OFFSET, 0)``.
-
+The specification places the out-of-list values a fixed step below the last listed value (see the ECN output floor and the channel list floor).
 CN_FLOOR_OFFSET is 8 for GF(64) and 16 for GF(256), and CHAN_FLOOR_OFFSET is 16 and 32, which is 2^(p-5) and 2^(p-4) at the tables' p.
-The harness variant ``floor_offsets`` gives the crossings below, with at least 50 errors per point (``make accuracy ACCURACY_ARGS="--decoders floor_offsets --start-db 1.8"``, 473 s on two processes).
-Its gap is taken to the QSPA crossing of the complete run above, and frames at a given Eb/N0 are the same for every decoder.
+They are constants per field, so the RTL needs neither the table's p nor a shifter for them.
+The change keeps n_m, the mu rule, Algorithm 1, the bubbles, the widths, the scaling and the timing of every unit, and it gains 0.29 dB on C64[142,71] and 0.49 dB on C256[106,53] over ``full_last``.
 
-==============  ==================================  ========
-Code            floor_offsets at FER 1e-2           Gap
-==============  ==================================  ========
-C64[142,71]     2.22 dB                             0.52 dB
-C256[106,53]    2.38 dB                             0.83 dB
-==============  ==================================  ========
-
-This gains 0.29 dB and 0.49 dB but still misses the 0.3 dB target.
-We tried the other free parameters on the frames of the step table, each on top of the model unless the name says otherwise.
+We tried the other free parameters on the frames of the step table.
+Each variant is a change to ``full_last`` unless its name begins with floor_offsets, in which case it is a change to the model.
 
 =======================================  ====================  =====================
 Variant                                  C64[142,71] errors    C256[106,53] errors
 =======================================  ====================  =====================
-model                                    48                    92
-floor_offsets                            11                    7
+full_last (the former rule)              48                    92
+floor_offsets (the model)                11                    7
 cn_floor_minus (ECN offset alone)        20                    60
 cn_full_floor_minus (full lists only)    29                    65
 chan_floor_minus (channel offset only)   37                    93
@@ -719,7 +721,8 @@ The ECN offset alone helps, the channel offset alone does not, and the two toget
 More bubbles and wider values change nothing, and eight more pops help a little on C64[142,71] only, which agrees with the small cost of the bubble check node in the step table.
 The posterior floor must stay the sum of the two floors.
 Raising it to the first dropped value makes almost every frame fail, and lowering it by even 16 makes the decoder diverge, probably because the extrinsic floor takes the offset again at every iteration.
-Scaling by 30/32 looks slightly better than 29/32 here, but the difference is within the statistics of 400 and 1,000 frames.
+Scaling by 30/32 looks slightly better than 29/32, but 11 against 7 and 7 against 6 errors is within the statistics of 1,000 and 400 frames, so the tables keep 29/32.
+The remaining gap seems to come from the list caps of 16 and 24, which the requirements fix.
 
 Synthesis and timing
 --------------------
