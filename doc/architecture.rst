@@ -602,7 +602,7 @@ A frame counts as an error when any of its N decided symbols differs from the co
 The target fails, and so does the make target, when a point lacks its 50 errors, a decoder has no crossing or a gap exceeds 0.3 dB.
 
 The model is far too slow in Python for this, so the runner uses a compiled kernel (``dv/accuracy/irb_kernel.cpp``, built with ``g++ -O2``) that repeats the model's integer arithmetic step by step.
-``dv/model/tests/test_kernel.py`` compares the two on random frames from Eb/N0 0.5 dB to 3.5 dB, on HARQ-combined frames with punctured and shortened symbols, and after one, two and three iterations.
+``dv/model/tests/test_kernel.py`` compares the two on random frames from Eb/N0 1.0 dB to 2.5 dB, some failing and some converging, on HARQ-combined frames with punctured and shortened symbols, and after one, two and three iterations.
 Decisions, hard decisions, iterations, status, syndrome weight and every posterior and edge message must be equal.
 The kernel also carries the switches of the experiments below, which leave the product arithmetic untouched when they are off.
 

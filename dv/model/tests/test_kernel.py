@@ -14,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "accuracy"))
 
 from kernel import Kernel, product_options  # noqa: E402
+import variants  # noqa: E402
 
 CODES = ["c64_142_small", "c256_106_large"]
 
@@ -124,3 +125,14 @@ def test_runner_frames_follow_the_model_channel():
         assert list(cw) == expect_cw
         assert [list(map(int, row)) for row in sums] == [list(s) for s, _, _ in expect]
         assert all(count == 1 and not short for _, count, short in expect)
+
+
+@pytest.mark.parametrize("code", CODES)
+def test_harness_steps_end_in_the_model(code):
+    """The step chain passes through the former out-of-list rule and ends in the model's options."""
+    table = load_table(ROOT / "dv" / "codes" / f"{code}.json")
+    chain = dict(variants.steps(table))
+    assert chain["scaling"] == variants.full_last(table)
+    assert chain["floor_offsets"] == product_options(table)
+    assert chain["scaling"] != chain["floor_offsets"]
+    assert variants.all_variants(table)["model"] == product_options(table)
