@@ -34,6 +34,8 @@ module irb_chan
   localparam int unsigned PROD_W = DIST_W + RECIP_W;
   localparam int unsigned POSS_W = PROD_W - RECIP_FRAC;
   localparam int unsigned KMAX = NM_MAX + 1;
+  localparam int unsigned CHAN_FLOOR_OFFSET_GF64 = 16;
+  localparam int unsigned CHAN_FLOOR_OFFSET_GF256 = 32;
 
   // Fixed latency without the list length is 11 cycles plus one per merge stage, so we hold
   // the stream start back by the rest of CHAN_EXTRA.
@@ -71,6 +73,10 @@ module irb_chan
 
   function automatic logic bit_used(field_e field, int unsigned bit_index);
     return bit_index < mbits_of(field);
+  endfunction
+
+  function automatic int unsigned chan_floor_offset_of(field_e field);
+    return (field == FIELD_GF256) ? CHAN_FLOOR_OFFSET_GF256 : CHAN_FLOOR_OFFSET_GF64;
   endfunction
 
   //--------------------------------------------------------------------------
@@ -497,16 +503,19 @@ module irb_chan
   logic   out_valid_r;
   logic   last;
   val_t   last_vmax;
+  val_t   floor_offset;
   entry_t entry;
   val_t   floor_val;
 
   assign last = e4_index_r == index_t'(nm_of(e4_tag_r.field));
   assign last_vmax = val_t'(vmax_of(e4_tag_r.field));
+  assign floor_offset = val_t'(chan_floor_offset_of(e4_tag_r.field));
 
+  // The floor pattern's value goes CHAN_FLOOR_OFFSET lower, clamped at 0
   always_comb begin
     entry.sym = e4_tag_r.hd ^ e4_mask_r;
     entry.val = e4_val_r;
-    floor_val = e4_val_r;
+    floor_val = (e4_val_r > floor_offset) ? e4_val_r - floor_offset : '0;
     if (e4_tag_r.punctured) begin
       entry.sym = sym_t'(e4_index_r);
       entry.val = last_vmax;

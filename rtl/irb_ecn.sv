@@ -5,7 +5,9 @@
 // symbols go through a two-stage lookup in a q-bit flag vector, with the previous decision forwarded
 // around it, and accepted entries are written to one of BANKS output lists that consumers read while
 // the row is still running. Consumers use the row's bound, held beside each bank, in place of its
-// floor, because the floor of a full list is only known when the row ends.
+// floor, because the floor is only known when the row ends. The floor sits CN_FLOOR_OFFSET below the
+// smallest listed value and never below the bound, and we keep it as a running minimum of per-entry
+// cuts max(v - CN_FLOOR_OFFSET, b), which gives the same value without a subtract at the row end.
 module irb_ecn
   import irb_pkg::*;
 #(
@@ -40,8 +42,11 @@ module irb_ecn
   localparam int unsigned LOW_W = SYM_W / 2;
   localparam int unsigned HIGH_W = SYM_W - LOW_W;
   localparam int unsigned GROUPS = 1 << HIGH_W;
+  localparam int unsigned CN_FLOOR_OFFSET_GF64 = 8;
+  localparam int unsigned CN_FLOOR_OFFSET_GF256 = 16;
 
   typedef logic [TOTAL_W-1:0] total_t;
+  typedef logic [TOTAL_W:0] cut_total_t;
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [BANK_SEL_W-1:0] bank_sel_t;
   typedef logic [Q_MAX-1:0] flags_t;
@@ -89,6 +94,10 @@ module irb_ecn
 
   function automatic step_t last_step_of(field_e field);
     return step_t'(nm_of(field) + 1);
+  endfunction
+
+  function automatic int unsigned cn_floor_offset_of(field_e field);
+    return (field == FIELD_GF256) ? CN_FLOOR_OFFSET_GF256 : CN_FLOOR_OFFSET_GF64;
   endfunction
 
   // Row control
@@ -247,14 +256,17 @@ module irb_ecn
     end
   end
 
-  // Stage 1: first half of the flag lookup, value clamp
+  // Stage 1: first half of the flag lookup, value clamp, floor cut
   slot_t stage1_r;
   total_t stage1_total_r;
   total_t stage1_base_r;
+  cut_total_t stage1_cut_base_r;
   group_bits_t group_bits;
   val_t stage1_val;
   val_t stage1_bound;
+  val_t stage1_cut;
   val_t stage1_vmax;
+  cut_total_t stage1_cut_drop;
   flags_t flags_r;
   flags_t flags_nxt;
 
@@ -269,14 +281,15 @@ module irb_ecn
   end
 
   always_ff @(posedge i_clk) begin
-    stage1_r.step  <= pop_slot.step;
-    stage1_r.last  <= pop_slot.last;
-    stage1_r.bank  <= pop_slot.bank;
+    stage1_r.step <= pop_slot.step;
+    stage1_r.last <= pop_slot.last;
+    stage1_r.bank <= pop_slot.bank;
     stage1_r.field <= pop_slot.field;
     stage1_r.scale <= pop_slot.scale;
-    stage1_r.sym   <= pop_slot.sym;
+    stage1_r.sym <= pop_slot.sym;
     stage1_total_r <= pop_total;
-    stage1_base_r  <= base_r;
+    stage1_base_r <= base_r;
+    stage1_cut_base_r <= cut_total_t'(base_r) + cut_total_t'(cn_floor_offset_of(field_r));
   end
 
   always_comb begin
@@ -290,10 +303,18 @@ module irb_ecn
       val_t'(stage1_total_r - total_t'(stage1_vmax)) : val_t'(stage1_base_r - total_t'(stage1_vmax));
   assign stage1_bound = val_t'(stage1_base_r - total_t'(stage1_vmax));
 
+  // max(v - CN_FLOOR_OFFSET, b) is the clamped sum less VMAX + CN_FLOOR_OFFSET, or b itself
+  assign stage1_cut_drop = cut_total_t'(stage1_vmax) + cut_total_t'(cn_floor_offset_of(
+      stage1_r.field
+  ));
+  assign stage1_cut = (cut_total_t'(stage1_total_r) > stage1_cut_base_r) ?
+      val_t'(cut_total_t'(stage1_total_r) - stage1_cut_drop) : stage1_bound;
+
   // Stage 2: duplicate decision, output cap, flag update
   slot_t stage2_r;
   val_t stage2_val_r;
   val_t stage2_bound_r;
+  val_t stage2_cut_r;
   group_bits_t stage2_groups_r;
   logic stage2_same_r;
   logic accept;
@@ -303,7 +324,6 @@ module irb_ecn
   len_t count_r;
   len_t count_base;
   len_t count_nxt;
-  logic full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -324,6 +344,7 @@ module irb_ecn
     stage2_r.sym    <= stage1_r.sym;
     stage2_val_r    <= stage1_val;
     stage2_bound_r  <= stage1_bound;
+    stage2_cut_r    <= stage1_cut;
     stage2_groups_r <= group_bits;
     stage2_same_r   <= (stage1_r.sym == stage2_r.sym);
   end
@@ -339,7 +360,6 @@ module irb_ecn
       stage2_r.field
   )));
   assign count_nxt = stage2_r.run ? count_base + len_t'(accept) : count_r;
-  assign full = count_nxt == len_t'(nm_of(stage2_r.field));
 
   always_comb begin
     flags_nxt = flags_r;
@@ -373,10 +393,9 @@ module irb_ecn
   bank_sel_t write_bank;
   len_t      write_idx;
   len_t      write_len;
-  logic      write_full;
   entry_t    write_entry;
   val_t      write_bound;
-  val_t      write_short_floor;
+  val_t      write_cut;
 
   if (SCALED) begin : g_scaled
     logic      delay_run_r   [2];
@@ -386,11 +405,10 @@ module irb_ecn
     bank_sel_t delay_bank_r  [2];
     len_t      delay_idx_r   [2];
     len_t      delay_len_r   [2];
-    logic      delay_full_r  [2];
     sym_t      delay_sym_r   [2];
     val_t      delay_bound_r [2];
     val_t      scaled_val;
-    val_t      scaled_bound;
+    val_t      scaled_cut;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -417,8 +435,6 @@ module irb_ecn
       delay_idx_r[1]   <= delay_idx_r[0];
       delay_len_r[0]   <= count_nxt;
       delay_len_r[1]   <= delay_len_r[0];
-      delay_full_r[0]  <= full;
-      delay_full_r[1]  <= delay_full_r[0];
       delay_sym_r[0]   <= stage2_r.sym;
       delay_sym_r[1]   <= delay_sym_r[0];
       delay_bound_r[0] <= stage2_bound_r;
@@ -433,12 +449,13 @@ module irb_ecn
         .o_val  (scaled_val)
     );
 
-    irb_cnu_scale u_scale_bound (
+    // Scaling is monotonic, so the least scaled cut is the scaled floor
+    irb_cnu_scale u_scale_cut (
         .i_clk  (i_clk),
         .i_field(stage2_r.field),
         .i_scale(stage2_r.scale),
-        .i_val  (stage2_bound_r),
-        .o_val  (scaled_bound)
+        .i_val  (stage2_cut_r),
+        .o_val  (scaled_cut)
     );
 
     assign write_run = delay_run_r[1];
@@ -448,10 +465,9 @@ module irb_ecn
     assign write_bank = delay_bank_r[1];
     assign write_idx = delay_idx_r[1];
     assign write_len = delay_len_r[1];
-    assign write_full = delay_full_r[1];
     assign write_entry = '{sym: delay_sym_r[1], val: scaled_val};
     assign write_bound = delay_bound_r[1];
-    assign write_short_floor = scaled_bound;
+    assign write_cut = scaled_cut;
   end else begin : g_plain
     // The scale travels with every step but is only used by the scaled variant
     /* verilator lint_off UNUSEDSIGNAL */
@@ -466,23 +482,20 @@ module irb_ecn
     assign write_bank = stage2_r.bank;
     assign write_idx = count_base;
     assign write_len = count_nxt;
-    assign write_full = full;
     assign write_entry = '{sym: stage2_r.sym, val: stage2_val_r};
     assign write_bound = stage2_bound_r;
-    assign write_short_floor = stage2_bound_r;
+    assign write_cut = stage2_cut_r;
   end
 
-  // Floor at the row end
-  // Scaling keeps the value order, so the smallest scaled value is the scaled smallest value and the
-  // scaled variant can take its minimum after the scaler.
+  // Floor: least cut of the accepted entries
   val_t least_r;
   val_t least_base;
   val_t least_nxt;
   val_t write_floor;
 
-  assign least_base = write_first ? '1 : least_r;
-  assign least_nxt = (write_accept && write_entry.val < least_base) ? write_entry.val : least_base;
-  assign write_floor = (write_last && write_full) ? least_nxt : write_short_floor;
+  assign least_base  = write_first ? '1 : least_r;
+  assign least_nxt   = (write_accept && write_cut < least_base) ? write_cut : least_base;
+  assign write_floor = least_nxt;
 
   always_ff @(posedge i_clk) begin
     if (write_run) begin
@@ -560,8 +573,45 @@ module irb_ecn
   else $error("irb_ecn: output count above the cap");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   write_run && write_accept |-> write_entry.val >= write_short_floor)
-  else $error("irb_ecn: output value below the bound");
+                   write_run && write_accept |-> write_entry.val >= write_cut)
+  else $error("irb_ecn: output value below its floor cut");
+
+  // Floor against the smallest listed value, tracked apart from the cuts
+  val_t listed_least_r;
+  val_t listed_least_nxt;
+  val_t listed_least_base;
+
+  assign listed_least_base = write_first ? '1 : listed_least_r;
+  assign listed_least_nxt = (write_accept && write_entry.val < listed_least_base) ?
+      write_entry.val : listed_least_base;
+
+  always_ff @(posedge i_clk) begin
+    if (write_run) begin
+      listed_least_r <= listed_least_nxt;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_run && write_last |-> write_floor <= listed_least_nxt)
+  else $error("irb_ecn: floor above a listed value");
+
+  if (!SCALED) begin : g_plain_checks
+    int floor_expected;
+
+    assign floor_expected = (int'(listed_least_nxt) - int'(cn_floor_offset_of(
+        stage2_r.field
+    )) > int'(write_bound)) ? int'(listed_least_nxt) - int'(cn_floor_offset_of(
+        stage2_r.field
+    )) : int'(write_bound);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     write_run && write_accept |-> write_entry.val >= write_bound)
+    else $error("irb_ecn: output value below the bound");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     write_run && write_last |-> int'(write_floor) == floor_expected)
+    else $error("irb_ecn: floor is not max(least value - CN_FLOOR_OFFSET, bound)");
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || int'(i_bank) < BANKS)
   else $error("irb_ecn: bank index out of range");

@@ -11,6 +11,7 @@ from irbmodel.chan import chan_list, chan_par
 
 PARAMS = {64: [(8, 40), (8, 56)], 256: [(9, 70), (9, 90)]}
 AMP = 32
+CHAN_FLOOR_OFFSET = {64: 16, 256: 32}
 
 
 def saturate(value):
@@ -48,7 +49,8 @@ def direct_list(sums, count, shortened, q, p, dmax):
     order = sorted(range(q), key=key)[:nm + 1]
     values = [possibility(x) for x in order]
     shift = vmax - values[0]
-    return [(x, v + shift) for x, v in zip(order[:nm], values[:nm])], values[nm] + shift, hd
+    floor = max(values[nm] + shift - CHAN_FLOOR_OFFSET[q], 0)
+    return [(x, v + shift) for x, v in zip(order[:nm], values[:nm])], floor, hd
 
 
 # Stimulus
