@@ -559,6 +559,13 @@ module irb_chan
       .i_field(i_field)
   );
 
+  // A computed list's floor is CHAN_FLOOR_OFFSET below the floor pattern's value, or zero
+  a_floor_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e4_valid_r && last && !e4_tag_r.punctured && !e4_tag_r.shortened |->
+      (floor_val == '0 ? e4_val_r <= floor_offset :
+       32'(floor_val) + 32'(floor_offset) == 32'(e4_val_r)));
+
   a_latency_gf64 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_field == FIELD_GF64 |-> ##(NM_GF64 + CHAN_EXTRA) o_valid);
