@@ -5,9 +5,9 @@
 // symbols go through a two-stage lookup in a q-bit flag vector, with the previous decision forwarded
 // around it, and accepted entries are written to one of BANKS output lists that consumers read while
 // the row is still running. Consumers use the row's bound, held beside each bank, in place of its
-// floor, because the floor is only known when the row ends. The floor sits CN_FLOOR_OFFSET below the
-// smallest listed value and never below the bound, and we keep it as a running minimum of per-entry
-// cuts max(v - CN_FLOOR_OFFSET, b), which gives the same value without a subtract at the row end.
+// floor, because the floor is only known when the row ends. We keep the floor as the least per-entry
+// cut max(v - CN_FLOOR_OFFSET, b), which equals max(least v - CN_FLOOR_OFFSET, b) without a subtract
+// at the row end.
 module irb_ecn
   import irb_pkg::*;
 #(
