@@ -321,15 +321,26 @@ Preemption
   A new bulk job starts only when the previous one of context 0 is done, and the same holds for context 1.
 
 Urgent start path
+  irb_host starts a decode job in the core when it dispatches the job to irb_harq, so the job's planner makes the plan of its first iteration (about M + 11 cycles) while the samples load.
+  The core's go follows two cycles after irb_harq's go for the job.
   With the go of an urgent job in cycle g, the issuer leaves the bulk job in g + 1, chooses context 1 in g + 2 and starts reading its rows in g + 3.
   The launch follows as soon as the 2P rows it announces are queued, and when the plan of iteration 1 is already there the first row issues about ``g + 2P + 5 + START_LAT``.
   When the bulk job is in its first iteration, its last announcements can keep a generator busy for up to ``3 T_row - START_LAT`` cycles, and the launch waits for that (see Channel list preparation).
   For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 53 and 51 cycles after it behind a bulk job in its first iteration.
   These figures are measured for every phase of a C64[142,71] bulk job by ``dv/tests/core/test_preempt.py`` (``make known`` while its cases are listed as known issues), and GF(256) urgent jobs are not measured yet.
+  A stream job's samples are in a few cycles after its last beat, once the engine's accumulator and load queue have emptied.
+  On the small build a C64[142,71] stream job issues its first row 48 cycles after its last beat was accepted, and 51 cycles after it when it preempts a bulk job (``dv/tests/top/test_latency.py::urgent_latency``, ``make known``, which writes the figures to ``build/measure/top_urgent_small.txt``).
+  A job with samples in memory is still limited by the core's sample port (see irb_harq), and its first row issues 142 cycles after its last sample read beat in the same test.
 
-  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and its plan is made after its start, which comes after the previous job's done.
-  An urgent job queued behind another urgent job therefore issues its first row up to L_row + M + 11 + START_LAT cycles after the previous job's stop (117 cycles for C64[142,71] on the small build), which misses the interface specification's 64 cycles after the previous urgent stop.
-  Meeting it needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job.
+  A job that fails in its sample stage after its start never gets its go.
+  This happens on a read error on a sample or record beat, on STREAM_LENGTH and when a stream job's deadline passes before its last beat.
+  irb_harq then reports the result without a go, and irb_host aborts the job in the core one cycle later, unless the core has not yet taken the start, in which case the ring withdraws it.
+  The abort releases the context's scheduler job and planner without a status record, and the context takes its next start from the following cycle.
+  The failed job's loaded sample and decision halves were never swapped in, so the next job's loads overwrite them.
+
+  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row.
+  Its start is taken only after the previous job's done, so an urgent job queued behind another urgent job is planned after that done, and its first row issues up to L_row + M + 11 + START_LAT cycles after the previous job's stop (117 cycles for C64[142,71] on the small build), which misses the interface specification's 64 cycles after the previous urgent stop.
+  Meeting it needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job, and a plan of the first iteration made before the previous job's done.
 
 Row latency at a job switch
   A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
@@ -543,13 +554,18 @@ An urgent job's stored record is therefore read on ARID 4 as soon as the job arr
 A stream job's packet is let in only after every record is in, in step 4.
 TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E m / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
 A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
+irb_host raises ``i_expire`` for context 1 while the deadline of the stream job it has dispatched has passed.
+When the engine sees it before the last beat of the packet is in, the job ends with MISSING_PACKET (DETAIL 2).
+The engine still finishes the stored-record read and the column sweep of steps 1 to 3, so no read response is left in irb_dma, then leaves step 4 at once and takes the rest of the packet through TLAST without the hold.
+A job whose last beat is in decodes, and the core's deadline rule applies to it.
 
 The engine takes one symbol per cycle, which is one 64-bit beat per cycle for GF(256) and six bytes of every eight, so three beats in four, for GF(64).
 We keep this rate because the core's sample port takes one symbol per cycle.
 A faster intake would only queue the core writes behind the last beat, and that backlog (E/4 cycles for GF(64)) would come out of the 64-cycle start budget.
 The same port limits urgent jobs with samples in memory.
 irb_dma can deliver a 16-byte beat every cycle, so the last sample beat can arrive E - ceil(E m / 16) cycles before the engine has taken every symbol, which is 88 cycles for a 142-symbol GF(64) frame.
-Such a job misses the 64-cycle start bound until the core's sample port takes more than one symbol per cycle.
+Such a job misses the 64-cycle start bound (its first row comes 142 cycles after its last sample read beat on the small build) until the sample path from the engine to the core's sample buffer takes about three symbols per cycle.
+Two per cycle are not enough, because the backlog of 17 cycles and the go-to-issue time of about 46 cycles together still pass 64.
 
 A bulk output packet to memory waits for the bulk write queue, which can be busy with a bulk HARQ write-back of up to 384 beats.
 irb_out therefore buffers a whole bulk packet (``ceil(N_MAX m / 128)`` beats), so the core's beat port is free for the urgent packet behind it.

@@ -565,7 +565,7 @@ Table loads and jobs
 
 Sample loading
   Each context loads the samples of one decode job at a time.
-  The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has started in the core or ended.
+  The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has been handed to the decoder or ended.
   When jobs of both rings are dispatched in one cycle, the urgent one goes first.
   The urgent ring dispatches its jobs strictly in ring order, so a stream job that waits for its packet also holds the urgent jobs behind it.
 

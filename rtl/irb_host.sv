@@ -364,8 +364,6 @@ module irb_host
   seq_t [1:0][JOBS-1:0] seq;
   logic [1:0] log_valid;
   seq_t [1:0] log_seq;
-  logic bulk_harq_disp;
-  logic urg_harq_disp;
   logic [1:0][HARQ_PROCS-1:0] lock;
   logic [1:0] ctx_busy;
   logic [1:0] head_valid;
@@ -417,31 +415,146 @@ module irb_host
   logic owner_fwd;
   logic owner_dead;
 
-  // Bulk ring only
-  logic bulk_unused_fetch;
-  ring_idx_t urg_unused_fetch_idx;
-  logic [LOADS_MAX-1:0] urg_unused_done_set;
-  logic [JOBS-1:0] bulk_unused_queued;
-  logic [JOBS-1:0][7:0] bulk_unused_tag;
-  job_idx_t bulk_unused_head_ptr;
-  logic bulk_unused_allow;
-  logic bulk_unused_fwd;
-  logic bulk_unused_dead;
-  logic urg_unused_load_valid;
-  slot_t urg_unused_load_slot;
-  logic [31:0] urg_unused_load_addr;
-  logic [31:0] urg_unused_load_len;
-  logic urg_unused_enc_valid;
-  slot_t urg_unused_enc_slot;
-  code_par_t urg_unused_enc_par;
-  logic [15:0] urg_unused_enc_s;
-  logic [15:0] urg_unused_enc_pn;
-  logic [1:0] urg_unused_enc_rv;
-  logic [15:0] urg_unused_enc_e;
-  logic urg_unused_enc_dst_stream;
-  logic [31:0] urg_unused_enc_src_addr;
-  logic [31:0] urg_unused_enc_src_len;
-  logic [31:0] urg_unused_enc_dst_addr;
+  // Ring ports that differ between the rings. The bulk ring alone posts loads and encode jobs and the urgent
+  // ring alone owns stream jobs, so each ring's unused inputs are tied off here.
+  logic [1:0][31:0] ring_base;
+  ring_size_t [1:0] ring_size;
+  ring_idx_t [1:0] ring_tail;
+  logic [1:0] ring_cfg;
+  logic [1:0] ring_db_valid;
+  ring_idx_t [1:0] ring_db_end;
+  ring_idx_t [1:0] ring_head;
+  logic [1:0] ring_db_log_full;
+  logic [1:0] ring_busy;
+  logic [1:0] desc_req_valid;
+  logic [1:0] desc_req_ready;
+  dma_req_t [1:0] desc_req;
+  logic [1:0] desc_rsp_valid;
+  logic [1:0] desc_rsp_ready;
+  dma_rd_beat_t [1:0] desc_rsp;
+  logic [1:0] fetch_hit;
+  load_id_t [1:0] fetch_id;
+  logic [1:0] fetch_fire;
+  ring_idx_t [1:0] fetch_idx;
+  logic [1:0][LOADS_MAX-1:0] done_set;
+  logic bulk_harq_disp;
+  logic urg_harq_disp;
+  logic [1:0][JOBS-1:0] ring_queued;
+  logic [1:0][JOBS-1:0][7:0] ring_queued_tag;
+  job_idx_t [1:0] ring_head_ptr;
+  logic [1:0] ring_match_allow;
+  logic [1:0] ring_match;
+  job_idx_t [1:0] ring_match_idx;
+  logic [1:0][JOBS-1:0] ring_missing;
+  logic [1:0] ring_owner_valid;
+  job_idx_t [1:0] ring_owner_idx;
+  logic [1:0] ring_owner_fwd;
+  logic [1:0] ring_owner_dead;
+  logic [1:0] load_valid;
+  logic [1:0] load_ready;
+  slot_t [1:0] load_slot;
+  logic [1:0][31:0] load_addr;
+  logic [1:0][31:0] load_len;
+  logic [1:0] load_done_valid;
+  slot_t [1:0] load_done_slot;
+  logic [1:0][7:0] load_done_error;
+  logic [1:0][7:0] load_done_detail;
+  ts_t [1:0] load_done_start_ts;
+  ts_t [1:0] load_done_stop_ts;
+  logic [1:0] enc_valid;
+  logic [1:0] enc_ready;
+  slot_t [1:0] enc_slot;
+  code_par_t [1:0] enc_par;
+  logic [1:0][15:0] enc_s;
+  logic [1:0][15:0] enc_pn;
+  logic [1:0][1:0] enc_rv;
+  logic [1:0][15:0] enc_e;
+  logic [1:0] enc_dst_stream;
+  logic [1:0][31:0] enc_src_addr;
+  logic [1:0][31:0] enc_src_len;
+  logic [1:0][31:0] enc_dst_addr;
+  logic [1:0] enc_done_valid;
+  logic [1:0][7:0] enc_done_error;
+  logic [1:0][7:0] enc_done_detail;
+  ts_t [1:0] enc_done_start_ts;
+  ts_t [1:0] enc_done_stop_ts;
+  ts_t [1:0] enc_done_end_ts;
+
+  assign ring_base = {urg_base, bulk_base};
+  assign ring_size = {urg_size, bulk_size};
+  assign ring_tail = {urg_tail, bulk_tail};
+  assign ring_cfg = {urg_cfg, bulk_cfg};
+  assign ring_db_valid = {udb_valid, db_valid};
+  assign ring_db_end = {udb_end, db_end};
+  assign bulk_head = ring_head[0];
+  assign urg_head = ring_head[1];
+  assign db_log_full = ring_db_log_full[0];
+  assign udb_log_full = ring_db_log_full[1];
+  assign bulk_busy = ring_busy[0];
+  assign urg_busy = ring_busy[1];
+
+  // Descriptor reads on DMA read ports 0 and 4
+  assign desc_req_ready = {i_urg_req_ready, i_desc_req_ready};
+  assign desc_rsp_valid = {i_urg_rsp_valid, i_desc_rsp_valid};
+  assign desc_rsp = {i_urg_rsp, i_desc_rsp};
+  assign o_desc_req_valid = desc_req_valid[0];
+  assign o_desc_req = desc_req[0];
+  assign o_desc_rsp_ready = desc_rsp_ready[0];
+  assign o_urg_req_valid = desc_req_valid[1];
+  assign o_urg_req = desc_req[1];
+  assign o_urg_rsp_ready = desc_rsp_ready[1];
+
+  // Pending loads are announced by bulk fetches only
+  assign fetch_hit = {1'b0, pl_fetch_hit};
+  assign fetch_id = {load_id_t'(0), pl_fetch_id};
+  assign bulk_fetch_fire = fetch_fire[0];
+  assign bulk_fetch_idx = fetch_idx[0];
+  assign pl_done_set = done_set[0];
+
+  // Stream jobs
+  assign ring_match = {match, 1'b0};
+  assign ring_match_idx = {match_idx, job_idx_t'(0)};
+  assign ring_missing = {missing, {JOBS{1'b0}}};
+  assign ring_owner_valid = {owner_valid, 1'b0};
+  assign ring_owner_idx = {owner_idx, job_idx_t'(0)};
+  assign queued = ring_queued[1];
+  assign queued_tag = ring_queued_tag[1];
+  assign urg_head_ptr = ring_head_ptr[1];
+  assign match_allow = ring_match_allow[1];
+  assign owner_fwd = ring_owner_fwd[1];
+  assign owner_dead = ring_owner_dead[1];
+
+  // Loads and encode jobs
+  assign load_ready = {1'b0, i_load_ready};
+  assign load_done_valid = {1'b0, i_load_done_valid};
+  assign load_done_slot = {slot_t'(0), i_load_done_slot};
+  assign load_done_error = {8'd0, i_load_done_error};
+  assign load_done_detail = {8'd0, i_load_done_detail};
+  assign load_done_start_ts = {ts_t'(0), i_load_done_start_ts};
+  assign load_done_stop_ts = {ts_t'(0), i_load_done_stop_ts};
+  assign o_load_valid = load_valid[0];
+  assign o_load_slot = load_slot[0];
+  assign o_load_addr = load_addr[0];
+  assign o_load_len = load_len[0];
+
+  assign enc_ready = {1'b0, i_enc_ready};
+  assign enc_done_valid = {1'b0, i_enc_done_valid};
+  assign enc_done_error = {8'd0, i_enc_done_error};
+  assign enc_done_detail = {8'd0, i_enc_done_detail};
+  assign enc_done_start_ts = {ts_t'(0), i_enc_done_start_ts};
+  assign enc_done_stop_ts = {ts_t'(0), i_enc_done_stop_ts};
+  assign enc_done_end_ts = {ts_t'(0), i_enc_done_end_ts};
+  assign o_enc_valid = enc_valid[0];
+  assign o_enc_slot = enc_slot[0];
+  assign o_enc_par = enc_par[0];
+  assign o_enc_s = enc_s[0];
+  assign o_enc_pn = enc_pn[0];
+  assign o_enc_rv = enc_rv[0];
+  assign o_enc_e = enc_e[0];
+  assign o_enc_dst_stream = enc_dst_stream[0];
+  assign o_enc_src_addr = enc_src_addr[0];
+  assign o_enc_src_len = enc_src_len[0];
+  assign o_enc_dst_addr = enc_dst_addr[0];
 
   // Routing by context
   logic [1:0] harq_go;
@@ -458,293 +571,164 @@ module irb_host
     end
   end
 
-  irb_host_ring #(
-      .URGENT(1'b0)
-  ) u_bulk (
-      .i_clk                   (i_clk),
-      .i_rst_n                 (i_rst_n),
-      .i_now                   (o_now),
-      .i_ctrl_en               (ctrl_en),
-      .i_fatal                 (fatal),
-      .i_base                  (bulk_base),
-      .i_size                  (bulk_size),
-      .i_tail                  (bulk_tail),
-      .i_cfg                   (bulk_cfg),
-      .i_harq_base             (harq_base),
-      .i_db_valid              (db_valid),
-      .i_db_end                (db_end),
-      .i_db_seq                (db_seq),
-      .o_head_index            (bulk_head),
-      .o_db_log_full           (db_log_full),
-      .o_busy                  (bulk_busy),
-      .o_desc_req_valid        (o_desc_req_valid),
-      .i_desc_req_ready        (i_desc_req_ready),
-      .o_desc_req              (o_desc_req),
-      .i_desc_rsp_valid        (i_desc_rsp_valid),
-      .o_desc_rsp_ready        (o_desc_rsp_ready),
-      .i_desc_rsp              (i_desc_rsp),
-      .i_pl_valid              (pl_valid),
-      .i_pl_done               (pl_done),
-      .i_pl_slot               (pl_slot),
-      .i_pl_seq                (pl_seq),
-      .i_pl_fetch_hit          (pl_fetch_hit),
-      .i_pl_fetch_id           (pl_fetch_id),
-      .o_fetch_fire            (bulk_fetch_fire),
-      .o_fetch_idx             (bulk_fetch_idx),
-      .o_pl_done_set           (pl_done_set),
-      .o_live                  (live[0]),
-      .o_known                 (known[0]),
-      .o_bank                  (bank[0]),
-      .o_seq                   (seq[0]),
-      .o_log_valid             (log_valid[0]),
-      .o_log_seq               (log_seq[0]),
-      .i_other_live            (live[1]),
-      .i_other_known           (known[1]),
-      .i_other_bank            (bank[1]),
-      .i_other_seq             (seq[1]),
-      .i_other_log_valid       (log_valid[1]),
-      .i_other_log_seq         (log_seq[1]),
-      .i_harq_hold             (harq_valid[1] || urg_harq_disp),
-      .o_harq_disp             (bulk_harq_disp),
-      .o_lock                  (lock[0]),
-      .i_other_lock            (lock[1]),
-      .o_ctx_busy              (ctx_busy[0]),
-      .o_queued                (bulk_unused_queued),
-      .o_queued_tag            (bulk_unused_tag),
-      .o_head_ptr              (bulk_unused_head_ptr),
-      .o_match_allow           (bulk_unused_allow),
-      .i_match                 (1'b0),
-      .i_match_idx             ('0),
-      .i_missing               ('0),
-      .i_owner_valid           (1'b0),
-      .i_owner_idx             ('0),
-      .o_owner_fwd             (bulk_unused_fwd),
-      .o_owner_dead            (bulk_unused_dead),
-      .i_slot_valid            (i_slot_valid),
-      .i_slot_par              (i_slot_par),
-      .i_slot_chan             (i_slot_chan),
-      .o_load_valid            (o_load_valid),
-      .i_load_ready            (i_load_ready),
-      .o_load_slot             (o_load_slot),
-      .o_load_addr             (o_load_addr),
-      .o_load_len              (o_load_len),
-      .i_load_done_valid       (i_load_done_valid),
-      .i_load_done_slot        (i_load_done_slot),
-      .i_load_done_error       (i_load_done_error),
-      .i_load_done_detail      (i_load_done_detail),
-      .i_load_done_start_ts    (i_load_done_start_ts),
-      .i_load_done_stop_ts     (i_load_done_stop_ts),
-      .o_enc_valid             (o_enc_valid),
-      .i_enc_ready             (i_enc_ready),
-      .o_enc_slot              (o_enc_slot),
-      .o_enc_par               (o_enc_par),
-      .o_enc_s                 (o_enc_s),
-      .o_enc_pn                (o_enc_pn),
-      .o_enc_rv                (o_enc_rv),
-      .o_enc_e                 (o_enc_e),
-      .o_enc_dst_stream        (o_enc_dst_stream),
-      .o_enc_src_addr          (o_enc_src_addr),
-      .o_enc_src_len           (o_enc_src_len),
-      .o_enc_dst_addr          (o_enc_dst_addr),
-      .i_enc_done_valid        (i_enc_done_valid),
-      .i_enc_done_error        (i_enc_done_error),
-      .i_enc_done_detail       (i_enc_done_detail),
-      .i_enc_done_start_ts     (i_enc_done_start_ts),
-      .i_enc_done_stop_ts      (i_enc_done_stop_ts),
-      .i_enc_done_end_ts       (i_enc_done_end_ts),
-      .o_harq_valid            (harq_valid[0]),
-      .i_harq_ready            (i_harq_ready),
-      .o_harq_slot             (harq_slot[0]),
-      .o_harq_par              (harq_par[0]),
-      .o_harq_s                (harq_s[0]),
-      .o_harq_pn               (harq_pn[0]),
-      .o_harq_rv               (harq_rv[0]),
-      .o_harq_e                (harq_e[0]),
-      .o_harq_max_iter         (harq_max_iter[0]),
-      .o_harq_src_stream       (harq_src_stream[0]),
-      .o_harq_src_addr         (harq_src_addr[0]),
-      .o_harq_src_len          (harq_src_len[0]),
-      .o_harq_harq_en          (harq_harq_en[0]),
-      .o_harq_harq_combine     (harq_harq_combine[0]),
-      .o_harq_harq_base        (harq_harq_base[0]),
-      .i_harq_go_valid         (harq_go[0]),
-      .i_harq_done_valid       (harq_done[0]),
-      .i_harq_done_error       (i_harq_done_error),
-      .i_harq_done_detail      (i_harq_done_detail),
-      .o_core_start_valid      (start_valid[0]),
-      .i_core_start_ready      (start_ready[0]),
-      .o_core_start_slot       (start_slot[0]),
-      .o_core_start_par        (start_par[0]),
-      .o_core_start_max_iter   (start_max_iter[0]),
-      .o_core_start_deadline   (start_deadline[0]),
-      .o_core_start_info       (start_info[0]),
-      .o_core_start_chan_par   (start_chan_par[0]),
-      .o_core_go_valid         (core_go[0]),
-      .i_core_stat_valid       (core_stat[0]),
-      .i_core_stat_converged   (i_core_stat_converged),
-      .i_core_stat_iter        (i_core_stat_iter),
-      .i_core_stat_deadline_cut(i_core_stat_deadline_cut),
-      .i_core_stat_weight      (i_core_stat_weight),
-      .i_core_stat_rows        (i_core_stat_rows),
-      .i_core_stat_start_ts    (i_core_stat_start_ts),
-      .i_core_stat_stop_ts     (i_core_stat_stop_ts),
-      .o_out_valid             (out_valid[0]),
-      .i_out_ready             (out_ready[0]),
-      .o_out_dst_stream        (out_dst_stream[0]),
-      .o_out_dst_addr          (out_dst_addr[0]),
-      .o_out_len               (out_len[0]),
-      .o_out_tag               (out_tag[0]),
-      .i_out_done_valid        (out_done[0]),
-      .i_out_done_err          (i_out_done_err),
-      .i_out_done_end_ts       (i_out_done_end_ts),
-      .o_head_valid            (head_valid[0]),
-      .o_head                  (head[0]),
-      .i_head_pop              (head_pop[0])
-  );
+  for (genvar r = 0; r < 2; r++) begin : g_ring
+    logic harq_hold;
+    logic harq_disp;
 
-  irb_host_ring #(
-      .URGENT(1'b1)
-  ) u_urgent (
-      .i_clk                   (i_clk),
-      .i_rst_n                 (i_rst_n),
-      .i_now                   (o_now),
-      .i_ctrl_en               (ctrl_en),
-      .i_fatal                 (fatal),
-      .i_base                  (urg_base),
-      .i_size                  (urg_size),
-      .i_tail                  (urg_tail),
-      .i_cfg                   (urg_cfg),
-      .i_harq_base             (harq_base),
-      .i_db_valid              (udb_valid),
-      .i_db_end                (udb_end),
-      .i_db_seq                (db_seq),
-      .o_head_index            (urg_head),
-      .o_db_log_full           (udb_log_full),
-      .o_busy                  (urg_busy),
-      .o_desc_req_valid        (o_urg_req_valid),
-      .i_desc_req_ready        (i_urg_req_ready),
-      .o_desc_req              (o_urg_req),
-      .i_desc_rsp_valid        (i_urg_rsp_valid),
-      .o_desc_rsp_ready        (o_urg_rsp_ready),
-      .i_desc_rsp              (i_urg_rsp),
-      .i_pl_valid              (pl_valid),
-      .i_pl_done               (pl_done),
-      .i_pl_slot               (pl_slot),
-      .i_pl_seq                (pl_seq),
-      .i_pl_fetch_hit          (1'b0),
-      .i_pl_fetch_id           ('0),
-      .o_fetch_fire            (bulk_unused_fetch),
-      .o_fetch_idx             (urg_unused_fetch_idx),
-      .o_pl_done_set           (urg_unused_done_set),
-      .o_live                  (live[1]),
-      .o_known                 (known[1]),
-      .o_bank                  (bank[1]),
-      .o_seq                   (seq[1]),
-      .o_log_valid             (log_valid[1]),
-      .o_log_seq               (log_seq[1]),
-      .i_other_live            (live[0]),
-      .i_other_known           (known[0]),
-      .i_other_bank            (bank[0]),
-      .i_other_seq             (seq[0]),
-      .i_other_log_valid       (log_valid[0]),
-      .i_other_log_seq         (log_seq[0]),
-      .i_harq_hold             (harq_valid[0]),
-      .o_harq_disp             (urg_harq_disp),
-      .o_lock                  (lock[1]),
-      .i_other_lock            (lock[0]),
-      .o_ctx_busy              (ctx_busy[1]),
-      .o_queued                (queued),
-      .o_queued_tag            (queued_tag),
-      .o_head_ptr              (urg_head_ptr),
-      .o_match_allow           (match_allow),
-      .i_match                 (match),
-      .i_match_idx             (match_idx),
-      .i_missing               (missing),
-      .i_owner_valid           (owner_valid),
-      .i_owner_idx             (owner_idx),
-      .o_owner_fwd             (owner_fwd),
-      .o_owner_dead            (owner_dead),
-      .i_slot_valid            (i_slot_valid),
-      .i_slot_par              (i_slot_par),
-      .i_slot_chan             (i_slot_chan),
-      .o_load_valid            (urg_unused_load_valid),
-      .i_load_ready            (1'b0),
-      .o_load_slot             (urg_unused_load_slot),
-      .o_load_addr             (urg_unused_load_addr),
-      .o_load_len              (urg_unused_load_len),
-      .i_load_done_valid       (1'b0),
-      .i_load_done_slot        ('0),
-      .i_load_done_error       ('0),
-      .i_load_done_detail      ('0),
-      .i_load_done_start_ts    ('0),
-      .i_load_done_stop_ts     ('0),
-      .o_enc_valid             (urg_unused_enc_valid),
-      .i_enc_ready             (1'b0),
-      .o_enc_slot              (urg_unused_enc_slot),
-      .o_enc_par               (urg_unused_enc_par),
-      .o_enc_s                 (urg_unused_enc_s),
-      .o_enc_pn                (urg_unused_enc_pn),
-      .o_enc_rv                (urg_unused_enc_rv),
-      .o_enc_e                 (urg_unused_enc_e),
-      .o_enc_dst_stream        (urg_unused_enc_dst_stream),
-      .o_enc_src_addr          (urg_unused_enc_src_addr),
-      .o_enc_src_len           (urg_unused_enc_src_len),
-      .o_enc_dst_addr          (urg_unused_enc_dst_addr),
-      .i_enc_done_valid        (1'b0),
-      .i_enc_done_error        ('0),
-      .i_enc_done_detail       ('0),
-      .i_enc_done_start_ts     ('0),
-      .i_enc_done_stop_ts      ('0),
-      .i_enc_done_end_ts       ('0),
-      .o_harq_valid            (harq_valid[1]),
-      .i_harq_ready            (i_harq_ready),
-      .o_harq_slot             (harq_slot[1]),
-      .o_harq_par              (harq_par[1]),
-      .o_harq_s                (harq_s[1]),
-      .o_harq_pn               (harq_pn[1]),
-      .o_harq_rv               (harq_rv[1]),
-      .o_harq_e                (harq_e[1]),
-      .o_harq_max_iter         (harq_max_iter[1]),
-      .o_harq_src_stream       (harq_src_stream[1]),
-      .o_harq_src_addr         (harq_src_addr[1]),
-      .o_harq_src_len          (harq_src_len[1]),
-      .o_harq_harq_en          (harq_harq_en[1]),
-      .o_harq_harq_combine     (harq_harq_combine[1]),
-      .o_harq_harq_base        (harq_harq_base[1]),
-      .i_harq_go_valid         (harq_go[1]),
-      .i_harq_done_valid       (harq_done[1]),
-      .i_harq_done_error       (i_harq_done_error),
-      .i_harq_done_detail      (i_harq_done_detail),
-      .o_core_start_valid      (start_valid[1]),
-      .i_core_start_ready      (start_ready[1]),
-      .o_core_start_slot       (start_slot[1]),
-      .o_core_start_par        (start_par[1]),
-      .o_core_start_max_iter   (start_max_iter[1]),
-      .o_core_start_deadline   (start_deadline[1]),
-      .o_core_start_info       (start_info[1]),
-      .o_core_start_chan_par   (start_chan_par[1]),
-      .o_core_go_valid         (core_go[1]),
-      .i_core_stat_valid       (core_stat[1]),
-      .i_core_stat_converged   (i_core_stat_converged),
-      .i_core_stat_iter        (i_core_stat_iter),
-      .i_core_stat_deadline_cut(i_core_stat_deadline_cut),
-      .i_core_stat_weight      (i_core_stat_weight),
-      .i_core_stat_rows        (i_core_stat_rows),
-      .i_core_stat_start_ts    (i_core_stat_start_ts),
-      .i_core_stat_stop_ts     (i_core_stat_stop_ts),
-      .o_out_valid             (out_valid[1]),
-      .i_out_ready             (out_ready[1]),
-      .o_out_dst_stream        (out_dst_stream[1]),
-      .o_out_dst_addr          (out_dst_addr[1]),
-      .o_out_len               (out_len[1]),
-      .o_out_tag               (out_tag[1]),
-      .i_out_done_valid        (out_done[1]),
-      .i_out_done_err          (i_out_done_err),
-      .i_out_done_end_ts       (i_out_done_end_ts),
-      .o_head_valid            (head_valid[1]),
-      .o_head                  (head[1]),
-      .i_head_pop              (head_pop[1])
-  );
+    // irb_harq takes one job at a time from either ring, urgent first. The hold and the dispatch are kept
+    // per ring, because the urgent dispatch holds the bulk offer in the same cycle.
+    if (r == 0) begin : g_bulk
+      assign harq_hold = harq_valid[1] || urg_harq_disp;
+      assign bulk_harq_disp = harq_disp;
+    end else begin : g_urgent
+      assign harq_hold = harq_valid[0];
+      assign urg_harq_disp = harq_disp;
+    end
+
+    irb_host_ring #(
+        .URGENT(r == 1)
+    ) u_ring (
+        .i_clk                   (i_clk),
+        .i_rst_n                 (i_rst_n),
+        .i_now                   (o_now),
+        .i_ctrl_en               (ctrl_en),
+        .i_fatal                 (fatal),
+        .i_base                  (ring_base[r]),
+        .i_size                  (ring_size[r]),
+        .i_tail                  (ring_tail[r]),
+        .i_cfg                   (ring_cfg[r]),
+        .i_harq_base             (harq_base),
+        .i_db_valid              (ring_db_valid[r]),
+        .i_db_end                (ring_db_end[r]),
+        .i_db_seq                (db_seq),
+        .o_head_index            (ring_head[r]),
+        .o_db_log_full           (ring_db_log_full[r]),
+        .o_busy                  (ring_busy[r]),
+        .o_desc_req_valid        (desc_req_valid[r]),
+        .i_desc_req_ready        (desc_req_ready[r]),
+        .o_desc_req              (desc_req[r]),
+        .i_desc_rsp_valid        (desc_rsp_valid[r]),
+        .o_desc_rsp_ready        (desc_rsp_ready[r]),
+        .i_desc_rsp              (desc_rsp[r]),
+        .i_pl_valid              (pl_valid),
+        .i_pl_done               (pl_done),
+        .i_pl_slot               (pl_slot),
+        .i_pl_seq                (pl_seq),
+        .i_pl_fetch_hit          (fetch_hit[r]),
+        .i_pl_fetch_id           (fetch_id[r]),
+        .o_fetch_fire            (fetch_fire[r]),
+        .o_fetch_idx             (fetch_idx[r]),
+        .o_pl_done_set           (done_set[r]),
+        .o_live                  (live[r]),
+        .o_known                 (known[r]),
+        .o_bank                  (bank[r]),
+        .o_seq                   (seq[r]),
+        .o_log_valid             (log_valid[r]),
+        .o_log_seq               (log_seq[r]),
+        .i_other_live            (live[1-r]),
+        .i_other_known           (known[1-r]),
+        .i_other_bank            (bank[1-r]),
+        .i_other_seq             (seq[1-r]),
+        .i_other_log_valid       (log_valid[1-r]),
+        .i_other_log_seq         (log_seq[1-r]),
+        .i_harq_hold             (harq_hold),
+        .o_harq_disp             (harq_disp),
+        .o_lock                  (lock[r]),
+        .i_other_lock            (lock[1-r]),
+        .o_ctx_busy              (ctx_busy[r]),
+        .o_queued                (ring_queued[r]),
+        .o_queued_tag            (ring_queued_tag[r]),
+        .o_head_ptr              (ring_head_ptr[r]),
+        .o_match_allow           (ring_match_allow[r]),
+        .i_match                 (ring_match[r]),
+        .i_match_idx             (ring_match_idx[r]),
+        .i_missing               (ring_missing[r]),
+        .i_owner_valid           (ring_owner_valid[r]),
+        .i_owner_idx             (ring_owner_idx[r]),
+        .o_owner_fwd             (ring_owner_fwd[r]),
+        .o_owner_dead            (ring_owner_dead[r]),
+        .i_slot_valid            (i_slot_valid),
+        .i_slot_par              (i_slot_par),
+        .i_slot_chan             (i_slot_chan),
+        .o_load_valid            (load_valid[r]),
+        .i_load_ready            (load_ready[r]),
+        .o_load_slot             (load_slot[r]),
+        .o_load_addr             (load_addr[r]),
+        .o_load_len              (load_len[r]),
+        .i_load_done_valid       (load_done_valid[r]),
+        .i_load_done_slot        (load_done_slot[r]),
+        .i_load_done_error       (load_done_error[r]),
+        .i_load_done_detail      (load_done_detail[r]),
+        .i_load_done_start_ts    (load_done_start_ts[r]),
+        .i_load_done_stop_ts     (load_done_stop_ts[r]),
+        .o_enc_valid             (enc_valid[r]),
+        .i_enc_ready             (enc_ready[r]),
+        .o_enc_slot              (enc_slot[r]),
+        .o_enc_par               (enc_par[r]),
+        .o_enc_s                 (enc_s[r]),
+        .o_enc_pn                (enc_pn[r]),
+        .o_enc_rv                (enc_rv[r]),
+        .o_enc_e                 (enc_e[r]),
+        .o_enc_dst_stream        (enc_dst_stream[r]),
+        .o_enc_src_addr          (enc_src_addr[r]),
+        .o_enc_src_len           (enc_src_len[r]),
+        .o_enc_dst_addr          (enc_dst_addr[r]),
+        .i_enc_done_valid        (enc_done_valid[r]),
+        .i_enc_done_error        (enc_done_error[r]),
+        .i_enc_done_detail       (enc_done_detail[r]),
+        .i_enc_done_start_ts     (enc_done_start_ts[r]),
+        .i_enc_done_stop_ts      (enc_done_stop_ts[r]),
+        .i_enc_done_end_ts       (enc_done_end_ts[r]),
+        .o_harq_valid            (harq_valid[r]),
+        .i_harq_ready            (i_harq_ready),
+        .o_harq_slot             (harq_slot[r]),
+        .o_harq_par              (harq_par[r]),
+        .o_harq_s                (harq_s[r]),
+        .o_harq_pn               (harq_pn[r]),
+        .o_harq_rv               (harq_rv[r]),
+        .o_harq_e                (harq_e[r]),
+        .o_harq_max_iter         (harq_max_iter[r]),
+        .o_harq_src_stream       (harq_src_stream[r]),
+        .o_harq_src_addr         (harq_src_addr[r]),
+        .o_harq_src_len          (harq_src_len[r]),
+        .o_harq_harq_en          (harq_harq_en[r]),
+        .o_harq_harq_combine     (harq_harq_combine[r]),
+        .o_harq_harq_base        (harq_harq_base[r]),
+        .i_harq_go_valid         (harq_go[r]),
+        .i_harq_done_valid       (harq_done[r]),
+        .i_harq_done_error       (i_harq_done_error),
+        .i_harq_done_detail      (i_harq_done_detail),
+        .o_core_start_valid      (start_valid[r]),
+        .i_core_start_ready      (start_ready[r]),
+        .o_core_start_slot       (start_slot[r]),
+        .o_core_start_par        (start_par[r]),
+        .o_core_start_max_iter   (start_max_iter[r]),
+        .o_core_start_deadline   (start_deadline[r]),
+        .o_core_start_info       (start_info[r]),
+        .o_core_start_chan_par   (start_chan_par[r]),
+        .o_core_go_valid         (core_go[r]),
+        .i_core_stat_valid       (core_stat[r]),
+        .i_core_stat_converged   (i_core_stat_converged),
+        .i_core_stat_iter        (i_core_stat_iter),
+        .i_core_stat_deadline_cut(i_core_stat_deadline_cut),
+        .i_core_stat_weight      (i_core_stat_weight),
+        .i_core_stat_rows        (i_core_stat_rows),
+        .i_core_stat_start_ts    (i_core_stat_start_ts),
+        .i_core_stat_stop_ts     (i_core_stat_stop_ts),
+        .o_out_valid             (out_valid[r]),
+        .i_out_ready             (out_ready[r]),
+        .o_out_dst_stream        (out_dst_stream[r]),
+        .o_out_dst_addr          (out_dst_addr[r]),
+        .o_out_len               (out_len[r]),
+        .o_out_tag               (out_tag[r]),
+        .i_out_done_valid        (out_done[r]),
+        .i_out_done_err          (i_out_done_err),
+        .i_out_done_end_ts       (i_out_done_end_ts),
+        .o_head_valid            (head_valid[r]),
+        .o_head                  (head[r]),
+        .i_head_pop              (head_pop[r])
+    );
+  end
 
   // Outputs that only the other ring drives
   logic unused;
@@ -753,30 +737,30 @@ module irb_host
           s_axil_arprot,
           ctx_busy[0],
           bulk_harq_disp,
-          bulk_unused_fetch,
-          urg_unused_fetch_idx,
-          urg_unused_done_set,
-          bulk_unused_queued,
-          bulk_unused_tag,
-          bulk_unused_head_ptr,
-          bulk_unused_allow,
-          bulk_unused_fwd,
-          bulk_unused_dead,
-          urg_unused_load_valid,
-          urg_unused_load_slot,
-          urg_unused_load_addr,
-          urg_unused_load_len,
-          urg_unused_enc_valid,
-          urg_unused_enc_slot,
-          urg_unused_enc_par,
-          urg_unused_enc_s,
-          urg_unused_enc_pn,
-          urg_unused_enc_rv,
-          urg_unused_enc_e,
-          urg_unused_enc_dst_stream,
-          urg_unused_enc_src_addr,
-          urg_unused_enc_src_len,
-          urg_unused_enc_dst_addr
+          fetch_fire[1],
+          fetch_idx[1],
+          done_set[1],
+          ring_queued[0],
+          ring_queued_tag[0],
+          ring_head_ptr[0],
+          ring_match_allow[0],
+          ring_owner_fwd[0],
+          ring_owner_dead[0],
+          load_valid[1],
+          load_slot[1],
+          load_addr[1],
+          load_len[1],
+          enc_valid[1],
+          enc_slot[1],
+          enc_par[1],
+          enc_s[1],
+          enc_pn[1],
+          enc_rv[1],
+          enc_e[1],
+          enc_dst_stream[1],
+          enc_src_addr[1],
+          enc_src_len[1],
+          enc_dst_addr[1]
       };
 
   assign o_load_done_ready = 1'b1;
