@@ -83,8 +83,6 @@ module irb_enc
   localparam int unsigned MAP_CNT_W = $clog2(MAP_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ACC_W = DMA_DATA_W + MBITS_GF256;
-  localparam int unsigned FILL_W = $clog2(ACC_W + 1);
   localparam int unsigned E_BITS_W = 16 + 3;
 
   localparam logic [7:0] DETAIL_READ_INFO = 8'd5;
@@ -200,15 +198,8 @@ module irb_enc
   logic [POS_W-1:0] seq_ncb;
   logic [15:0] sent_r;
   logic sym_valid_r;
-  logic [ACC_W-1:0] acc_r;
-  logic [FILL_W-1:0] fill_r;
-  logic [ACC_W-1:0] acc_nxt;
-  logic [FILL_W-1:0] fill_nxt;
-  logic beat_push;
-  logic [DMA_DATA_W-1:0] beat_data;
-  logic out_empty;
-  logic out_full;
   logic [OUT_CNT_W-1:0] out_count;
+  logic out_idle;
   logic out_pop;
   logic wr_req_pending_r;
   logic [E_BITS_W-1:0] out_bits;
@@ -485,53 +476,23 @@ module irb_enc
     sym_r <= cw_rd_data;
   end
 
-  always_comb begin
-    acc_nxt   = acc_r;
-    fill_nxt  = fill_r;
-    beat_push = 1'b0;
-    beat_data = acc_r[DMA_DATA_W-1:0];
-    if (sym_valid_r) begin
-      acc_nxt   = acc_r | (ACC_W'(sym_r) << fill_r);
-      fill_nxt  = fill_r + FILL_W'(mbits);
-      beat_data = acc_nxt[DMA_DATA_W-1:0];
-      if (fill_nxt >= FILL_W'(DMA_DATA_W)) begin
-        beat_push = 1'b1;
-        acc_nxt   = acc_nxt >> DMA_DATA_W;
-        fill_nxt  = fill_nxt - FILL_W'(DMA_DATA_W);
-      end
-    end else if (state_r == ENC_FLUSH && fill_r != '0 && !out_full) begin
-      beat_push = 1'b1;
-      acc_nxt   = '0;
-      fill_nxt  = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) begin
-      acc_r  <= '0;
-      fill_r <= '0;
-    end else begin
-      acc_r  <= acc_nxt;
-      fill_r <= fill_nxt;
-    end
-  end
-
-  irb_dma_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(DMA_DATA_W)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (beat_push),
-      .i_data (beat_data),
-      .i_pop  (out_pop),
-      .o_data (o_wr_data),
-      .o_empty(out_empty),
-      .o_full (out_full),
-      .o_count(out_count)
+  irb_enc_pack #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_pack (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (state_r == ENC_CHECK),
+      .i_mbits        (mbits),
+      .i_sym_valid    (sym_valid_r),
+      .i_sym          (sym_r),
+      .i_flush        (state_r == ENC_FLUSH),
+      .o_count        (out_count),
+      .o_idle         (out_idle),
+      .o_wr_data_valid(o_wr_data_valid),
+      .i_wr_data_ready(i_wr_data_ready),
+      .o_wr_data      (o_wr_data)
   );
 
-  assign o_wr_data_valid = i_rst_n && !out_empty;
   assign out_pop = o_wr_data_valid && i_wr_data_ready;
 
   // Output request
@@ -595,7 +556,7 @@ module irb_enc
       ENC_SYND: if (synd_done) state_nxt = ENC_STAIR;
       ENC_STAIR: if (stair_done_r == m_r) state_nxt = ENC_RATE;
       ENC_RATE: if (sent_r == e_r && !sym_valid_r) state_nxt = ENC_FLUSH;
-      ENC_FLUSH: if (fill_r == '0 && out_empty && !wr_req_pending_r) state_nxt = ENC_WAIT_DONE;
+      ENC_FLUSH: if (out_idle && !wr_req_pending_r) state_nxt = ENC_WAIT_DONE;
       ENC_WAIT_DONE: if (i_wr_done) state_nxt = ENC_RESULT;
       ENC_RESULT: if (i_done_ready) state_nxt = ENC_IDLE;
       default: state_nxt = ENC_IDLE;
@@ -648,9 +609,6 @@ module irb_enc
 
   a_map_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) col_ack_r[COL_LAT-1] |-> !map_full);
-
-  a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !out_full);
 
   a_stair_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unpack_write && stair_valid));
