@@ -123,6 +123,11 @@ ARID   Client                Reads
 At most 8 reads are outstanding at once, and at most 7 of them with an ARID other than 4, so one is always free for an urgent read.
 Read data of different IDs can return in any order and can be interleaved beat by beat.
 All writes use AWID 0, so their B responses return in order.
+The block always accepts read data, keeps each burst in its own buffer slot and hands the data of one ARID to its clients in AR order.
+
+The urgent sample engine requests a combining job's stored HARQ record as soon as the job is dispatched to it, and while the job waits until context 1 of the decoder core can take its columns, the record's data waits in the read buffer.
+Later ARID 4 reads, the urgent descriptor fetch among them, are then handed over only after that record, and the record keeps every slot it takes, so bulk reads can wait for a free slot as well.
+The urgent jobs ahead of it in context 1 bound the wait.
 
 Input stream
 ~~~~~~~~~~~~
@@ -347,12 +352,14 @@ This holds across the two rings and whatever the fetch timing, and it follows fr
 
 * a load starts only after every job on its bank with a smaller number has finished with the table;
 * a job on the bank with a larger number is neither dispatched nor given stream samples until every pending load on the bank with a smaller number has finished;
-* jobs on the other bank are not held, so later bulk jobs on the other bank are dispatched past a pending load.
+* jobs on the other bank are not held, so later jobs on the other bank are dispatched past a job that a pending load holds, in either ring.
+
+A job that would pass a held job with HARQ_EN on the same HARQ process, and has HARQ_EN itself, waits behind it, so a retransmission still combines with the write-back of the job before it.
 
 Records still leave in each ring's order.
 For example, software posts 30 bulk decodes on slot 0 (number 1), a load of slot 0 (number 2) and an urgent decode on slot 0 (number 3).
 The urgent job waits for the load, although its descriptor is fetched long before the load's, and it decodes with the new table.
-An urgent decode on slot 2 posted at the same time runs at once.
+An urgent decode on slot 2 posted after it runs at once, past the held urgent job.
 
 A load descriptor that arrives through BULK_TAIL, a BULK_LOAD entry that is not a load job, and a BULK_LOAD entry that names another slot each complete with the LOAD_DOORBELL error and leave every slot unchanged.
 A refused BULK_LOAD write posts nothing, so software writes it again after one of the pending loads has retired.
@@ -567,7 +574,8 @@ Sample loading
   Each context loads the samples of one decode job at a time.
   The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has started in the core or ended.
   When jobs of both rings are dispatched in one cycle, the urgent one goes first.
-  The urgent ring dispatches its jobs strictly in ring order, so a stream job that waits for its packet also holds the urgent jobs behind it.
+  The urgent ring dispatches its jobs in ring order, except that a job held by a pending load is passed as Sequence numbers and table loads describes.
+  A stream job that waits for its packet, and a job that waits for the HARQ lock or for context 1, holds the urgent jobs behind it.
 
 Urgent and bulk decoding
   An urgent job is ready when all its samples are in the block and its stored HARQ record, if any, has been read.
@@ -630,13 +638,24 @@ A job leaves the queue when its packet starts or when it ends.
 The urgent ring is not fetched further while the queue, counted together with the urgent descriptors still being read, holds four jobs.
 
 A packet is matched at its first beat.
-The first beat is accepted only when the stream queue is not empty and the urgent ring's descriptors have all been fetched up to URG_TAIL, or the queue is full, or eight urgent jobs are fetched and not yet retired.
-Eight is as many urgent jobs as the block holds, and without the last condition a stream job at the head of a full urgent ring could never get its packet.
+The first beat is matched only when the stream queue is not empty and one of these holds:
+
+* the urgent ring's descriptors have all been fetched up to URG_TAIL;
+* the queue is full;
+* eight urgent jobs are fetched and not yet retired;
+* CTRL.EN is 0 and no urgent descriptor read is in flight.
+
+Eight is as many urgent jobs as the block holds, and without the third condition a stream job at the head of a full urgent ring could never get its packet.
+Without the last one, a queued stream job behind urgent descriptors that are posted but not fetched when software clears CTRL.EN could never get its packet, and STATUS.BUSY would stay at 1.
+A packet for a job that has not been fetched then matches no queued job and is dropped.
 The packet's TID is compared with the tags of the queued jobs, oldest first.
 
 * When the oldest queued job matches, the packet is its packet.
 * When a later queued job matches first, every queued job ahead of it ends with MISSING_PACKET (DETAIL 1), and the packet belongs to the matching job.
 * When no queued job matches, the packet is dropped through TLAST and DROP_COUNT adds one.
+
+The block raises TREADY for a dropped packet at once, whatever the queued jobs are waiting for, and the sample engine sees the beats of a packet only after the packet has been matched to its job and the job dispatched.
+So a stale packet, such as the rest of a packet cut off by a reset, is dropped even while the oldest queued job waits for a sample buffer half, and it never blocks or feeds that job.
 
 A packet that belongs to a job is accepted once its job can take samples, that is, once the job's bank has no earlier pending load, its HARQ process is not locked, its stored HARQ record has been read and a half of context 1's sample buffer is free.
 Until then TREADY stays low.
@@ -645,7 +664,8 @@ The last beat is accepted when context 1 can start the packet's job at once, so 
 
 A stream job that ends early, for example by a HARQ read error, still consumes the rest of its packet through TLAST, and those beats are not counted as a drop.
 A stream job whose deadline passes before its last beat has been accepted ends with MISSING_PACKET (DETAIL 2), and the rest of its packet is consumed in the same way.
-A packet that arrives after its job has ended matches no queued job and is dropped.
+In both cases the packet was matched to its job, so DROP_COUNT is unchanged.
+A packet that arrives after its job has ended, including one whose job ended in the stream queue at its deadline, matches no queued job, is dropped and adds one to DROP_COUNT.
 Tags need only be unique among the queued stream jobs, and when two match, the older one takes the packet.
 
 While no stream job is queued, TREADY is low.

@@ -2,7 +2,7 @@
 //
 // Fetched descriptors enter a window of JOBS entries in ring order, each with its doorbell's sequence number. A
 // two-stage dispatcher hands entries to irb_code, irb_enc or irb_harq. The bulk ring takes the oldest entry that
-// the load rules do not hold, and the urgent ring strictly the oldest one, which must be a decode job and, for a
+// is ready, and the urgent ring the oldest one that no pending load holds, which must be a decode job and, for a
 // stream job, must own the packet on the input stream. Engine results are written back into the window, and
 // retirement takes the head entry once it is done.
 module irb_host_ring
@@ -202,8 +202,6 @@ module irb_host_ring
   desc_t [JOBS-1:0] ent_desc_r;
   ring_idx_t [JOBS-1:0] ent_index_r;
   seq_t [JOBS-1:0] ent_seq_r;
-  result_t [JOBS-1:0] ent_res_r;
-  logic [JOBS-1:0] ent_out_err_r;
   job_idx_t alloc_ptr_r;
   job_idx_t fill_ptr_r;
   job_idx_t head_ptr_r;
@@ -215,20 +213,10 @@ module irb_host_ring
   desc_t cand_desc_r;
 
   // Load and encode engines
-  logic load_busy_r;
-  job_idx_t load_idx_r;
-  logic load_valid_r;
-  slot_t load_slot_r;
-  logic [31:0] load_addr_r;
-  logic [31:0] load_len_r;
-  logic enc_busy_r;
-  job_idx_t enc_idx_r;
-  logic enc_valid_r;
-  // The encode job register keeps the whole descriptor, and irb_enc takes only the fields it needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  desc_t enc_desc_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  code_par_t enc_par_r;
+  logic load_busy;
+  job_idx_t load_idx;
+  logic enc_busy;
+  job_idx_t enc_idx;
 
   // ------------------------------------------------------------------
   // Fetch
@@ -423,21 +411,37 @@ module irb_host_ring
 
   logic disp_fire;
   logic [JOBS-1:0] ent_pending;
+  logic [JOBS-1:0] ent_held;
+  logic [JOBS-1:0] ent_harq_behind;
   logic [JOBS-1:0] ent_ready;
   logic cand_found;
   job_idx_t cand_idx;
 
+  // A job held by a pending load is passed by later jobs, except by one that names its HARQ process, so a
+  // retransmission still combines with the write-back of the job before it.
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
       ent_pending[i] = ent_valid_r[i] && !ent_disp_r[i] && !ent_done[i] &&
           !(disp_fire && (cand_idx_r == job_idx_t'(i)));
+      ent_held[i] = ent_pending[i] && ent_checked_r[i] && ent_blocked_r[i];
+    end
+    for (int i = 0; i < JOBS; i++) begin
+      ent_harq_behind[i] = 1'b0;
+      for (int j = 0; j < JOBS; j++) begin
+        if (ent_older[i][j] && ent_held[j] && (ent_desc_r[j].job_type == JOB_DECODE) &&
+            ent_desc_r[j].harq_en && ent_desc_r[i].harq_en &&
+            (ent_desc_r[j].harq_proc == ent_desc_r[i].harq_proc)) begin
+          ent_harq_behind[i] = 1'b1;
+        end
+      end
       ent_ready[i] = ent_pending[i] && ent_checked_r[i] && !ent_blocked_r[i] && !ent_expired[i] &&
-          (!ent_is_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
+          !ent_harq_behind[i] && (!ent_is_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
     end
     cand_found = 1'b0;
     cand_idx   = head_ptr_r;
     for (int k = JOBS - 1; k >= 0; k--) begin
-      if (URGENT ? ent_pending[head_ptr_r+job_idx_t'(k)] : ent_ready[head_ptr_r+job_idx_t'(k)]) begin
+      if (URGENT ? (ent_pending[head_ptr_r+job_idx_t'(k)] && !ent_held[head_ptr_r+job_idx_t'(k)]) :
+                   ent_ready[head_ptr_r+job_idx_t'(k)]) begin
         cand_found = ent_ready[head_ptr_r+job_idx_t'(k)];
         cand_idx   = head_ptr_r + job_idx_t'(k);
       end
@@ -484,8 +488,8 @@ module irb_host_ring
         disp_slot_err = 1'b1;
       end else begin
         unique case (cand_desc_r.job_type)
-          JOB_LOAD: disp_load = !load_busy_r;
-          JOB_ENCODE: disp_enc = !enc_busy_r;
+          JOB_LOAD: disp_load = !load_busy;
+          JOB_ENCODE: disp_enc = !enc_busy;
           JOB_DECODE:
           disp_harq = harq_free && !i_harq_hold && !(cand_desc_r.harq_en && lock[cand_desc_r.harq_proc]);
           default: ;
@@ -507,65 +511,39 @@ module irb_host_ring
   assign load_done = i_load_done_valid;
   assign enc_done  = i_enc_done_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_busy_r  <= 1'b0;
-      load_valid_r <= 1'b0;
-      enc_busy_r   <= 1'b0;
-      enc_valid_r  <= 1'b0;
-    end else begin
-      if (load_valid_r && i_load_ready) begin
-        load_valid_r <= 1'b0;
-      end
-      if (disp_load) begin
-        load_busy_r  <= 1'b1;
-        load_valid_r <= 1'b1;
-      end else if (load_done) begin
-        load_busy_r <= 1'b0;
-      end
-
-      if (enc_valid_r && i_enc_ready) begin
-        enc_valid_r <= 1'b0;
-      end
-      if (disp_enc) begin
-        enc_busy_r  <= 1'b1;
-        enc_valid_r <= 1'b1;
-      end else if (enc_done) begin
-        enc_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (disp_load) begin
-      load_idx_r  <= cand_idx_r;
-      load_slot_r <= cand_desc_r.slot;
-      load_addr_r <= cand_desc_r.src_addr;
-      load_len_r  <= cand_desc_r.src_len;
-    end
-    if (disp_enc) begin
-      enc_idx_r  <= cand_idx_r;
-      enc_desc_r <= cand_desc_r;
-      enc_par_r  <= i_slot_par[cand_desc_r.slot];
-    end
-  end
-
-  assign o_load_valid = load_valid_r;
-  assign o_load_slot = load_slot_r;
-  assign o_load_addr = load_addr_r;
-  assign o_load_len = load_len_r;
-
-  assign o_enc_valid = enc_valid_r;
-  assign o_enc_slot = enc_desc_r.slot;
-  assign o_enc_par = enc_par_r;
-  assign o_enc_s = enc_desc_r.s;
-  assign o_enc_pn = enc_desc_r.pn;
-  assign o_enc_rv = enc_desc_r.rv;
-  assign o_enc_e = enc_desc_r.e;
-  assign o_enc_dst_stream = enc_desc_r.dst_stream;
-  assign o_enc_src_addr = enc_desc_r.src_addr;
-  assign o_enc_src_len = enc_desc_r.src_len;
-  assign o_enc_dst_addr = enc_desc_r.dst_addr;
+  irb_host_engine u_engine (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_disp_load     (disp_load),
+      .i_disp_enc      (disp_enc),
+      .i_disp_idx      (cand_idx_r),
+      .i_disp_desc     (cand_desc_r),
+      .i_slot_par      (i_slot_par),
+      .o_load_busy     (load_busy),
+      .o_load_idx      (load_idx),
+      .i_load_done     (load_done),
+      .i_load_done_slot(i_load_done_slot),
+      .o_enc_busy      (enc_busy),
+      .o_enc_idx       (enc_idx),
+      .i_enc_done      (enc_done),
+      .o_load_valid    (o_load_valid),
+      .i_load_ready    (i_load_ready),
+      .o_load_slot     (o_load_slot),
+      .o_load_addr     (o_load_addr),
+      .o_load_len      (o_load_len),
+      .o_enc_valid     (o_enc_valid),
+      .i_enc_ready     (i_enc_ready),
+      .o_enc_slot      (o_enc_slot),
+      .o_enc_par       (o_enc_par),
+      .o_enc_s         (o_enc_s),
+      .o_enc_pn        (o_enc_pn),
+      .o_enc_rv        (o_enc_rv),
+      .o_enc_e         (o_enc_e),
+      .o_enc_dst_stream(o_enc_dst_stream),
+      .o_enc_src_addr  (o_enc_src_addr),
+      .o_enc_src_len   (o_enc_src_len),
+      .o_enc_dst_addr  (o_enc_dst_addr)
+  );
 
   // ------------------------------------------------------------------
   // Decode jobs
@@ -640,8 +618,12 @@ module irb_host_ring
   // Stream queue
   // ------------------------------------------------------------------
 
+  logic desc_in_flight;
+
   assign o_head_ptr = head_ptr_r;
-  assign o_match_allow = (|o_queued) && (all_fetched || queue_full || (ent_cnt_r == JOB_CNT_W'(JOBS)));
+  assign desc_in_flight = fetch_busy || (|(ent_valid_r & ~ent_filled_r));
+  assign o_match_allow = (|o_queued) &&
+      (all_fetched || queue_full || (ent_cnt_r == JOB_CNT_W'(JOBS)) || (!i_ctrl_en && !desc_in_flight));
   assign o_owner_fwd = ent_sent_r[i_owner_idx];
   assign o_owner_dead = ent_done[i_owner_idx] && !ent_sent_r[i_owner_idx];
 
@@ -656,7 +638,7 @@ module irb_host_ring
   always_comb begin
     o_pl_done_set = '0;
     if (load_done) begin
-      o_pl_done_set[ent_load_id_r[load_idx_r]] = 1'b1;
+      o_pl_done_set[ent_load_id_r[load_idx]] = 1'b1;
     end
     if (rsp_last && ent_announced_r[fill_ptr] && fill_host_err) begin
       o_pl_done_set[ent_load_id_r[fill_ptr]] = 1'b1;
@@ -718,10 +700,10 @@ module irb_host_ring
         ent_done_r[cand_idx_r] <= 1'b1;
       end
       if (load_done) begin
-        ent_done_r[load_idx_r] <= 1'b1;
+        ent_done_r[load_idx] <= 1'b1;
       end
       if (enc_done) begin
-        ent_done_r[enc_idx_r] <= 1'b1;
+        ent_done_r[enc_idx] <= 1'b1;
       end
       if (harq_done) begin
         ent_harq_r[harq_idx] <= 1'b1;
@@ -754,87 +736,71 @@ module irb_host_ring
     end
   end
 
-  // Window payload and results
+  // Window payload
   always_ff @(posedge i_clk) begin
     if (fetch_fire) begin
       ent_load_id_r[alloc_ptr_r] <= i_pl_fetch_id;
       ent_index_r[alloc_ptr_r] <= fetch_idx;
       ent_seq_r[alloc_ptr_r] <= fetch_seq;
-      ent_res_r[alloc_ptr_r].error <= ERR_NONE;
-      ent_res_r[alloc_ptr_r].detail <= '0;
-      ent_out_err_r[alloc_ptr_r] <= 1'b0;
     end
-
     if (rsp_last) begin
       ent_desc_r[fill_ptr] <= fill_desc;
-      if (fill_host_err) begin
-        ent_res_r[fill_ptr].error <= fill_error;
-        ent_res_r[fill_ptr].detail <= fill_detail;
-        ent_res_r[fill_ptr].start_ts <= i_now;
-        ent_res_r[fill_ptr].stop_ts <= i_now;
-        ent_res_r[fill_ptr].end_ts <= i_now;
-      end
-    end
-
-    for (int i = 0; i < JOBS; i++) begin
-      if (ent_missing[i]) begin
-        ent_res_r[i].error <= ERR_MISSING_PACKET;
-        ent_res_r[i].detail <= i_missing[i] ? DETAIL_MISSING_LATER : DETAIL_MISSING_DEADLINE;
-        ent_res_r[i].start_ts <= i_now;
-        ent_res_r[i].stop_ts <= i_now;
-        ent_res_r[i].end_ts <= i_now;
-      end
-    end
-
-    if (disp_slot_err) begin
-      ent_res_r[cand_idx_r].error <= ERR_SLOT_INVALID;
-      ent_res_r[cand_idx_r].detail <= 8'(cand_desc_r.slot);
-      ent_res_r[cand_idx_r].start_ts <= i_now;
-      ent_res_r[cand_idx_r].stop_ts <= i_now;
-      ent_res_r[cand_idx_r].end_ts <= i_now;
-    end
-
-    if (load_done) begin
-      ent_res_r[load_idx_r].error <= i_load_done_error;
-      ent_res_r[load_idx_r].detail <= i_load_done_detail;
-      ent_res_r[load_idx_r].start_ts <= i_load_done_start_ts;
-      ent_res_r[load_idx_r].stop_ts <= i_load_done_stop_ts;
-      ent_res_r[load_idx_r].end_ts <= i_load_done_stop_ts;
-    end
-
-    if (enc_done) begin
-      ent_res_r[enc_idx_r].error <= i_enc_done_error;
-      ent_res_r[enc_idx_r].detail <= i_enc_done_detail;
-      ent_res_r[enc_idx_r].start_ts <= i_enc_done_start_ts;
-      ent_res_r[enc_idx_r].stop_ts <= i_enc_done_stop_ts;
-      ent_res_r[enc_idx_r].end_ts <= i_enc_done_end_ts;
-    end
-
-    if (harq_done) begin
-      ent_res_r[harq_idx].error  <= i_harq_done_error;
-      ent_res_r[harq_idx].detail <= i_harq_done_detail;
-      if (!harq_done_go) begin
-        ent_res_r[harq_idx].start_ts <= i_now;
-        ent_res_r[harq_idx].stop_ts  <= i_now;
-        ent_res_r[harq_idx].end_ts   <= i_now;
-      end
-    end
-
-    if (core_stat) begin
-      ent_res_r[core_head].converged <= i_core_stat_converged;
-      ent_res_r[core_head].deadline_cut <= i_core_stat_deadline_cut;
-      ent_res_r[core_head].iter <= i_core_stat_iter;
-      ent_res_r[core_head].rows <= i_core_stat_rows;
-      ent_res_r[core_head].weight <= i_core_stat_weight;
-      ent_res_r[core_head].start_ts <= i_core_stat_start_ts;
-      ent_res_r[core_head].stop_ts <= i_core_stat_stop_ts;
-    end
-
-    if (out_done) begin
-      ent_res_r[out_head].end_ts <= i_out_done_end_ts;
-      ent_out_err_r[out_head] <= i_out_done_err;
     end
   end
+
+  // Results
+  result_t head_res;
+  logic head_out_err;
+
+  irb_host_result u_result (
+      .i_clk              (i_clk),
+      .i_now              (i_now),
+      .i_alloc            (fetch_fire),
+      .i_alloc_idx        (alloc_ptr_r),
+      .i_fill_err         (rsp_last && fill_host_err),
+      .i_fill_idx         (fill_ptr),
+      .i_fill_error       (fill_error),
+      .i_fill_detail      (fill_detail),
+      .i_missing          (ent_missing),
+      .i_missing_later    (i_missing),
+      .i_slot_err         (disp_slot_err),
+      .i_slot_err_idx     (cand_idx_r),
+      .i_slot_err_slot    (cand_desc_r.slot),
+      .i_load_done        (load_done),
+      .i_load_idx         (load_idx),
+      .i_load_error       (i_load_done_error),
+      .i_load_detail      (i_load_done_detail),
+      .i_load_start_ts    (i_load_done_start_ts),
+      .i_load_stop_ts     (i_load_done_stop_ts),
+      .i_enc_done         (enc_done),
+      .i_enc_idx          (enc_idx),
+      .i_enc_error        (i_enc_done_error),
+      .i_enc_detail       (i_enc_done_detail),
+      .i_enc_start_ts     (i_enc_done_start_ts),
+      .i_enc_stop_ts      (i_enc_done_stop_ts),
+      .i_enc_end_ts       (i_enc_done_end_ts),
+      .i_harq_done        (harq_done),
+      .i_harq_idx         (harq_idx),
+      .i_harq_go          (harq_done_go),
+      .i_harq_error       (i_harq_done_error),
+      .i_harq_detail      (i_harq_done_detail),
+      .i_core_stat        (core_stat),
+      .i_core_idx         (core_head),
+      .i_core_converged   (i_core_stat_converged),
+      .i_core_deadline_cut(i_core_stat_deadline_cut),
+      .i_core_iter        (i_core_stat_iter),
+      .i_core_weight      (i_core_stat_weight),
+      .i_core_rows        (i_core_stat_rows),
+      .i_core_start_ts    (i_core_stat_start_ts),
+      .i_core_stop_ts     (i_core_stat_stop_ts),
+      .i_out_done         (out_done),
+      .i_out_idx          (out_head),
+      .i_out_err          (i_out_done_err),
+      .i_out_end_ts       (i_out_done_end_ts),
+      .i_rd_idx           (head_ptr_r),
+      .o_result           (head_res),
+      .o_out_err          (head_out_err)
+  );
 
   // Head of the window for retirement
   assign o_head_valid = ent_valid_r[head_ptr_r] && ent_filled_r[head_ptr_r] && ent_done[head_ptr_r];
@@ -844,8 +810,8 @@ module irb_host_ring
           seq: ent_seq_r[head_ptr_r],
           urgent: URGENT,
           announced: ent_announced_r[head_ptr_r],
-          out_err: ent_out_err_r[head_ptr_r],
-          result: ent_res_r[head_ptr_r]
+          out_err: head_out_err,
+          result: head_res
       };
 
   assign o_busy = (ent_cnt_r != '0) || fetch_busy;
@@ -860,25 +826,6 @@ module irb_host_ring
 
   a_pop_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid);
-
-  a_load_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_load_valid && !i_load_ready |=> o_load_valid && $stable(
-      o_load_addr
-  ));
-
-  a_enc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_enc_valid && !i_enc_ready |=> o_enc_valid && $stable(
-      o_enc_src_addr
-  ));
-
-  a_done_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (load_done |-> load_busy_r) and (enc_done |-> enc_busy_r));
-
-  a_load_done_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_done |-> (i_load_done_slot == load_slot_r));
 
   a_harq_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_harq |-> !i_harq_hold);

@@ -35,6 +35,8 @@ rtl/irb_host_regs.sv
 rtl/irb_host_fetch.sv
 rtl/irb_host_loads.sv
 rtl/irb_host_dec.sv
+rtl/irb_host_engine.sv
+rtl/irb_host_result.sv
 rtl/irb_host_ring.sv
 rtl/irb_host_stream.sv
 rtl/irb_host_retire.sv
@@ -50,6 +52,7 @@ rtl/irb_rm_seq.sv
 rtl/irb_enc_stair.sv
 rtl/irb_enc_synd.sv
 rtl/irb_enc_parity.sv
+rtl/irb_enc_pack.sv
 rtl/irb_enc.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
