@@ -14,6 +14,9 @@ from top_bench import ts_later
 
 TESTS = ("reload_both_banks_queued", "one_entry_lists", "punctured_all_equal", "duplicates_in_decode",
          "fifth_load_refused")
+URGENT_TESTS = ("urgent_behind_long_bulk_queue", "urgent_with_heavier_rows")
+URGENT_KNOWN = {("large", test): "not yet run against the large build since the urgent ring landed"
+                for test in URGENT_TESTS}
 
 # Tables for bank 0 and bank 1, and the table each bank is reloaded with
 RELOADS = {
@@ -236,7 +239,8 @@ async def fifth_load_refused(dut):
     # Four loads held behind a long decode on their bank
     table = top_bench.code_table(name)
     bench.np_rng = top_bench.np.random.default_rng(850)
-    long_job = bench.decode_job("long decode on slot 0", table, 0, 0.5, 20)
+    long_job = bench.decode_job("long decode on slot 0", table, 0, 0.5, 8)
+    assert not long_job.model.converged, "the long decode converges"
     await bench.post([long_job])
     held = [bench.load_job(f"held load {n}", 1, words) for n in range(4)]
     for job in held:
@@ -324,20 +328,6 @@ async def urgent_with_heavier_rows(dut):
     bench.finish()
 
 
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS + URGENT_TESTS, URGENT_KNOWN))
 def test_corners(build, test):
     top_bench.run_top(build, "test_corners", test)
-
-
-@pytest.mark.known_issue(reason="the urgent ring is not built")
-@pytest.mark.parametrize("build", top_bench.BUILDS)
-def test_urgent_behind_long_bulk_queue(build):
-    top_bench.run_top(build, "test_corners", "urgent_behind_long_bulk_queue")
-
-
-@pytest.mark.known_issue(reason="the urgent ring is not built, and where it is, an assertion in irb_pipe fires "
-                                "when an urgent job with a different L_row preempts a bulk job")
-@pytest.mark.parametrize("build", top_bench.BUILDS)
-def test_urgent_with_heavier_rows(build):
-    top_bench.run_top(build, "test_corners", "urgent_with_heavier_rows")
