@@ -10,8 +10,8 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 all: check
 
-# What CI runs
-check: lint elab test mutants
+# What CI runs. make -j starts the prerequisites in this order, so the longest go first.
+check: test mutants lint elab
 
 $(VENV)/.stamp: dv/requirements.txt
 	$(PYTHON_BASE) -m venv $(VENV)
@@ -20,13 +20,16 @@ $(VENV)/.stamp: dv/requirements.txt
 
 venv: $(VENV)/.stamp
 
-# Self-checking tests. The groups are independent, so CI runs them in parallel (make -j).
-TEST_GROUPS := model unit-small unit-large core-small core-large top-small top-large
+# Self-checking tests. The groups are independent, so CI runs them in parallel (make -j), longest first.
+TEST_GROUPS := top-large core-large top-small core-small unit-large unit-small model
+
+# Each group prints its wall time when it ends, passed or not
+TIMED = @began=$$(date +%s); trap 'echo "$@: $$(( $$(date +%s) - began )) s"' EXIT;
 
 test: $(TEST_GROUPS)
 
 model: venv
-	$(PY) -m pytest -q dv/model/tests
+	$(TIMED) $(PY) -m pytest -q dv/model/tests
 
 # Tests that fail today, each listed in the README's known issues; make test leaves them out
 known: venv
@@ -35,19 +38,19 @@ known: venv
 unit: unit-small unit-large
 
 unit-%: venv
-	$(PY) -m pytest -q dv/tests/unit -k "[$*]"
+	$(TIMED) $(PY) -m pytest -q dv/tests/unit -k "[$*]"
 
 core: core-small core-large
 
 # Also measures T_row, L_row and the cycles per iteration into build/measure/
 core-%: venv
-	$(PY) -m pytest -q dv/tests/core -k "$*-"
+	$(TIMED) $(PY) -m pytest -q dv/tests/core -k "$*-"
 
 top: top-small top-large
 
 # Also measures the output latency after the stop into build/measure/
 top-%: venv
-	$(PY) -m pytest -q dv/tests/top -k "$*-"
+	$(TIMED) $(PY) -m pytest -q dv/tests/top -k "$*-"
 
 # Decoding accuracy against the floating-point QSPA, outside CI (about 40 minutes on two processes)
 accuracy: venv
@@ -62,7 +65,7 @@ codes: venv
 # CI runs the rows caught by unit tests; the rows caught by decoder-core and top-level tests each build
 # the whole core or top, which two cores cannot fit in CI's time, so they run with make mutants-all.
 mutants: venv
-	$(PY) dv/mutants/run.py --eligible --scope unit --jobs $(JOBS)
+	$(TIMED) $(PY) dv/mutants/run.py --eligible --scope unit --jobs $(JOBS)
 
 mutants-all: venv
 	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
@@ -70,12 +73,12 @@ mutants-all: venv
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	syn/lint.sh $*
+	$(TIMED) syn/lint.sh $*
 
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	syn/elab.sh $*
+	$(TIMED) syn/elab.sh $*
 
 # ASAP7 at 450 MHz through the OpenROAD flow: synthesis and timing before placement of the runs in
 # syn/synth_runs.txt, and layout unit by unit (the decoder is far past 40,000 cells)

@@ -261,14 +261,15 @@ def _check(condition, message):
 _runners = {}
 
 
+# The bench finds the scheduler by these ports and samples its write-backs
+SCHED_PORTS = ("i_wb_valid", "o_iss_valid", "o_plan_valid")
+
+
 def build_core(build):
     """Builds the core once per build and session."""
-    import cocotb_tools.runner as runner_module
-
-    runner_module.MAX_PARALLEL_BUILD_JOBS = 2
     build_dir = core_bench.ROOT / "build" / "sim" / f"core_{build}"
     if build not in _runners:
-        sim = runner_module.get_runner("verilator")
+        sim = irb_unit.verilator(public=[("irb_sched", port) for port in SCHED_PORTS])
         sim.build(
             sources=[str(path) for path in core_bench.core_sources(build)],
             hdl_toplevel="irb_core",

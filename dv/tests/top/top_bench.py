@@ -1172,19 +1172,19 @@ def sources(build):
 
 def build_top(build):
     """Builds irb_top once per build and session."""
-    import cocotb_tools.runner as runner_module
+    unit_dir = str(ROOT / "dv" / "tests" / "unit")
+    if unit_dir not in sys.path:
+        sys.path.append(unit_dir)
+    import irb_unit
 
-    runner_module.MAX_PARALLEL_BUILD_JOBS = 2
     build_dir = ROOT / "build" / "sim" / f"top_{build}"
     if build not in _built:
-        search = sorted({str(p.parent) for p in (ROOT / "rtl").rglob("*.sv") if p.parent.name != "cfg"})
-        sim = runner_module.get_runner("verilator")
+        sim = irb_unit.verilator()
         sim.build(
             sources=[str(path) for path in sources(build)],
             hdl_toplevel="irb_top",
             build_dir=build_dir,
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "+libext+.sv",
-                        *[arg for d in search for arg in ("-y", d)]],
+            build_args=irb_unit.build_args(),
             timescale=("1ns", "1ps"),
             always=True,
         )

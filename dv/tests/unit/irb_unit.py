@@ -355,14 +355,63 @@ async def stream(dut, items, cycles, latency, drive, idle, check, reset=None):
     return abandoned
 
 
+# Simulator builds
+
+# The generated C++ is compiled at -O1, not Verilator's -Os. Every build compiles the same Verilator
+# runtime files again, so they go through ccache where it is installed.
+CXX_OPT = "-O1"
+BUILD_JOBS = 2
+
+
+def verilator(public=()):
+    """A cocotb Verilator runner that shows the bench the top's ports and the (module, signal) pairs in public."""
+    import shutil
+
+    import cocotb_tools.runner as runner_module
+
+    runner_module.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+    class Verilator(runner_module.Verilator):
+        def _build_command(self):
+            verilate, make = super()._build_command()
+
+            # cocotb makes every signal public, which keeps Verilator from optimizing across the
+            # hierarchy. With only the top's signals public the top-level tests run several times faster.
+            control = Path(self.build_dir) / "public.vlt"
+            control.parent.mkdir(parents=True, exist_ok=True)
+            lines = ["`verilator_config", f'public_flat_rw -module "{self.hdl_toplevel}" -var "*"']
+            lines += [f'public_flat_rd -module "{module}" -var "{signal}"' for module, signal in public]
+            control.write_text("\n".join(lines) + "\n")
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+            at = verilate.index("--vpi") + 1
+            verilate[at:at] = [str(control)]
+
+            make = make + [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
+            if shutil.which("ccache"):
+                make.append("OBJCACHE=ccache")
+            return [verilate, make]
+
+    return Verilator()
+
+
+def build_args():
+    """Verilator options of every testbench build, with the module search path of rtl/."""
+    search = sorted({str(p.parent) for p in RTL.rglob("*.sv") if p.parent.name != "cfg"})
+    return [
+        "--assert",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "+libext+.sv",
+        *[arg for d in search for arg in ("-y", d)],
+    ]
+
+
 # Runner
 
 def run(unit, build, module, seed=1, parameters=None, variant=None, extra_env=None):
     """Builds `unit` for `build` under build/sim/<unit>[_<variant>]_<build> and runs the cocotb tests of `module`."""
-    import cocotb_tools.runner as runner_module
     from cocotb_tools.check_results import get_results
 
-    runner_module.MAX_PARALLEL_BUILD_JOBS = 2
     top = RTL / f"{unit}.sv"
     if not top.is_file():
         raise FileNotFoundError(f"{top.relative_to(ROOT)} does not exist")
@@ -371,23 +420,14 @@ def run(unit, build, module, seed=1, parameters=None, variant=None, extra_env=No
     if top.resolve() not in sources:
         sources.append(top.resolve())
 
-    # Other modules are found by file name, one module per file
-    search = sorted({str(p.parent) for p in RTL.rglob("*.sv") if p.parent.name != "cfg"})
     name = f"{unit}_{variant}" if variant else unit
     build_dir = ROOT / "build" / "sim" / f"{name}_{build}"
-    build_args = [
-        "--assert",
-        "--x-assign", "unique",
-        "--x-initial", "unique",
-        "+libext+.sv",
-        *[arg for d in search for arg in ("-y", d)],
-    ]
-    sim = runner_module.get_runner("verilator")
+    sim = verilator()
     sim.build(
         sources=[str(s) for s in sources],
         hdl_toplevel=unit,
         build_dir=build_dir,
-        build_args=build_args,
+        build_args=build_args(),
         parameters=parameters or {},
         timescale=("1ns", "1ps"),
         always=True,
