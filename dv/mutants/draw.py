@@ -38,6 +38,7 @@ HEADER = [
     "# of the tree, never to the tree itself, to check that the named test catches it.",
     "# Drawn by dv/mutants/draw.py. Rows are only appended, and a row is removed only when its",
     "# mutant does not build or its line is gone. A waived survivor gives its reason in 'waiver'.",
+    "# A test named with [small] or [large] runs on that build, any other on run.py's --build.",
 ]
 
 # Fixed operator list, in the order they are offered

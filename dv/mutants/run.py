@@ -32,7 +32,13 @@ def read_table():
 
 def unit_of(test):
     """dv/tests/unit/test_dma.py is unit dma, dv/tests/core/test_core.py is core."""
-    return Path(test).stem.removeprefix("test_")
+    return Path(test.split("[", 1)[0]).stem.removeprefix("test_")
+
+
+def test_and_build(test, default):
+    """A test named as dv/tests/unit/test_sched.py[large] runs on that build, any other on the default."""
+    path, _, build = test.partition("[")
+    return path, build.rstrip("]") or default
 
 
 def selection(test, build):
@@ -176,17 +182,18 @@ def main():
 
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    tests = sorted({row["test"] for row in rows})
-    print(f"mutants: {len(rows)} rows, {len(tests)} baselines, {args.jobs} at a time, {args.build} build",
-          flush=True)
+    tests = sorted({test_and_build(row["test"], args.build) for row in rows})
+    print(f"mutants: {len(rows)} rows, {len(tests)} baselines, {args.jobs} at a time, {args.build} build "
+          "unless a row names another", flush=True)
 
-    def baseline(test):
-        dest = out / f"base-{unit_of(test)}"
+    def baseline(test_build):
+        test, build = test_build
+        dest = out / f"base-{unit_of(test)}-{build}"
         make_copy(dest)
-        outcome, seconds = run_test(dest, test, args.build, args.timeout)
+        outcome, seconds = run_test(dest, test, build, args.timeout)
         tidy(dest, args.keep)
-        print(f"  baseline {unit_of(test):10} {outcome:12} {seconds:7.0f} s", flush=True)
-        return test, outcome, seconds
+        print(f"  baseline {unit_of(test):10} {build:5} {outcome:12} {seconds:7.0f} s", flush=True)
+        return f"{test}[{build}]", outcome, seconds
 
     def mutant(row):
         dest = out / row["id"]
@@ -195,7 +202,7 @@ def main():
             tidy(dest, False)
             result, seconds = "line gone", 0.0
         else:
-            outcome, seconds = run_test(dest, row["test"], args.build, args.timeout)
+            outcome, seconds = run_test(dest, *test_and_build(row["test"], args.build), args.timeout)
             result = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
             if result == "survived" and row["waiver"].strip():
                 result = "waived"
