@@ -290,7 +290,7 @@ Launch
   The launch cycle is the first cycle in which all of these hold:
 
   * the context is chosen by the issuer (see Preemption) and its go has been seen,
-  * the plan of the iteration that holds the next row is ready (see Planner),
+  * the plan of the iteration that holds the next row is ready (see Planner), or the job has not launched since its start and ``I_1 + M L_row`` is no later than its deadline (see Deadline),
   * the context has no row of its own in flight,
   * the rows to announce are in the issuer's queue,
   * the channel list generators can take the launch's announcements on time (see Channel list preparation),
@@ -307,7 +307,9 @@ Channel list preparation
   The table read, the sample read and the generator take n_m + 27 cycles and the fetch needs the list 11 cycles after issue, which gives START_LAT.
 
   When the issuer leaves a context, the lists that context has announced for rows it has not issued are dropped.
-  Each pipeline tags its announcements with their context, and ``FETCH_LAT`` cycles after the last issue of the context (when every issued row has taken its list) it drops that context's queued lists and marks its generator results still on the way as dropped.
+  The launch's timed announcements stop with the leave, including those of a launch that has not issued its first row yet.
+  Each pipeline tags its announcements with their context, and ``FETCH_LAT`` cycles after the leave, which is never earlier than FETCH_LAT after the context's last issue, it drops that context's queued lists and marks its generator results still on the way as dropped.
+  By then every issued row has taken its list, and the other context's first lists are still at least n_m + 27 cycles away.
   The rows are announced again by the launch that resumes the job.
 
 Preemption
@@ -327,9 +329,10 @@ Urgent start path
   For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 53 and 51 cycles after it behind a bulk job in its first iteration.
   These figures are measured for every phase of a C64[142,71] bulk job by ``dv/tests/core/test_preempt.py`` (``make known`` while its cases are listed as known issues), and GF(256) urgent jobs are not measured yet.
 
-  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and its plan is made after its start, which comes after the previous job's done.
-  An urgent job queued behind another urgent job therefore issues its first row up to L_row + M + 11 + START_LAT cycles after the previous job's stop (117 cycles for C64[142,71] on the small build), which misses the interface specification's 64 cycles after the previous urgent stop.
-  Meeting it needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job.
+  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and it is started only after the previous job's done.
+  Because a new job may launch on the bound ``M L_row`` instead of waiting M + 11 cycles for its plan (see Deadline), an urgent job queued behind another urgent job that stopped at its maximum iterations can launch a few cycles after its go.
+  When the previous job converged, its discarded rows still drain for up to L_row, and meeting 64 cycles after that stop needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job.
+  This is not built.
 
 Row latency at a job switch
   A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
@@ -347,8 +350,9 @@ Iteration cost
 Planner
   Each context has its own planner, which runs the issue rule in virtual time one iteration ahead of the issuer.
   A planner starts from a launch row with empty pipelines, at virtual cycle 0 for the launch row, and plans the rest of that iteration and then each next iteration once the issuer has started the one before.
-  The planner of a new job starts when the job is started, so its first plan is made while the samples load and does not delay the launch.
-  It needs about M + 11 cycles and shares the table port with the issuer, which reads first.
+  The planner of a new job starts when the job is started, so its first plan is usually made while the samples load.
+  It needs about M + 11 cycles and shares the table port with the issuer, which reads first, except that a launch that waits for its plan lets its own planner read first.
+  A new job that launches on its bound reports the plan of its first iteration after I_1, but always before the iteration's last row issues, because an iteration costs at least ceil(M/P) T_row.
   When the issuer leaves a context, that context's planner starts over from the kept row.
   The launch rules above (own rows drained, pipelines free after START_LAT) make the empty-pipeline plan exact, and an assertion compares the issued cost with the plan at every iteration boundary and at the last row of every iteration.
 
@@ -357,12 +361,19 @@ Deadline
   Before iteration t starts, it starts only if its planned ``W_t`` is no later than the deadline.
   A job that waits to launch or to resume is checked in every cycle once its go has been seen and its planner has the plan of its launch row.
   It is cut as soon as a launch in the next cycle would have its planned last write-back of the launch row's iteration, ``now + 1 + START_LAT + W``, later than the deadline.
-  A suspended job is checked in the same way from the cycle its new plan is ready, at most M + 11 cycles plus table-port waits after the suspension.
+  A suspended job is checked in the same way from the cycle its new plan is ready and its own rows have drained, so a cut never meets one of its write-backs.
+  A suspended job whose kept row is past its last iteration has stopped at its maximum iterations and is not checked.
+  A new job need not wait for its first plan to launch.
+  With empty pipelines no row waits longer than L_row after the row before it, so ``W_1 - I_1`` is at most ``M L_row``, and a job that has not launched since its start may launch on that bound when ``I_1 + M L_row`` is no later than its deadline (or it has none).
+  The bound is ready four cycles after the start, and a job it does not fit waits for its plan.
+  A job with a deadline that cuts it is still cut only on its plan.
   A job that is cut stops there with the deadline-cut status, and irb_dec runs its syndrome pass and packs its decisions from its own context while the other context decodes.
   A job cut before its first launch completes with zero iterations and the channel hard decisions.
 
 Start and status
   irb_core accepts a start for a context when that context's scheduler has no job, which is from the cycle after its previous job's done.
+  A job that has been started and has not had its go can be aborted (``i_abort``, one bit per context), for example when its sample stage fails.
+  The abort clears the context's job and planner without a done record, and the context takes a new start from the next cycle.
   The new job can then load, decode and be packed while the previous job's status waits on the status port.
   irb_core keeps the kept-row count and the timestamps of two jobs per context, and the statuses of a context leave in job order.
   A third job's done waits until the oldest status of its context has been taken, so no record is overwritten.
@@ -372,9 +383,10 @@ Quantity             Value
 ===================  ================================================================
 START_LAT            n_m + 16: 32 for GF(64), 40 for GF(256)
 Preemption point     no bulk row issues from the cycle after the urgent go
-Flush                FETCH_LAT = 12 cycles after a context's last issue
+Flush                FETCH_LAT = 12 cycles after the issuer leaves a context
 PREP_DRAIN           96 cycles after the last announcement
 Planning             starts at the job's start, about M + 11 cycles
+Launch bound         ``M L_row`` for a new job's first iteration
 ===================  ================================================================
 
 Unit contracts

@@ -193,6 +193,8 @@ module irb_sched
   logic       [CTX_N-1:0][ROWS_W-1:0] discarded_r;
 
   logic                               start_fire;
+  logic       [CTX_N-1:0]             bound_ready;
+  logic       [CTX_N-1:0]             launch_fits_r;
   logic       [CTX_N-1:0]             stop;
   logic       [CTX_N-1:0]             stop_conv;
   logic       [CTX_N-1:0]             stop_max;
@@ -282,7 +284,8 @@ module irb_sched
 
   // The issuer reads first, except that its own planner goes first while the launch waits for its
   // plan. The urgent planner goes before the bulk one, because its plan is on the urgent start path.
-  assign plan_first = state_r == ISS_WAIT && plan_req[act_r] && !launch_have_r[act_r];
+  assign plan_first = state_r == ISS_WAIT && plan_req[act_r] && !launch_have_r[act_r] &&
+      !(bound_ready[act_r] && launch_fits_r[act_r]);
   assign pf_room = state_r != ISS_IDLE && !pf_done_r && !leave &&
       pf_pending - (BODY_CNT_W + 1)'(issue) < (BODY_CNT_W + 1)'(QUEUE_ROWS);
   assign pf_req = pf_room && !plan_first;
@@ -540,14 +543,35 @@ module irb_sched
   ts_t              limit_r;
   logic             fits_r;
   ts_t  [CTX_N-1:0] launch_limit_r;
-  logic [CTX_N-1:0] launch_fits_r;
+
+  // A new job may launch before its first plan on a bound of its first iteration. No row waits longer
+  // than L_row after the row before it when the pipelines start empty, so W_1 is at most M L_row.
+  typedef logic [ROW_W+LROW_W:0] bound_t;
+  bound_t [CTX_N-1:0]      bound_r;
+  logic   [CTX_N-1:0][1:0] bound_age_r;
+  ts_t    [CTX_N-1:0]      launch_span;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      bound_r[c] <= bound_t'(job_r[c].m) * bound_t'(job_r[c].l_row);
+      if (!i_rst_n || (start_fire && i_start_ctx == ctx_t'(c))) bound_age_r[c] <= '0;
+      else if (bound_age_r[c] != 2'd3) bound_age_r[c] <= bound_age_r[c] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      bound_ready[c] = !launched_r[c] && bound_age_r[c] == 2'd3;
+      launch_span[c] = launch_have_r[c] ? launch_span_r[c] : ts_t'(bound_r[c]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     now_ahead_r <= i_now + ts_t'(2);
     limit_r <= act_job.deadline - ts_t'(vt_t'(plan_wb_r[act_r] - plan_start_r[act_r]));
     fits_r <= act_job.deadline == '0 || $signed(limit_r - now_ahead_r) >= 0;
     for (int c = 0; c < CTX_N; c++) begin
-      launch_limit_r[c] <= job_r[c].deadline - launch_span_r[c] - ts_t'(job_r[c].start_lat) - 1'b1;
+      launch_limit_r[c] <= job_r[c].deadline - launch_span[c] - ts_t'(job_r[c].start_lat) - 1'b1;
       launch_fits_r[c]  <= job_r[c].deadline == '0 || $signed(launch_limit_r[c] - now_ahead_r) >= 0;
     end
   end
@@ -634,7 +658,8 @@ module irb_sched
   end
 
   always_comb begin
-    launch_ok = state_r == ISS_WAIT && !leave && launch_ready[act_r] && i_go[act_r] &&
+    launch_ok = state_r == ISS_WAIT && !leave && (launch_ready[act_r] || bound_ready[act_r]) &&
+        i_go[act_r] &&
         flight_r[act_r] == '0 && gens_free && head_valid_r &&
         (ROW_W + 1)'(body_cnt_r) + 1'b1 >= launch_rows &&
         (shared || (flight_r[other] == '0 && prep_quiet_r == QUIET_W'(PREP_DRAIN)));
@@ -1077,7 +1102,13 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && head_r.pos == '0 && !first_issue |->
       plan_iter_r[act_r] == head_r.iter && issued_start == plan_start_r[act_r]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_issue |-> launch_have_r[act_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_go |-> launch_ready[act_r] || bound_ready[act_r]);
+
+  // The plan of an iteration is there before its last row issues
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ROW_W'(head_r.pos) == ROW_W'(act_job.m - 1'b1) |->
+      plan_have_r[act_r] && plan_iter_r[act_r] >= head_r.iter);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && ROW_W'(head_r.pos) == ROW_W'(act_job.m - 1'b1) |->
       vt_t'(issued_start + vt_t'(act_job.l_row)) == plan_wb_q[act_r][head_r.iter]);

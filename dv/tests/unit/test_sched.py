@@ -316,7 +316,9 @@ def check_issues(table, lay, offset, max_iter, ctx, issues, plans, done, label):
         assert (start, last) == planned, (
             f"{label}: iteration {t + 1} plan ({start}, {last}), planner "
             f"({expected.first_issue[t]}, {expected.last_wb[t]})")
-        assert cycle < issues[t * m]["cycle"], f"{label}: plan of iteration {t + 1} reported after it started"
+        # A new job may launch on the bound of its first iteration before that iteration's plan
+        due = issues[m - 1]["cycle"] if t == 0 else issues[t * m]["cycle"]
+        assert cycle < due, f"{label}: plan of iteration {t + 1} reported in cycle {cycle}, due before {due}"
 
     # Done after the last write-back
     last_wb = issues[-1]["cycle"] + lrow
@@ -375,13 +377,17 @@ async def deadline_boundary(dut):
     bench = Bench(dut, lay, random.Random(3))
     await reset(dut, bench)
 
-    # Reference job: how long from the request to I_1
-    issues, plans, done, accepted = await bench.job(table, 0, 1, 1)
-    lead = issues[0]["cycle"] - accepted
-
     def at(relative):
         # Absolute deadline from the request stamp; the request is accepted in the cycle it is driven
         return lambda stamp: stamp + lead + relative
+
+    # Reference job: how long from the request to I_1 when the launch waits for the first plan, with a
+    # deadline that the plan meets and the bound M L_row does not
+    w1 = expected.last_wb[0] - expected.first_issue[0]
+    bound = table.m * lrow
+    assert 3 * w1 + 1000 < bound, f"the bound {bound} is too close to W_1 = {w1} for this test"
+    issues, plans, done, accepted = await bench.job(table, 0, 1, 1, deadline=lambda stamp: stamp + 3 * w1 + 1000)
+    lead = issues[0]["cycle"] - accepted
 
     # Iteration 2's planned last write-back one cycle past the deadline, then exactly on it
     w2 = expected.last_wb[1] - expected.first_issue[0]
@@ -398,6 +404,33 @@ async def deadline_boundary(dut):
         assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (iters, cut, 0, rows), \
             f"{label}: done record {done}"
         assert len(issues) == rows, f"{label}: {len(issues)} rows issued"
+
+
+@cocotb.test()
+async def launch_on_bound(dut):
+    # A new job launches before its first plan when I_1 + M L_row is no later than its deadline, and
+    # waits for the plan otherwise
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    lrow = l_row(table.q, table.dc_max)
+    bound = table.m * lrow
+    bench = Bench(dut, lay, random.Random(5))
+    await reset(dut, bench)
+    issues, plans, done, accepted = await bench.job(table, 0, 0, 1)
+    early = issues[0]["cycle"] - accepted
+    first_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
+    assert first_plan > early, f"plan of iteration 1 {first_plan} cycles after the start, I_1 after {early}"
+    check_issues(table, lay, 0, 1, 0, issues, plans, done, "launch without a deadline")
+    for slack, launched_early in ((0, True), (-1, False)):
+        label = f"deadline I_1 + M L_row {slack:+d}"
+        issues, plans, done, accepted = await bench.job(table, 0, 0, 1,
+                                                        deadline=lambda stamp: stamp + early + bound + slack)
+        lead = issues[0]["cycle"] - accepted
+        assert (lead == early) == launched_early, f"{label}: I_1 {lead} cycles after the start, {early} on the bound"
+        if not launched_early:
+            own_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
+            assert lead > own_plan, f"{label}: I_1 {lead} cycles after the start, before the plan at {own_plan}"
+        check_issues(table, lay, 0, 1, 0, issues, plans, done, label)
 
 
 @cocotb.test()
