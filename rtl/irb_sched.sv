@@ -774,8 +774,9 @@ module irb_sched
     for (int c = 0; c < CTX_N; c++) begin
       logic launched_now;
       launched_now = act_r == ctx_t'(c) && (state_r == ISS_LAUNCH || state_r == ISS_RUN);
-      // A job with no iterations stops before planning, with nothing to launch
-      stop_max[c]  = present_r[c] && !stopped_r[c] && job_r[c].max_iter == '0;
+      // A job with no iterations stops at its go with nothing to launch, because its decisions are
+      // the channel hard decisions, and these are in only from the go
+      stop_max[c]  = ready[c] && job_r[c].max_iter == '0;
       if (issue && act_r == ctx_t'(c) && head_r.iter == job_r[c].max_iter &&
           ROW_W'(head_r.pos) == ROW_W'(job_r[c].m - 1'b1))
         stop_max[c] = 1'b1;

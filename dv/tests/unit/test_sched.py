@@ -435,13 +435,15 @@ async def launch_on_bound(dut):
 
 @cocotb.test()
 async def zero_iterations(dut):
-    # A job started with max_iter 0 ends at once, without a row or a cut
+    # A job started with max_iter 0 ends at its go, without a row or a cut
     lay = irb_unit.current_layout()
     table = code_table(CODES[lay.build][0])
     bench = Bench(dut, lay, random.Random(6))
     await reset(dut, bench)
-    issues, plans, done, _ = await bench.job(table, 0, 0, 0, limit=2000)
+    go_delay = 100
+    issues, plans, done, accepted = await bench.job(table, 0, 0, 0, go_delay=go_delay, limit=2000)
     assert not issues, f"{len(issues)} rows issued"
+    assert done["cycle"] > accepted + go_delay, f"done in cycle {done['cycle']}, go in cycle {accepted + go_delay}"
     assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (0, 0, 0, 0), f"done record {done}"
 
     # The context takes the next job normally
@@ -471,9 +473,9 @@ async def abort_before_go(dut):
     table = code_table(CODES[lay.build][-1])
     bench = Bench(dut, lay, random.Random(9))
     await reset(dut, bench)
-    for ctx, wait in ((0, 0), (0, 3), (1, 12), (0, 200)):
-        label = f"context {ctx} aborted {wait} cycles after its start"
-        await bench.job(table, ctx, 1, 3, go_delay=10**9, stop_after=wait)
+    for ctx, wait, max_iter in ((0, 0, 3), (0, 3, 3), (1, 12, 3), (0, 200, 3), (1, 30, 0)):
+        label = f"context {ctx} with max_iter {max_iter} aborted {wait} cycles after its start"
+        await bench.job(table, ctx, 1, max_iter, go_delay=10**9, stop_after=wait)
         assert not bench.issues, f"{label}: a row issued without a go"
         if wait:
             assert not (bench.ready >> ctx) & 1, f"{label}: context ready while its job is held"
