@@ -34,6 +34,8 @@ module irb_chan
   localparam int unsigned PROD_W = DIST_W + RECIP_W;
   localparam int unsigned POSS_W = PROD_W - RECIP_FRAC;
   localparam int unsigned KMAX = NM_MAX + 1;
+  localparam int unsigned CHAN_FLOOR_OFFSET_GF64 = 16;
+  localparam int unsigned CHAN_FLOOR_OFFSET_GF256 = 32;
 
   // Fixed latency without the list length is 11 cycles plus one per merge stage, so we hold
   // the stream start back by the rest of CHAN_EXTRA.
@@ -71,6 +73,10 @@ module irb_chan
 
   function automatic logic bit_used(field_e field, int unsigned bit_index);
     return bit_index < mbits_of(field);
+  endfunction
+
+  function automatic int unsigned chan_floor_offset_of(field_e field);
+    return (field == FIELD_GF256) ? CHAN_FLOOR_OFFSET_GF256 : CHAN_FLOOR_OFFSET_GF64;
   endfunction
 
   //--------------------------------------------------------------------------
@@ -146,7 +152,7 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       for (int i = 0; i < BITS; i++) begin
-        s2_rank_r[i] <= rank_nxt[i];
+        s2_rank_r[i]  <= rank_nxt[i];
         s2_spare_r[i] <= !bit_used(s1_symbol_r.field, i);
       end
     end
@@ -191,20 +197,20 @@ module irb_chan
   logic square_first_r;
   dhd_t dhd_r;
 
-  assign square_run = s1_valid_r || square_run_r;
-  assign square_bit = s1_valid_r ? '0 : square_bit_r;
+  assign square_run  = s1_valid_r || square_run_r;
+  assign square_bit  = s1_valid_r ? '0 : square_bit_r;
   assign square_more = square_run && square_bit != BIT_INDEX_W'(BITS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      square_run_r <= 1'b0;
-      square_bit_r <= '0;
-      square_keep_r <= 1'b0;
+      square_run_r   <= 1'b0;
+      square_bit_r   <= '0;
+      square_keep_r  <= 1'b0;
       square_first_r <= 1'b0;
     end else begin
-      square_run_r <= square_more;
-      square_bit_r <= square_more ? square_bit + 1'b1 : '0;
-      square_keep_r <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
+      square_run_r   <= square_more;
+      square_bit_r   <= square_more ? square_bit + 1'b1 : '0;
+      square_keep_r  <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
       square_first_r <= s1_valid_r;
     end
   end
@@ -467,27 +473,27 @@ module irb_chan
     if (!i_rst_n) begin
       flip_valid_r <= 1'b0;
       flip_first_r <= 1'b0;
-      e0_valid_r <= 1'b0;
-      e0_first_r <= 1'b0;
-      e1_valid_r <= 1'b0;
-      e1_first_r <= 1'b0;
-      e2_valid_r <= 1'b0;
-      e2_first_r <= 1'b0;
-      e3_valid_r <= 1'b0;
-      e3_first_r <= 1'b0;
-      e4_valid_r <= 1'b0;
+      e0_valid_r   <= 1'b0;
+      e0_first_r   <= 1'b0;
+      e1_valid_r   <= 1'b0;
+      e1_first_r   <= 1'b0;
+      e2_valid_r   <= 1'b0;
+      e2_first_r   <= 1'b0;
+      e3_valid_r   <= 1'b0;
+      e3_first_r   <= 1'b0;
+      e4_valid_r   <= 1'b0;
     end else begin
       flip_valid_r <= stream_valid[BITS];
       flip_first_r <= stream_valid[BITS] && stream_first[BITS];
-      e0_valid_r <= flip_valid_r;
-      e0_first_r <= flip_first_r;
-      e1_valid_r <= e0_valid_r;
-      e1_first_r <= e0_first_r;
-      e2_valid_r <= e1_valid_r;
-      e2_first_r <= e1_first_r;
-      e3_valid_r <= e2_valid_r;
-      e3_first_r <= e2_first_r;
-      e4_valid_r <= e3_valid_r;
+      e0_valid_r   <= flip_valid_r;
+      e0_first_r   <= flip_first_r;
+      e1_valid_r   <= e0_valid_r;
+      e1_first_r   <= e0_first_r;
+      e2_valid_r   <= e1_valid_r;
+      e2_first_r   <= e1_first_r;
+      e3_valid_r   <= e2_valid_r;
+      e3_first_r   <= e2_first_r;
+      e4_valid_r   <= e3_valid_r;
     end
   end
 
@@ -497,16 +503,19 @@ module irb_chan
   logic   out_valid_r;
   logic   last;
   val_t   last_vmax;
+  val_t   floor_offset;
   entry_t entry;
   val_t   floor_val;
 
   assign last = e4_index_r == index_t'(nm_of(e4_tag_r.field));
   assign last_vmax = val_t'(vmax_of(e4_tag_r.field));
+  assign floor_offset = val_t'(chan_floor_offset_of(e4_tag_r.field));
 
+  // The floor pattern's value goes CHAN_FLOOR_OFFSET lower, clamped at 0
   always_comb begin
     entry.sym = e4_tag_r.hd ^ e4_mask_r;
     entry.val = e4_val_r;
-    floor_val = e4_val_r;
+    floor_val = (e4_val_r > floor_offset) ? e4_val_r - floor_offset : '0;
     if (e4_tag_r.punctured) begin
       entry.sym = sym_t'(e4_index_r);
       entry.val = last_vmax;
@@ -540,27 +549,22 @@ module irb_chan
   assign o_hd    = hd_r;
 
 `ifndef SYNTHESIS
-  // Symbols must be a T_row of the previous symbol's field apart.
-  logic [$clog2(NM_GF256 + 2):0] since_valid_r;
-  field_e last_field_r;
+  // Symbols at least T_row apart
+  irb_trow_check #(
+      .UNIT("irb_chan")
+  ) u_trow_check (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_field(i_field)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_valid_r <= '1;
-      last_field_r  <= FIELD_GF64;
-    end else if (i_valid) begin
-      since_valid_r <= '0;
-      last_field_r  <= i_field;
-    end else if (since_valid_r != '1) begin
-      since_valid_r <= since_valid_r + 1'b1;
-    end
-  end
-
-  a_valid_spacing :
+  // A computed list's floor is CHAN_FLOOR_OFFSET below the floor pattern's value, or zero
+  a_floor_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> since_valid_r == '1 || 32'(since_valid_r) >= t_row_of(
-      last_field_r
-  ) - 1);
+      e4_valid_r && last && !e4_tag_r.punctured && !e4_tag_r.shortened |->
+      (floor_val == '0 ? e4_val_r <= floor_offset :
+       32'(floor_val) + 32'(floor_offset) == 32'(e4_val_r)));
 
   a_latency_gf64 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
