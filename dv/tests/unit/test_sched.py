@@ -316,7 +316,9 @@ def check_issues(table, lay, offset, max_iter, ctx, issues, plans, done, label):
         assert (start, last) == planned, (
             f"{label}: iteration {t + 1} plan ({start}, {last}), planner "
             f"({expected.first_issue[t]}, {expected.last_wb[t]})")
-        assert cycle < issues[t * m]["cycle"], f"{label}: plan of iteration {t + 1} reported after it started"
+        # A new job may launch on the bound of its first iteration before that iteration's plan
+        due = issues[m - 1]["cycle"] if t == 0 else issues[t * m]["cycle"]
+        assert cycle < due, f"{label}: plan of iteration {t + 1} reported in cycle {cycle}, due before {due}"
 
     # Done after the last write-back
     last_wb = issues[-1]["cycle"] + lrow
@@ -375,13 +377,17 @@ async def deadline_boundary(dut):
     bench = Bench(dut, lay, random.Random(3))
     await reset(dut, bench)
 
-    # Reference job: how long from the request to I_1
-    issues, plans, done, accepted = await bench.job(table, 0, 1, 1)
-    lead = issues[0]["cycle"] - accepted
-
     def at(relative):
         # Absolute deadline from the request stamp; the request is accepted in the cycle it is driven
         return lambda stamp: stamp + lead + relative
+
+    # Reference job: how long from the request to I_1 when the launch waits for the first plan, with a
+    # deadline that the plan meets and the bound M L_row does not
+    w1 = expected.last_wb[0] - expected.first_issue[0]
+    bound = table.m * lrow
+    assert 3 * w1 + 1000 < bound, f"the bound {bound} is too close to W_1 = {w1} for this test"
+    issues, plans, done, accepted = await bench.job(table, 0, 1, 1, deadline=lambda stamp: stamp + 3 * w1 + 1000)
+    lead = issues[0]["cycle"] - accepted
 
     # Iteration 2's planned last write-back one cycle past the deadline, then exactly on it
     w2 = expected.last_wb[1] - expected.first_issue[0]
@@ -401,14 +407,43 @@ async def deadline_boundary(dut):
 
 
 @cocotb.test()
+async def launch_on_bound(dut):
+    # A new job launches before its first plan when I_1 + M L_row is no later than its deadline, and
+    # waits for the plan otherwise
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    lrow = l_row(table.q, table.dc_max)
+    bound = table.m * lrow
+    bench = Bench(dut, lay, random.Random(5))
+    await reset(dut, bench)
+    issues, plans, done, accepted = await bench.job(table, 0, 0, 1)
+    early = issues[0]["cycle"] - accepted
+    first_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
+    assert first_plan > early, f"plan of iteration 1 {first_plan} cycles after the start, I_1 after {early}"
+    check_issues(table, lay, 0, 1, 0, issues, plans, done, "launch without a deadline")
+    for slack, launched_early in ((0, True), (-1, False)):
+        label = f"deadline I_1 + M L_row {slack:+d}"
+        issues, plans, done, accepted = await bench.job(table, 0, 0, 1,
+                                                        deadline=lambda stamp: stamp + early + bound + slack)
+        lead = issues[0]["cycle"] - accepted
+        assert (lead == early) == launched_early, f"{label}: I_1 {lead} cycles after the start, {early} on the bound"
+        if not launched_early:
+            own_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
+            assert lead > own_plan, f"{label}: I_1 {lead} cycles after the start, before the plan at {own_plan}"
+        check_issues(table, lay, 0, 1, 0, issues, plans, done, label)
+
+
+@cocotb.test()
 async def zero_iterations(dut):
-    # A job started with max_iter 0 ends at once, without a row or a cut
+    # A job started with max_iter 0 ends at its go, without a row or a cut
     lay = irb_unit.current_layout()
     table = code_table(CODES[lay.build][0])
     bench = Bench(dut, lay, random.Random(6))
     await reset(dut, bench)
-    issues, plans, done, _ = await bench.job(table, 0, 0, 0, limit=2000)
+    go_delay = 100
+    issues, plans, done, accepted = await bench.job(table, 0, 0, 0, go_delay=go_delay, limit=2000)
     assert not issues, f"{len(issues)} rows issued"
+    assert done["cycle"] > accepted + go_delay, f"done in cycle {done['cycle']}, go in cycle {accepted + go_delay}"
     assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (0, 0, 0, 0), f"done record {done}"
 
     # The context takes the next job normally
@@ -438,9 +473,9 @@ async def abort_before_go(dut):
     table = code_table(CODES[lay.build][-1])
     bench = Bench(dut, lay, random.Random(9))
     await reset(dut, bench)
-    for ctx, wait in ((0, 0), (0, 3), (1, 12), (0, 200)):
-        label = f"context {ctx} aborted {wait} cycles after its start"
-        await bench.job(table, ctx, 1, 3, go_delay=10**9, stop_after=wait)
+    for ctx, wait, max_iter in ((0, 0, 3), (0, 3, 3), (1, 12, 3), (0, 200, 3), (1, 30, 0)):
+        label = f"context {ctx} with max_iter {max_iter} aborted {wait} cycles after its start"
+        await bench.job(table, ctx, 1, max_iter, go_delay=10**9, stop_after=wait)
         assert not bench.issues, f"{label}: a row issued without a go"
         if wait:
             assert not (bench.ready >> ctx) & 1, f"{label}: context ready while its job is held"
