@@ -217,6 +217,9 @@ class Bench:
         self.started = []
         self.go_queue = []
         self.gone = []
+        self.abort_queue = []
+        self.aborted = []
+        self.abort_port = None
         self.packets = []
         self.statuses = []
         self.issue_log = []
@@ -244,6 +247,10 @@ class Bench:
                      "i_init_ctx", "i_init_col", "i_init_sym", "i_tab_row", "i_tab_cols", "i_pass_ack",
                      "i_pass_rvalid", "i_pass_row", "i_pass_cols", "i_out_ready", "i_stat_ready"):
             getattr(dut, name).value = 0
+        self.abort_port = getattr(dut, "i_abort_valid", None)
+        if self.abort_port is not None:
+            dut.i_abort_valid.value = 0
+            dut.i_abort_ctx.value = 0
         dut.i_rst_n.value = 0
         Clock(dut.i_clk, 2, unit="ns").start()
         for n in range(cycles):
@@ -322,6 +329,14 @@ class Bench:
         if go is not None:
             dut.i_go_ctx.value = go[1]
             self.gone.append((c, go[0], go[1]))
+
+        # Abort, a pulse for a started job before its go
+        abort = self.abort_queue.pop(0) if self.abort_queue else None
+        if self.abort_port is not None:
+            dut.i_abort_valid.value = int(abort is not None)
+            if abort is not None:
+                dut.i_abort_ctx.value = abort[1]
+                self.aborted.append((c, abort[0], abort[1]))
 
         # Output and status back-pressure
         out_ready = int(rng.random() < self.out_ready_rate)
@@ -442,6 +457,11 @@ class Bench:
 
     def go(self, job, ctx):
         self.go_queue.append((job, ctx))
+
+    def abort(self, job, ctx):
+        if self.abort_port is None:
+            raise AssertionError(f"{job.label}: irb_core has no i_abort_valid port")
+        self.abort_queue.append((job, ctx))
 
     def is_started(self, job):
         return any(started is job for _, started, _ in self.started)
@@ -587,7 +607,10 @@ def check_issues(job, seen, pipes):
         planned = ((expected.first_issue[t] - expected.first_issue[0]) & VT_MASK,
                    (expected.last_wb[t] - expected.first_issue[0]) & VT_MASK)
         assert (start, last) == planned, f"{where}: iteration {t + 1} plan (I, W) = {(start, last)}, planner {planned}"
-        assert cycle < seen.issues[t * m][0], f"{where}: plan of iteration {t + 1} reported after it started"
+        # A new job may launch on the bound M L_row before its first plan, which then comes before the
+        # iteration's last row
+        due = seen.issues[m - 1][0] if t == 0 and len(seen.issues) >= m else seen.issues[t * m][0]
+        assert cycle < due, f"{where}: plan of iteration {t + 1} reported at cycle {cycle}, due before {due}"
     return expected
 
 

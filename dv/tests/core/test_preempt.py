@@ -10,7 +10,7 @@ import core_bench
 import irb_unit
 from core_bench import NOW_BASE, OUT_W, Bench, code_table, describe, make_job, unpack_packet
 from irbmodel.decoder import decode
-from irbmodel.params import MBITS, T_ROW, l_row
+from irbmodel.params import MBITS, NM, T_ROW, l_row
 from irbmodel.planner import Flight, JobPlanner
 
 URGENT_START = 64
@@ -18,13 +18,22 @@ OUTPUT_AFTER_STOP = 64
 GO_AFTER_START = 300
 DRAIN = 200
 
+# From a start taken after the samples are in to a go that finds the first plan made (M + 11 cycles and
+# table-port waits)
+PLAN_SLACK = 120
+
 # The scheduler sees a convergence a few cycles after its write-back, and a relaunch of the other
 # context comes START_LAT after that, so rows this late after the stop belong to the other context
 STOP_SLACK = 24
+
 TS_MASK = 0xFFFFFFFF
 
 TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
-         "deadline_points", "status_held")
+         "deadline_points", "status_held", "urgent_go_in_bulk_launch_window", "cut_with_own_rows_in_flight",
+         "suspended_after_last_iteration", "gf256_urgent_behind_gf256_first_iteration", "abort_before_go")
+
+# Tests that need a code of a field the build lacks
+LARGE_ONLY = ("gf256_urgent_behind_gf256_first_iteration",)
 
 
 def cases():
@@ -116,6 +125,37 @@ class Scenario:
 
     def go(self, job):
         self.bench.go(job, self.run_of(job).ctx)
+
+    def abort(self, job):
+        """Aborts a started job before its go. It must leave no status, packet or row."""
+        run = self.run_of(job)
+        self.runs.remove(run)
+        self.bench.abort(job, run.ctx)
+
+    async def go_at(self, job, cycle):
+        bench = self.bench
+        if bench.cycle >= cycle:
+            self.fail(f"{job.label}: go planned for cycle {cycle}, which had passed when it could be given "
+                      f"(cycle {bench.cycle})")
+        else:
+            await bench.run_until(lambda: bench.cycle >= cycle - 1, cycle - bench.cycle, f"{job.label} go cycle")
+        self.go(job)
+
+    async def ready(self, job, ctx, deadline_of=None, expect_cut=None):
+        """Loads and starts the job, returning the cycle from which its go finds its first plan made.
+
+        deadline_of gives the job's deadline cycle from that go cycle.
+        """
+        bench = self.bench
+        bench.load(job, ctx)
+        await bench.run_until(bench.loaded, 8 * job.table.n + 2000, f"{job.label} load")
+        go_cycle = bench.cycle + job.table.m + PLAN_SLACK
+        if deadline_of is not None:
+            job.deadline = ts_of(deadline_of(go_cycle))
+            assert job.deadline != 0
+        await self.start(job, ctx, expect_cut)
+        assert bench.cycle < go_cycle - 1, f"{job.label}: start taken too late for its go"
+        return go_cycle
 
     def attribute(self):
         """Gives every new issue a context and a job.
@@ -229,6 +269,8 @@ class Scenario:
         flights = []
         per_pipe = {pipe: [] for pipe in range(pipes)}
         last_ctx = None
+        last_issue = {0: -1, 1: -1}
+        goes = {ctx: [run.go for run in self.runs if run.ctx == ctx and run.go is not None] for ctx in (0, 1)}
 
         for (cycle, pipe, pos, it), ctx in zip(log, contexts):
             state = current[ctx]
@@ -247,7 +289,8 @@ class Scenario:
                 self.fail(f"context {ctx} issues iteration {it} position {pos} at cycle {cycle} with no job")
                 return
             else:
-                free = last_ctx != ctx
+                # A go of the other context suspends this one, even when that job then issues nothing
+                free = last_ctx != ctx or any(last_issue[ctx] <= go < cycle for go in goes[1 - ctx])
             run, planner = state
 
             expected = (planner.iteration + 1, planner.position)
@@ -272,6 +315,7 @@ class Scenario:
             flights.append(Flight(cycle, latency))
             per_pipe[pipe].append((cycle, latency, run))
             last_ctx = ctx
+            last_issue[ctx] = cycle
 
         # Write-backs in issue order on each pipeline
         written = {pipe: [c for c, p in bench.wb_log[self.mark["wbs"]:] if p == pipe] for pipe in range(pipes)}
@@ -760,6 +804,297 @@ async def status_held(dut):
     scenario.check()
 
 
+def start_lat(table):
+    return NM[table.q] + 16
+
+
+def table_plan(bench, job, iterations):
+    table = job.table
+    return JobPlanner([row.cols for row in table.rows], bench.lay.pipes, 0, l_row(table.q, table.dc_max),
+                      T_ROW[table.q]).plan(iterations)
+
+
+async def idle_offset(bench, job, ctx):
+    """Cycles from go to the first issue of a job alone on an idle core, its plan made before the go."""
+    scenario = Scenario(bench, f"{job.label} probe")
+    go_cycle = await scenario.ready(job, ctx)
+    await scenario.go_at(job, go_cycle)
+    await scenario.finish(bench.limit_for(job))
+    run = scenario.run_of(job)
+    scenario.check()
+    return run.first_issue - run.go
+
+
+@cocotb.test()
+async def urgent_go_in_bulk_launch_window(dut):
+    """An urgent go at every cycle from a bulk launch to the launch plus START_LAT, before any bulk row of
+    the launch has issued, at the bulk job's first launch and at its relaunch in its first iteration."""
+    bench = Bench(dut, 29)
+    plan = cases()
+    measure = Measure("urgent_go_in_bulk_launch_window")
+    await bench.reset()
+    scenarios = []
+    probe = frame("bulk", plan["bulk_short"], 0, "bulk launch probe", 0)
+    offset = await idle_offset(bench, probe, 0)
+    window = start_lat(probe.table)
+
+    # First launch: it comes START_LAT before the first issue of a bulk job alone. The go is placed around
+    # the launch's announcements, k div P T_row + k mod P after it, and at the end of the window.
+    pipes = bench.lay.pipes
+    announced = {(k // pipes) * T_ROW[probe.table.q] + k % pipes for k in range(2 * pipes)}
+    points = sorted({c + d for c in announced for d in (0, 1)} | {window - 1, window})
+    for k in points:
+        bulk = frame("bulk", plan["bulk_short"], 1 + k, f"bulk launched, urgent at +{k}", 0)
+        urgent = frame("urgent", plan["urgent_short"], 1 + k, f"urgent at launch +{k}", 1)
+        scenario = Scenario(bench, f"first launch +{k}")
+        await scenario.ready(urgent, 1)
+        go_cycle = await scenario.ready(bulk, 0)
+        await scenario.go_at(bulk, go_cycle)
+        launch = go_cycle + offset - window
+        await scenario.go_at(urgent, launch + k)
+        await scenario.finish(bench.limit_for(bulk) + bench.limit_for(urgent))
+        check_launch(scenario, bulk, launch + window, scenario.run_of(urgent).go)
+        measure.start_latency(scenario, scenario.run_of(urgent))
+        scenarios.append(scenario)
+
+    # Relaunch: a first urgent job suspends the bulk job early in its first iteration, and the bulk job
+    # relaunches at its stop. The second urgent job loads while the first decodes and is started as soon as
+    # the core takes it. A probe finds the relaunch, START_LAT before the first bulk row after the stop.
+    relaunch = None
+    for k in [None] + list(range(window + 1)):
+        name = "relaunch probe" if k is None else f"relaunch +{k}"
+        bulk = frame("bulk", plan["bulk_short"], 40 + (k or 0), f"bulk {name}", 0)
+        first = frame("urgent", plan["urgent_short"], 80 + (k or 0), f"first urgent, {name}", 1)
+        second = frame("urgent", plan["urgent_short"], 120 + (k or 0), f"second urgent at {name}", 1)
+        scenario = Scenario(bench, name)
+        limit = bench.limit_for(bulk) + 2 * bench.limit_for(second)
+        await scenario.ready(first, 1)
+        go_cycle = await scenario.ready(bulk, 0)
+        await scenario.go_at(bulk, go_cycle)
+        await bench.step()
+        await scenario.wait_issued(bulk, plan["relaunch_rows"], limit)
+        scenario.go(first)
+        await bench.step()
+        first_go = bench.cycle
+        await scenario.wait_issued(first, 1, limit)
+        bench.load(second, 1)
+        await bench.run_until(bench.loaded, 8 * second.table.n + 2000, f"{second.label} load")
+        bench.start(second, 1)
+        scenario.runs.append(Run(second, 1))
+        if k is None:
+            resumed = lambda: [c for c in scenario.run_of(bulk).cycles if c > first_go]  # noqa: E731
+            await bench.run_until(lambda: scenario.issued(bulk) and resumed(), limit, f"{bulk.label} relaunch")
+            relaunch = resumed()[0] - window - first_go
+            await bench.run_until(lambda: bench.is_started(second), limit, f"{second.label} start")
+            cocotb.log.info("%s: bulk relaunch %d cycles after the first urgent go, second urgent started at %d",
+                            name, relaunch, bench.started[-1][0] - first_go)
+            scenario.go(second)
+        else:
+            planned = first_go + relaunch + k
+            await bench.run_until(lambda: bench.is_started(second) or bench.cycle >= planned - 1, limit,
+                                  f"{second.label} start")
+            if bench.is_started(second):
+                await scenario.go_at(second, planned)
+            else:
+                await bench.run_until(lambda: bench.is_started(second), limit, f"{second.label} start")
+                scenario.fail(f"{second.label}: started at cycle {bench.started[-1][0]}, after the go planned for "
+                              f"cycle {planned}")
+                scenario.go(second)
+        await scenario.finish(limit)
+        if k is not None:
+            check_launch(scenario, bulk, first_go + relaunch + window, scenario.run_of(second).go, after=first_go)
+        measure.start_latency(scenario, scenario.run_of(second))
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+def check_launch(scenario, bulk, first_row, go, after=-1):
+    """A bulk row issued after a launch and up to an urgent go must be the launch row, at the predicted cycle."""
+    rows = [c for c in scenario.run_of(bulk).cycles if after < c <= go]
+    if rows and rows[0] != first_row:
+        scenario.fail(f"{bulk.label}: launch row issued at cycle {rows[0]}, the test placed the go for a row at "
+                      f"{first_row}")
+
+
+@cocotb.test()
+async def cut_with_own_rows_in_flight(dut):
+    """A bulk job suspended in an iteration whose rest no longer fits its deadline, so that it is cut while
+    its own last rows may still be in flight."""
+    bench = Bench(dut, 30)
+    plan = cases()
+    await bench.reset()
+    scenarios = []
+    probe = frame("bulk", plan["cut"], 0, "bulk cut probe", 0)
+    offset = await idle_offset(bench, probe, 0)
+    job_plan = table_plan(bench, probe, 3)
+    m = probe.table.m
+    for n, point in enumerate(plan["cut_points"]):
+        rows = m + (point if isinstance(point, int) else int(point * m))
+        bulk = frame("bulk", plan["cut"], 1 + n, f"bulk cut after {rows} rows", 0)
+        urgent = frame("urgent", plan["urgent_short"], 200 + n, f"urgent after {rows} bulk rows", 1)
+        assert not bulk.expected.converged and bulk.expected.iterations == bulk.max_iter, describe(bulk)
+        scenario = Scenario(bench, f"cut after {rows} rows")
+        await scenario.ready(urgent, 1)
+
+        # Iteration 2 ends exactly at the deadline, so no part of it can follow a suspension
+        deadline = job_plan.last_wb[1] - job_plan.first_issue[0]
+        go_cycle = await scenario.ready(bulk, 0, deadline_of=lambda go: go + offset + deadline, expect_cut=True)
+        await scenario.go_at(bulk, go_cycle)
+        await bench.step()
+        limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+        await scenario.wait_issued(bulk, rows, limit)
+        scenario.go(urgent)
+        await scenario.finish(limit)
+        scenarios.append(scenario)
+
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def suspended_after_last_iteration(dut):
+    """A bulk job suspended after its last row issued, at max iterations and after converging, with a
+    deadline that no further iteration fits. It must stop as it would alone, never be cut."""
+    bench = Bench(dut, 31)
+    plan = cases()
+    await bench.reset()
+    scenarios = []
+    for role_case, label in (("last_iteration", "max iterations"), ("bulk_converging", "converged")):
+        probe = frame("bulk", plan[role_case], 0, f"bulk probe, {label}", 0)
+        offset = await idle_offset(bench, probe, 0)
+        for n, delay in enumerate(plan["after_last_row"]):
+            bulk = frame("bulk", plan[role_case], 1 + n, f"bulk {label}, urgent {delay} after", 0)
+            urgent = frame("urgent", plan["urgent_short"], 300 + n, f"urgent {delay} after bulk {label}", 1)
+            result = bulk.expected
+            if role_case == "last_iteration":
+                assert not result.converged and result.iterations == bulk.max_iter, describe(bulk)
+            else:
+                assert result.converged, describe(bulk)
+            job_plan = table_plan(bench, bulk, result.iterations)
+            deadline = job_plan.last_wb[result.iterations - 1] - job_plan.first_issue[0]
+            scenario = Scenario(bench, f"{label}, urgent {delay} after")
+            await scenario.ready(urgent, 1)
+            go_cycle = await scenario.ready(bulk, 0, deadline_of=lambda go: go + offset + deadline, expect_cut=False)
+            await scenario.go_at(bulk, go_cycle)
+            await bench.step()
+            limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+            await scenario.wait_issued(bulk, bulk.kept_rows, limit)
+            last = scenario.run_of(bulk).cycles[bulk.kept_rows - 1]
+            await scenario.go_at(urgent, last + delay)
+            await scenario.finish(limit)
+            scenarios.append(scenario)
+
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def gf256_urgent_behind_gf256_first_iteration(dut):
+    """A GF(256) urgent job whose go comes at every cycle of one T_row period of a GF(256) bulk job's first
+    iteration (large build)."""
+    bench = Bench(dut, 32)
+    plan = cases()
+    measure = Measure("gf256_urgent_behind_gf256_first_iteration")
+    await bench.reset()
+    scenarios = []
+    codes = cases()["codes"][bench.lay.build]
+    assert "urgent_gf256" in codes, f"the {bench.lay.build} build has no GF(256) code"
+    probe = frame("bulk_gf256", plan["bulk_short"], 0, "GF(256) bulk probe", 0)
+    offset = await idle_offset(bench, probe, 0)
+    t_row = T_ROW[probe.table.q]
+    for k in range(t_row):
+        bulk = frame("bulk_gf256", plan["bulk_short"], 1 + k, f"GF(256) bulk, urgent at +{k}", 0)
+        urgent = frame("urgent_gf256", plan["urgent_short"], 1 + k, f"GF(256) urgent at +{k}", 1)
+        scenario = Scenario(bench, f"GF(256) first iteration +{k}")
+        await scenario.ready(urgent, 1)
+        go_cycle = await scenario.ready(bulk, 0)
+        await scenario.go_at(bulk, go_cycle)
+        await scenario.go_at(urgent, go_cycle + offset + plan["gf256_go_after_first_row"] + k)
+        await scenario.finish(bench.limit_for(bulk) + bench.limit_for(urgent))
+        measure.start_latency(scenario, scenario.run_of(urgent))
+        scenarios.append(scenario)
+
+    worst = max((int(line.split()[-1]) for line in measure.lines), default=None)
+    cocotb.log.info("GF(256) urgent behind GF(256) first iteration: go to first issue at most %s cycles", worst)
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def abort_before_go(dut):
+    """Jobs aborted between their start and their go in both contexts, each followed by a job of the same
+    context that must start from the next cycle and decode as if alone."""
+    bench = Bench(dut, 33)
+    plan = cases()
+    measure = Measure("abort_before_go")
+    await bench.reset()
+    scenarios = []
+    for n, point in enumerate(plan["aborts"]):
+        ctx = point["ctx"]
+        role, case = ("urgent", "urgent_short") if ctx else ("bulk", "bulk_short")
+        name = f"context {ctx} abort {point['name']}"
+        aborted = frame(role, plan[case], 400 + n, f"aborted, {name}", ctx)
+        after = frame(role, plan[case], 440 + n, f"after {name}", ctx)
+        scenario = Scenario(bench, name)
+        limit = 2 * bench.limit_for(after)
+
+        # An urgent abort meets a bulk job that decodes, a bulk abort an urgent job started behind it
+        other = None
+        if ctx == 1:
+            other = frame("bulk", plan["bulk_to_max"], 480 + n, f"bulk under {name}", 0)
+            await scenario.prepare(other, 0)
+            scenario.go(other)
+            await bench.step()
+            await scenario.wait_issued(other, other.table.m // 2, limit)
+        else:
+            other = frame("urgent", plan["urgent_short"], 480 + n, f"urgent beside {name}", 1)
+            await scenario.prepare(other, 1)
+        limit += bench.limit_for(other)
+
+        # The aborted job's samples stop part way, with no sample left offered
+        assert bench.loaded()
+        await scenario.start(aborted, ctx)
+        began = bench.cycle
+        bench.load(aborted, ctx)
+        total = len(bench.smp_queue)
+        left = total - int(point["loaded"] * total)
+        await bench.run_until(lambda: len(bench.smp_queue) <= left and not bench.smp_offered, 8 * total + 2000,
+                              f"{aborted.label} samples")
+        bench.smp_queue.clear()
+        bench.init_queue.clear()
+        await bench.run_until(lambda: bench.cycle >= began + point["after_start"] - 1, point["after_start"] + 1,
+                              "abort cycle")
+        scenario.abort(aborted)
+        bench.start(after, ctx)
+        await bench.run_until(lambda: bench.is_started(after), limit, f"{after.label} start")
+        abort_cycle = [c for c, job, _ in bench.aborted if job is aborted][0]
+        start_cycle = [c for c, job, _ in bench.started if job is after][0]
+        scenario.runs.append(Run(after, ctx))
+        if start_cycle != abort_cycle + 1:
+            scenario.fail(f"{after.label}: start taken at cycle {start_cycle}, {start_cycle - abort_cycle} after the "
+                          f"abort, expected the next cycle")
+
+        bench.load(after, ctx)
+        await bench.run_until(bench.loaded, 8 * after.table.n + 2000, f"{after.label} load")
+        scenario.go(after)
+        if ctx == 0:
+            await bench.step()
+            await scenario.wait_issued(after, after.table.m // 3, limit)
+            scenario.go(other)
+        await scenario.finish(limit)
+        urgent = scenario.run_of(after if ctx == 1 else other)
+        measure.start_latency(scenario, urgent)
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
 # Runner
 
 def build_core(build):
@@ -784,6 +1119,8 @@ KNOWN = {
 def cases_of(build):
     params = []
     for test in TESTS:
+        if build != "large" and test in LARGE_ONLY:
+            continue
         reason = KNOWN.get((build, test))
         marks = [pytest.mark.known_issue(reason=reason)] if reason else []
         params.append(pytest.param(build, test, marks=marks, id=f"{build}-{test}"))
@@ -800,7 +1137,7 @@ def test_irb_core_preempt(build, test):
         hdl_toplevel="irb_core",
         build_dir=build_dir,
         test_dir=build_dir,
-        testcase=test,
+        test_filter=rf"^test_preempt\.{test}$",
         results_xml=str(build_dir / f"results_preempt_{test}.xml"),
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
