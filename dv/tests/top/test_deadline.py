@@ -10,10 +10,7 @@ from irbmodel.params import NM
 
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point")
 
-KNOWN = {"suspended_job_deadline": "urgent start latency: the first row issues 131 cycles after the last beat, "
-                                   "against 64, because the decoder core is started only at the sample engine's go, "
-                                   "so its M + 11 cycles of planning are on the start path"}
-KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
+KNOWN = {("large", test): "not yet run against the large build" for test in TESTS}
 
 READ_LATENCY = 8
 

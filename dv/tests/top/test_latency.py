@@ -147,9 +147,15 @@ def test_latency(build, test):
     top_bench.run_top(build, "test_latency", test)
 
 
-@pytest.mark.known_issue(reason="urgent start latency: the first row issues 125 cycles after the last beat, and 219 "
-                         "after the last sample read, against 64, because the decoder core is started only at the "
-                         "sample engine's go, so its M + 11 cycles of planning are on the start path")
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+URGENT_KNOWN = {
+    "small": ("urgent start latency from memory: the first row issues 142 cycles after the last sample read, against "
+              "64, because the core's sample port takes one symbol per cycle (stream jobs start 48 cycles after their "
+              "last beat, 51 when preempting)"),
+    "large": "not yet run against the large build",
+}
+
+
+@pytest.mark.parametrize("build", [pytest.param(build, marks=pytest.mark.known_issue(reason=URGENT_KNOWN[build]))
+                                   for build in top_bench.BUILDS])
 def test_urgent_latency(build):
     top_bench.run_top(build, "test_latency", "urgent_latency")

@@ -14,12 +14,7 @@ TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors", "other_
 BANK_CODES = {"small": ("c64_142_small", "c64_142_small", "c64_w6_small"),
               "large": ("c64_142_large", "c64_142_large", "c256_106_large")}
 
-KNOWN = {
-    "other_bank_passes_pending_load_urgent": (
-        "the urgent ring dispatches strictly in ring order, so the slot-2 urgent job waits behind the slot-0 urgent "
-        "job that the pending load holds and starts in cycle 10046, after that job's stop (9806) and long after the "
-        "bulk decode ahead of the load stopped (7025)"),
-}
+KNOWN = {}
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS[3:] if test not in KNOWN})
 
 

@@ -9,16 +9,7 @@ from irbmodel.params import NM, T_ROW
 TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during_bulk_writes",
          "switch_from_longer_rows")
 
-START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat (129 to 131 when "
-                 "preempting), and 219 after the last sample read, against 64, because the decoder core is "
-                 "started only at the sample engine's go, so its M + 11 cycles of planning are on the start path")
-KNOWN = {
-    "urgent_every_phase": START_LATENCY,
-    "preempt_near_convergence": START_LATENCY,
-    "urgent_output_during_bulk_writes": START_LATENCY,
-    "switch_from_longer_rows": "not yet run against the large build",
-}
-KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
+KNOWN = {("large", test): "not yet run against the large build" for test in TESTS}
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
 READ_LATENCY = 8

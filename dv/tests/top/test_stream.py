@@ -13,23 +13,18 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
          "harq_read_error_mid_packet", "stale_packet_while_head_job_waits", "sample_error_after_core_start",
          "quiesce_with_unfetched_urgent_descriptor")
 
-START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat (129 to 131 when "
-                 "preempting), and 219 after the last sample read, against 64, because the decoder core is "
-                 "started only at the sample engine's go, so its M + 11 cycles of planning are on the start path")
+SAMPLE_ERROR = (
+    "a stream job whose deadline passes while its packet comes in ends with MISSING_PACKET DETAIL 2 only when its "
+    "last beat is in, 631 cycles after the deadline, and the urgent stream job posted after it then gets no record "
+    "within 60,000 cycles, so context 1 is left held by the failed job")
 KNOWN = {
-    "sample_error_after_core_start": (
-        "a stream job whose deadline passes while its packet comes in is cut by the core (ERROR 0, DEADLINE_CUT 1, "
-        "ITERATIONS 0) instead of ending with MISSING_PACKET DETAIL 2, and the urgent stream job after it gets no "
-        "record within 60,000 cycles"),
-    "quiesce_with_unfetched_urgent_descriptor": (
-        "with CTRL.EN cleared and an urgent descriptor posted and not fetched, the queued stream job's packet is "
-        "never taken and its record does not come within 20,000 cycles (no first-beat condition holds)"),
-    "stream_job": START_LATENCY,
-    "urgent_from_memory": START_LATENCY,
-    "second_packet_during_first_iteration": START_LATENCY,
-    "back_to_back_urgent_latency": START_LATENCY,
+    ("small", "urgent_from_memory"): (
+        "urgent start latency from memory: the first row issues 142 cycles after the last sample read, against 64, "
+        "because the core's sample port takes one symbol per cycle, so the samples reach the core well after the "
+        "last read beat"),
+    ("small", "sample_error_after_core_start"): SAMPLE_ERROR,
 }
-KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
+KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS})
 
 
 def error(name, detail):
@@ -384,8 +379,9 @@ async def sample_error_after_core_start(dut):
     late.checks.append(same_timestamps)
     await bench.send_packet(late)
     await bench.collect()
-    bench.log.info("late packet: %d beats taken by its record in cycle %d, deadline %d", bench.monitor.in_beats,
-                   bench.now, late.deadline)
+    bench.log.info("late packet: %d packets taken in all, %d beats of the next one, TREADY seen in %d cycles, "
+                   "record taken in cycle %d, deadline %d", len(bench.monitor.in_packets), bench.monitor.in_beats,
+                   bench.monitor.tready_seen, bench.now, late.deadline)
     bench.set_stream_gaps(0.0)
     after_late = good("stream job after the late packet")
     await bench.run_jobs([after_late])

@@ -729,13 +729,14 @@ class Bench:
     # Completions
 
     async def wait_irq(self, limit):
-        from cocotb.triggers import FallingEdge
+        """Waits up to `limit` cycles for o_irq, on its edge rather than polling every cycle."""
+        from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 
-        for _ in range(limit):
-            if int(self.dut.o_irq.value):
-                return True
-            await FallingEdge(self.dut.i_clk)
-        return False
+        if int(self.dut.o_irq.value):
+            return True
+        await First(RisingEdge(self.dut.o_irq), ClockCycles(self.dut.i_clk, limit))
+        await FallingEdge(self.dut.i_clk)
+        return bool(int(self.dut.o_irq.value))
 
     async def read_records(self):
         tail = await self.read("CPL_TAIL")
