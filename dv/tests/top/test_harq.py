@@ -7,11 +7,7 @@ from top_bench import BEAT, ts_diff, urgent_bench
 
 TESTS = ("retransmission_queued_behind", "urgent_combine_start_latency")
 
-START_LATENCY = ("urgent start latency: the first row issues 125 cycles after the last beat (129 to 131 when "
-                 "preempting), and 219 after the last sample read, against 64, because the decoder core is "
-                 "started only at the sample engine's go, so its M + 11 cycles of planning are on the start path")
-KNOWN = {"urgent_combine_start_latency": START_LATENCY}
-KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
+KNOWN = {("large", test): "not yet run against the large build" for test in TESTS}
 
 
 def process_span(bench, table, base):

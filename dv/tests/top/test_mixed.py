@@ -7,11 +7,14 @@ from top_bench import ts_diff, ts_later, urgent_bench
 
 TESTS = ("random_mixed_run",)
 
-KNOWN = {"random_mixed_run": "urgent start latency of 120 to 126 cycles against 64 (the core is started only at the "
-                             "sample engine's go), and bulk jobs waiting behind "
-                             "another bulk job are cut by their deadline only after that job stops (2,637 cycles "
-                             "late for bulk decode 6)"}
-KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS if test not in KNOWN})
+KNOWN = {
+    ("small", "random_mixed_run"): (
+        "bulk jobs whose samples are in and that wait behind another bulk job are not checked against their deadline "
+        "every cycle, and are cut only after that job stops (bulk decode 2 cut 3,020 cycles and bulk decode 10 "
+        "2,946 cycles after the deadline, seed 1101); every urgent job meets its start target (48 to 50 cycles) and "
+        "the bound"),
+}
+KNOWN[("large", "random_mixed_run")] = "not yet run against the large build"
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
