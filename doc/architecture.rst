@@ -369,6 +369,7 @@ Deadline
   A job with a deadline that cuts it is still cut only on its plan.
   A job that is cut stops there with the deadline-cut status, and irb_dec runs its syndrome pass and packs its decisions from its own context while the other context decodes.
   A job cut before its first launch completes with zero iterations and the channel hard decisions.
+  A job started with a maximum of zero iterations stops at its go, because its result is the channel hard decisions, which are complete only then.
 
 Start and status
   irb_core accepts a start for a context when that context's scheduler has no job, which is from the cycle after its previous job's done.

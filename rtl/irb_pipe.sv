@@ -213,11 +213,11 @@ module irb_pipe
 
   // Context tags of the announcements whose lists are on the way, in announcement order. A flush marks
   // the context's tags dead, and a list with a dead tag is not queued.
-  ctx_t      [TAG_DEPTH-1:0] tag_ctx_r;
-  logic      [TAG_DEPTH-1:0] tag_live_r;
-  logic      [    TAG_W-1:0] tag_wr_r;
-  logic      [    TAG_W-1:0] tag_rd_r;
-  logic      [      TAG_W:0] tag_count_r;
+  ctx_t     [ TAG_DEPTH-1:0] tag_ctx_r;
+  logic     [ TAG_DEPTH-1:0] tag_live_r;
+  logic     [     TAG_W-1:0] tag_wr_r;
+  logic     [     TAG_W-1:0] tag_rd_r;
+  logic     [       TAG_W:0] tag_count_r;
   logic                      tag_pop;
   logic                      tag_head_live;
 
@@ -495,18 +495,14 @@ module irb_pipe
   sym_t [DC_MAX-1:0] unused_chan_hd;
   assign unused_chan_hd = chan_hd;
 
-  // Occupancy of the extrinsic ring and issue spacing, for the checks below
+  // Occupancy of the extrinsic ring, for the checks below
   logic [EXT_W:0] ext_count_r;
-  logic [LROW_W-1:0] since_issue_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ext_count_r   <= '0;
-      since_issue_r <= '1;
+      ext_count_r <= '0;
     end else begin
       ext_count_r <= ext_count_r + (EXT_W + 1)'(front_out_valid) - (EXT_W + 1)'(ext_read_fire);
-      if (i_issue_valid) since_issue_r <= '0;
-      else if (since_issue_r != '1) since_issue_r <= since_issue_r + 1'b1;
     end
   end
 
@@ -548,10 +544,14 @@ module irb_pipe
       ext_count_r < (EXT_W + 1)'(EXT_DEPTH) || !front_out_valid);
 
   // Issue spacing of at least T_row
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_issue_valid |-> 32'(since_issue_r) >= t_row_of(
-      i_field
-  ) - 1);
+  irb_trow_check #(
+      .UNIT("irb_pipe")
+  ) u_trow_check (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_issue_valid),
+      .i_field(i_field)
+  );
 `endif
 
 endmodule
