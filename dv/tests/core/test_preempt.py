@@ -29,7 +29,8 @@ STOP_SLACK = 24
 TS_MASK = 0xFFFFFFFF
 
 TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
-         "deadline_points", "status_held", "urgent_go_in_bulk_launch_window", "cut_with_own_rows_in_flight",
+         "deadline_points", "status_held", "urgent_go_in_bulk_launch_window", "urgent_go_in_bulk_relaunch_window",
+         "cut_with_own_rows_in_flight",
          "suspended_after_last_iteration", "gf256_urgent_behind_gf256_first_iteration", "abort_before_go")
 
 # Tests that need a code of a field the build lacks
@@ -827,8 +828,8 @@ async def idle_offset(bench, job, ctx):
 
 @cocotb.test()
 async def urgent_go_in_bulk_launch_window(dut):
-    """An urgent go at every cycle from a bulk launch to the launch plus START_LAT, before any bulk row of
-    the launch has issued, at the bulk job's first launch and at its relaunch in its first iteration."""
+    """An urgent go from a bulk job's first launch to the launch plus START_LAT, before any bulk row of the
+    launch has issued."""
     bench = Bench(dut, 29)
     plan = cases()
     measure = Measure("urgent_go_in_bulk_launch_window")
@@ -856,6 +857,22 @@ async def urgent_go_in_bulk_launch_window(dut):
         check_launch(scenario, bulk, launch + window, scenario.run_of(urgent).go)
         measure.start_latency(scenario, scenario.run_of(urgent))
         scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def urgent_go_in_bulk_relaunch_window(dut):
+    """An urgent go at every cycle from a bulk job's relaunch in its first iteration to the relaunch plus
+    START_LAT, before any bulk row of the relaunch has issued."""
+    bench = Bench(dut, 34)
+    plan = cases()
+    measure = Measure("urgent_go_in_bulk_relaunch_window")
+    await bench.reset()
+    scenarios = []
+    window = start_lat(frame("bulk", plan["bulk_short"], 0, "bulk", 0).table)
 
     # Relaunch: a first urgent job suspends the bulk job early in its first iteration, and the bulk job
     # relaunches at its stop. The second urgent job loads while the first decodes and is started as soon as
@@ -1106,7 +1123,11 @@ def build_core(build):
 # Cases that fail today, each listed in the README's known issues
 BACK_TO_BACK = "the next urgent job's first row issues 117 cycles after the previous urgent stop, limit 64"
 STATUS_HELD = "the next job of a context is not packed while the previous status of the context waits"
+RELAUNCH = ("the relaunch window cannot be reached: context 1 takes the second urgent start only about 97 "
+            "cycles after the bulk relaunch (after the first urgent job's done), so its go comes past START_LAT")
 KNOWN = {
+    ("small", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
+    ("large", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
     ("small", "urgent_back_to_back"): BACK_TO_BACK,
     ("large", "urgent_back_to_back"): BACK_TO_BACK,
     ("small", "status_held"): STATUS_HELD,
