@@ -15,7 +15,7 @@ from irbmodel.ratematch import derate, rate_match, sym_samples
 from top_bench import Bench
 
 # The bubble walk replay lives beside the ECN unit test
-sys.path.insert(0, str(top_bench.ROOT / "dv" / "tests" / "unit"))
+sys.path.append(str(top_bench.ROOT / "dv" / "tests" / "unit"))
 import ecn_rounds  # noqa: E402,F401
 
 URG_BASE = 0x0003_0000
