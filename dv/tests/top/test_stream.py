@@ -13,6 +13,9 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
          "harq_read_error_mid_packet", "stale_packet_while_head_job_waits", "sample_error_after_core_start",
          "quiesce_with_unfetched_urgent_descriptor")
 
+LARGE_FIRST_EDGE = ("on the large build the simulation stops at the first clock edge, in reset, before any "
+                    "stimulus: assertion a_wr_addr_range of irb_ram_ff in irb_out's output buffer 0 fires from the "
+                    "random initial state")
 SAMPLE_ERROR = (
     "a stream job whose deadline passes while its packet comes in ends with MISSING_PACKET DETAIL 2 only when its "
     "last beat is in, 631 cycles after the deadline, and the urgent stream job posted after it then gets no record "
@@ -25,6 +28,9 @@ KNOWN = {
     ("small", "sample_error_after_core_start"): SAMPLE_ERROR,
 }
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS})
+KNOWN.update({("large", test): LARGE_FIRST_EDGE for test in (
+    "stream_job", "second_packet_during_first_iteration", "back_to_back_urgent_latency", "missing_packet",
+    "stale_packet_while_head_job_waits", "quiesce_with_unfetched_urgent_descriptor")})
 
 
 def error(name, detail):
