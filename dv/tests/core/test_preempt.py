@@ -1128,9 +1128,7 @@ RELAUNCH = ("the relaunch window cannot be reached: context 1 takes the second u
 KNOWN = {
     ("small", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
     ("large", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
-    ("small", "urgent_back_to_back"): BACK_TO_BACK,
     ("large", "urgent_back_to_back"): BACK_TO_BACK,
-    ("small", "status_held"): STATUS_HELD,
     ("large", "status_held"): STATUS_HELD,
     ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
                                            "of taking their L_row, so its first row comes past 64 cycles"),
