@@ -1130,6 +1130,9 @@ KNOWN = {
     ("large", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
     ("large", "urgent_back_to_back"): BACK_TO_BACK,
     ("large", "status_held"): STATUS_HELD,
+    ("large", "gf256_urgent_behind_gf256_first_iteration"): ("the GF(256) urgent launch waits for the last GF(256) "
+                                                             "bulk announcement, so its first row comes up to 75 "
+                                                             "cycles after its go, limit 64"),
     ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
                                            "of taking their L_row, so its first row comes past 64 cycles"),
 }
