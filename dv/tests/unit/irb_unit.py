@@ -363,8 +363,11 @@ CXX_OPT = "-O1"
 BUILD_JOBS = 2
 
 
-def verilator(public=()):
-    """A cocotb Verilator runner that shows the bench the top's ports and the (module, signal) pairs in public."""
+def verilator(public=(), ports_only=True):
+    """A cocotb Verilator runner that shows the bench the top's ports and the (module, signal) pairs in public.
+
+    With ports_only false every signal stays public, as cocotb builds it.
+    """
     import shutil
 
     import cocotb_tools.runner as runner_module
@@ -377,14 +380,15 @@ def verilator(public=()):
 
             # cocotb makes every signal public, which keeps Verilator from optimizing across the
             # hierarchy. With only the top's signals public the top-level tests run several times faster.
-            control = Path(self.build_dir) / "public.vlt"
-            control.parent.mkdir(parents=True, exist_ok=True)
-            lines = ["`verilator_config", f'public_flat_rw -module "{self.hdl_toplevel}" -var "*"']
-            lines += [f'public_flat_rd -module "{module}" -var "{signal}"' for module, signal in public]
-            control.write_text("\n".join(lines) + "\n")
-            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
-            at = verilate.index("--vpi") + 1
-            verilate[at:at] = [str(control)]
+            if ports_only:
+                control = Path(self.build_dir) / "public.vlt"
+                control.parent.mkdir(parents=True, exist_ok=True)
+                lines = ["`verilator_config", f'public_flat_rw -module "{self.hdl_toplevel}" -var "*"']
+                lines += [f'public_flat_rd -module "{module}" -var "{signal}"' for module, signal in public]
+                control.write_text("\n".join(lines) + "\n")
+                verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+                at = verilate.index("--vpi") + 1
+                verilate[at:at] = [str(control)]
 
             make = make + [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
             if shutil.which("ccache"):
