@@ -1179,8 +1179,8 @@ def build_top(build):
 
     build_dir = ROOT / "build" / "sim" / f"top_{build}"
     if build not in _built:
-        # Every signal stays public here. With only the ports public the random initial state of the
-        # large build changes, and at seed 1 an assertion of u_out's buffer RAM then fails before reset.
+        # Every signal stays public here. Built with only its ports public, the large top fails an
+        # assertion of u_out's buffer RAM in its first cycles at seeds 1 and 3, which this build passes.
         sim = irb_unit.verilator(ports_only=False)
         sim.build(
             sources=[str(path) for path in sources(build)],
