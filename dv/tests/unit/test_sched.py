@@ -46,6 +46,7 @@ class Bench:
         self.wb_due = {}
         self.start_req = None
         self.go = [0, 0]
+        self.abort = 0
         self.conv = None
         self.ready = 0
         self.rst_n = 1
@@ -134,6 +135,7 @@ class Bench:
         else:
             dut.i_start_valid.value = 0
         dut.i_go.value = self.go[0] | (self.go[1] << 1)
+        dut.i_abort.value = self.abort
         dut.i_conv_valid.value = int(self.conv is not None and self.conv[0] == c)
         dut.i_conv_ctx.value = self.conv[1] if self.conv is not None else 0
 
@@ -314,7 +316,9 @@ def check_issues(table, lay, offset, max_iter, ctx, issues, plans, done, label):
         assert (start, last) == planned, (
             f"{label}: iteration {t + 1} plan ({start}, {last}), planner "
             f"({expected.first_issue[t]}, {expected.last_wb[t]})")
-        assert cycle < issues[t * m]["cycle"], f"{label}: plan of iteration {t + 1} reported after it started"
+        # A new job may launch on the bound of its first iteration before that iteration's plan
+        due = issues[m - 1]["cycle"] if t == 0 else issues[t * m]["cycle"]
+        assert cycle < due, f"{label}: plan of iteration {t + 1} reported in cycle {cycle}, due before {due}"
 
     # Done after the last write-back
     last_wb = issues[-1]["cycle"] + lrow
@@ -329,6 +333,7 @@ async def reset(dut, bench):
 
     dut.i_start_valid.value = 0
     dut.i_go.value = 0
+    dut.i_abort.value = 0
     dut.i_conv_valid.value = 0
     dut.i_wb_valid.value = 0
     dut.i_rst_n.value = 0
@@ -372,13 +377,17 @@ async def deadline_boundary(dut):
     bench = Bench(dut, lay, random.Random(3))
     await reset(dut, bench)
 
-    # Reference job: how long from the request to I_1
-    issues, plans, done, accepted = await bench.job(table, 0, 1, 1)
-    lead = issues[0]["cycle"] - accepted
-
     def at(relative):
         # Absolute deadline from the request stamp; the request is accepted in the cycle it is driven
         return lambda stamp: stamp + lead + relative
+
+    # Reference job: how long from the request to I_1 when the launch waits for the first plan, with a
+    # deadline that the plan meets and the bound M L_row does not
+    w1 = expected.last_wb[0] - expected.first_issue[0]
+    bound = table.m * lrow
+    assert 3 * w1 + 1000 < bound, f"the bound {bound} is too close to W_1 = {w1} for this test"
+    issues, plans, done, accepted = await bench.job(table, 0, 1, 1, deadline=lambda stamp: stamp + 3 * w1 + 1000)
+    lead = issues[0]["cycle"] - accepted
 
     # Iteration 2's planned last write-back one cycle past the deadline, then exactly on it
     w2 = expected.last_wb[1] - expected.first_issue[0]
@@ -395,6 +404,33 @@ async def deadline_boundary(dut):
         assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (iters, cut, 0, rows), \
             f"{label}: done record {done}"
         assert len(issues) == rows, f"{label}: {len(issues)} rows issued"
+
+
+@cocotb.test()
+async def launch_on_bound(dut):
+    # A new job launches before its first plan when I_1 + M L_row is no later than its deadline, and
+    # waits for the plan otherwise
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    lrow = l_row(table.q, table.dc_max)
+    bound = table.m * lrow
+    bench = Bench(dut, lay, random.Random(5))
+    await reset(dut, bench)
+    issues, plans, done, accepted = await bench.job(table, 0, 0, 1)
+    early = issues[0]["cycle"] - accepted
+    first_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
+    assert first_plan > early, f"plan of iteration 1 {first_plan} cycles after the start, I_1 after {early}"
+    check_issues(table, lay, 0, 1, 0, issues, plans, done, "launch without a deadline")
+    for slack, launched_early in ((0, True), (-1, False)):
+        label = f"deadline I_1 + M L_row {slack:+d}"
+        issues, plans, done, accepted = await bench.job(table, 0, 0, 1,
+                                                        deadline=lambda stamp: stamp + early + bound + slack)
+        lead = issues[0]["cycle"] - accepted
+        assert (lead == early) == launched_early, f"{label}: I_1 {lead} cycles after the start, {early} on the bound"
+        if not launched_early:
+            own_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
+            assert lead > own_plan, f"{label}: I_1 {lead} cycles after the start, before the plan at {own_plan}"
+        check_issues(table, lay, 0, 1, 0, issues, plans, done, label)
 
 
 @cocotb.test()
@@ -425,6 +461,32 @@ async def reset_mid_job(dut):
     await bench.reset(4)
     issues, plans, done, _ = await bench.job(table, 0, 0, 2, wait_ready=False)
     check_issues(table, lay, 0, 2, 0, issues, plans, done, "job after a reset")
+
+
+@cocotb.test()
+async def abort_before_go(dut):
+    # A started job released before its go, from the cycle after its start to well after its first plan,
+    # leaves no done record, and the context takes and runs the next job normally
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][-1])
+    bench = Bench(dut, lay, random.Random(9))
+    await reset(dut, bench)
+    for ctx, wait in ((0, 0), (0, 3), (1, 12), (0, 200)):
+        label = f"context {ctx} aborted {wait} cycles after its start"
+        await bench.job(table, ctx, 1, 3, go_delay=10**9, stop_after=wait)
+        assert not bench.issues, f"{label}: a row issued without a go"
+        if wait:
+            assert not (bench.ready >> ctx) & 1, f"{label}: context ready while its job is held"
+        bench.abort = 1 << ctx
+        await bench.step()
+        bench.abort = 0
+        await bench.step()
+        assert (bench.ready >> ctx) & 1, f"{label}: context not ready in the cycle after the abort"
+        assert not (bench.dut.o_busy.value.to_unsigned() >> ctx) & 1, f"{label}: context still busy"
+        assert not bench.dones, f"{label}: done record {bench.dones[0]} for an aborted job"
+        issues, plans, done, _ = await bench.job(table, ctx, 0, 2, wait_ready=False)
+        assert all(issue["ctx"] == ctx for issue in issues), f"{label}: a row of another context"
+        check_issues(table, lay, 0, 2, ctx, issues, plans, done, f"job after {label}")
 
 
 @cocotb.test()
