@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known accuracy mutants-all model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
+.PHONY: all venv check test known regress accuracy mutants-all model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
 
 all: check
 
@@ -21,7 +21,9 @@ $(VENV)/.stamp: dv/requirements.txt
 venv: $(VENV)/.stamp
 
 # Self-checking tests. The groups are independent, so CI runs them in parallel (make -j), longest first.
-TEST_GROUPS := top-large core-large top-small core-small unit-large unit-small model
+# The large decoder-core group alone takes about 40 minutes of one core, most of it the build, so it
+# runs with make regress and not in CI, where two cores must finish well within the hour.
+TEST_GROUPS := top-large top-small core-small unit-large unit-small model
 
 # Each group prints its wall time when it ends, passed or not
 TIMED = @began=$$(date +%s); trap 'echo "$@: $$(( $$(date +%s) - began )) s"' EXIT;
@@ -31,9 +33,16 @@ test: $(TEST_GROUPS)
 model: venv
 	$(TIMED) $(PY) -m pytest -q dv/model/tests
 
-# Tests that fail today, each listed in the README's known issues; make test leaves them out
+# Tests that fail today, each listed in the README's known issues; make test leaves them out.
+# The folders hold test modules of the same name, so each runs in its own session (5: none marked).
 known: venv
-	$(PY) -m pytest -q -m known_issue dv/tests
+	status=0; for dir in unit core top; do \
+	  $(PY) -m pytest -q -m known_issue dv/tests/$$dir; code=$$?; \
+	  [ $$code -eq 0 ] || [ $$code -eq 5 ] || status=1; \
+	done; exit $$status
+
+# The groups that CI leaves out for time
+regress: core-large
 
 unit: unit-small unit-large
 
