@@ -764,13 +764,16 @@ No timing exception is set.
 
 The large build is synthesized unit by unit at full size, not as a whole.
 Its decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
-The large top with its units as black boxes was not run, because the floorplan step links every instance against a library cell or a netlist, so the top-level logic of the large build is not timed.
+The levels above the units (``irb_top``, ``irb_core`` and ``irb_pipe``) are run with the units below them as black boxes, which ``syn/synth_runs.txt`` lists after the top.
+Such a run is flattened, because the flow's hierarchy pass needs a size for every module, and it is timed on the netlist with OpenSTA at the slow corner (``syn/sta_netlist.tcl``), because the floorplan cannot place a cell that has no library view.
+The paths that enter or leave a black box are therefore timed only inside the unit's own run, against the port delays of ``syn/constraint.sdc`` (30 % of the period on each side).
 The small build's units are the same RTL with narrower fields and are not run separately.
 
 Results
 ~~~~~~~
 
-Each row is the flow run that ``syn/synth.sh large`` makes for the unit, before placement.
+Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
+The runs of irb_sched, irb_dec, irb_harq, irb_enc and irb_code were started but had not finished when these figures were taken (irb_sched was still in technology mapping after two hours on a loaded machine), so their timing is unknown.
 
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
@@ -779,7 +782,24 @@ irb_chan            31,533   4,191      +855.9 ps    +22.2 ps    reciprocal mult
 irb_vnu_front       24,469   3,209      +825.1 ps    +25.3 ps    largest raw value (``top_r``)
 irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterior (``o_post``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
+irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's candidate descriptor
+irb_dma             185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
+irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
+irb_prep            32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
 ==================  =======  =========  ===========  ==========  =============================================
+
+The levels with black boxes give these worst setup slacks (netlist timing, no hold check):
+
+===========================================  ===========  ==========================================
+Level, build                                 Setup slack  Worst setup endpoint
+===========================================  ===========  ==========================================
+irb_top, large and small                     +2,103 ps    table-slot arbiter owner register
+irb_core, large (with irb_smp_store)         +798 ps      init ready (output)
+irb_core, small                              +738 ps      init ready (output)
+irb_pipe, small                              +1,021 ps    decision columns (output)
+===========================================  ===========  ==========================================
+
+In irb_dma 73 % of the area is its flip-flop buffers (``irb_ram_ff``), and in irb_host 66 % is the two rings.
 
 The check node was run on its RTL before the level copies described below (the ring row).
 Its worst path starts at a level's row descriptor, fans out through the slot and row-weight selection of the ECN inputs and ends in the bubble candidate register of the last forward ECN.
@@ -798,8 +818,8 @@ Area reductions
 The channel generator formed the hard-decision distance as the sum of m squares in parallel.
 The back end only takes that sum 13 cycles after the symbol arrives, so it is now summed one bit per cycle through a single squarer.
 
-The merge chain used to sum flip costs k |Y_i| in every pattern.
-It now sums the magnitudes |Y_i| and a new back-end stage multiplies each pattern's sum by k, taken out of the start hold, so CHAN_LAT is unchanged.
+The merge chain used to sum flip costs k ``|Y_i|`` in every pattern.
+It now sums the magnitudes ``|Y_i|`` and a new back-end stage multiplies each pattern's sum by k, taken out of the start hold, so CHAN_LAT is unchanged.
 With k of 1 or more the pattern order and its ties are the same, and a symbol with k = 0 gets a fixed list whatever the order, so the output is bit-identical.
 This removes m multipliers and narrows every merge buffer entry by four bits.
 

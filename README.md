@@ -43,14 +43,14 @@ Built and tested:
 * Layered mu-EMS decoding with bubble check nodes (four bubbles, exact duplicate removal, streaming forward-backward network), over two or four row pipelines with a column interlock, so the result equals sequential layered decoding in the table's row order. Row weights 3 to 6 (small) or 8 (large).
 * Channel lists by Algorithm 1 in integers with k-fold dmax for HARQ-combined samples, enumerated by flip patterns of the least reliable bits.
 * Argmax decisions, per-row syndrome with the run-counter stop rule, max iterations, deadline check before every iteration, final syndrome weight.
-* Two decoding contexts: urgent jobs (context 1) preempt the bulk job (context 0) at the next row, and the bulk job resumes at its next row with the result it has alone. Each context has its own planner, planned while the samples load, and waiting or suspended jobs are checked against their deadline every cycle.
+* Two decoding contexts: urgent jobs (context 1) preempt the bulk job (context 0) at the next row, and the bulk job resumes at its next row with the result it has alone. The core is started when a job is dispatched to irb_harq, so each context's planner plans while the samples load, and a job that fails in its sample stage is aborted in the core. Started jobs, waiting or suspended, are checked against their deadline every cycle.
 * Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition, with the rate-matching rules in one package shared with the HARQ unit.
 * De-rate-matching with saturating HARQ combining and process write-back, in one engine per context, so an urgent job never waits for a bulk transmission.
 * The bulk and urgent descriptor rings with doorbell sequence numbers, the load doorbell and pending-load rule across both rings, the HARQ process lock across both rings, in-order completion records per ring, the coalesced interrupt.
 * Stream jobs on the 64-bit input stream: a queue of four, tag matching on TID, MISSING_PACKET for skipped jobs, dropped and counted packets, short and long packets as job errors, and the held last beat.
 * A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes, a read slot kept for urgent reads and AXI errors turned into job errors. Urgent packets go first on the output stream.
 
-Not built yet (see Known issues): the row latency rule at a job switch (an urgent job behind rows of another field or row weight waits for them to drain), and the fixes of design review rows 19 to 26.
+Not built yet (see Known issues): the row latency rule at a job switch (an urgent job behind rows of another field or row weight waits for them to drain), a sample path into the core faster than one symbol per cycle, and the fix of design review row 25.
 
 ## Build and test
 
@@ -61,17 +61,22 @@ make check
 ```
 
 which runs `make lint` (Verilator -Wall and slang on each build), `make elab` (Yosys elaboration of each top with no latch, loop, undriven or multiply driven net), `make test` and `make mutants`.
-`make test` runs the model's own tests (`make model`), the unit tests (`make unit`), the decoder-core tests (`make core`) and the top-level tests (`make top`) on both builds.
+`make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
+The decoder-core tests of the large build (`make core-large`) take about 40 minutes of one core, most of it the build, so they run with `make regress` and not in CI.
 Tests that fail today are marked `known_issue`, listed below, left out of `make test` and run by `make known`.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
-CI (`.ci/run`) runs `make -j$(nproc) check`, and the mutant runner also takes as many copies at once as there are cores.
-It needs Verilator 5.052, slang, Yosys with read_slang, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv`.
+CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its time.
+The mutant runner also takes as many copies at once as there are cores.
+It needs Verilator 5.052, slang, Yosys with read_slang, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
+The testbench models are built at -O1 with only the top's ports public (the decoder-core bench also reads three scheduler signals), which runs the top-level tests several times faster than cocotb's default of every signal public.
 
 Outside CI:
 
+* `make regress` runs the large decoder-core group, and `make known` the known issues.
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out `irb_ecn`.
+* `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests.
 
 ## Measured results
 
