@@ -18,6 +18,27 @@ while read -r build top blackboxes; do
   results="$root/$work/results/asap7/$nick/base"
   mkdir -p "$work"
 
+  # A level above other units: flattened with its units as black boxes, timed on the netlist, so the
+  # paths that enter or leave a black box are not timed here but in the unit's own run
+  if [ -n "$blackboxes" ]; then
+    if ! SYNTH_HIERARCHICAL=0 syn/flow.sh "$top" "$build" "$results/1_2_yosys.v" </dev/null >"$work/flow.log" 2>&1; then
+      echo "synth: flow failed on $nick, see $work/flow.log" >&2
+      fail=1
+      continue
+    fi
+    python3 syn/strip_params.py "$results/1_2_yosys.v" "$work/netlist.v" || { fail=1; continue; }
+    if PATH_COUNT=10 NETLIST="$work/netlist.v" DESIGN_NAME="$top" SDC_FILE="$root/syn/constraint.sdc" \
+        PLATFORM_DIR="$FLOW_HOME/platforms/asap7" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1 &&
+        grep -q "^worst setup paths" "$work/paths.log"; then
+      grep -c "Creating black box" "$work/paths.log" | sed "s/^/$nick: black boxes: /"
+      sed -n '/^worst setup paths/,/^Startpoint/p' "$work/paths.log" | sed '$d'
+    else
+      echo "synth: path report failed on $nick, see $work/paths.log" >&2
+      fail=1
+    fi
+    continue
+  fi
+
   if ! syn/flow.sh "$top" "$build" "$results/2_1_floorplan.odb" </dev/null >"$work/flow.log" 2>&1; then
     echo "synth: flow failed on $nick, see $work/flow.log" >&2
     fail=1
