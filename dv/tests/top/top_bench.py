@@ -1180,9 +1180,7 @@ def build_top(build):
 
     build_dir = ROOT / "build" / "sim" / f"top_{build}"
     if build not in _built:
-        # Every signal of the large top stays public. Built with only its ports public, it fails an
-        # assertion of u_out's buffer RAM in its first cycles at seeds 1 and 3, which this build passes.
-        sim = irb_unit.verilator(ports_only=build != "large")
+        sim = irb_unit.verilator(ports_only=True)
         sim.build(
             sources=[str(path) for path in sources(build)],
             hdl_toplevel="irb_top",
