@@ -576,7 +576,9 @@ TREADY is high only in step 4 of a stream job, and the beat that ends the packet
 A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
 irb_host raises ``i_expire`` for context 1 while the deadline of the stream job it has dispatched has passed.
 When the engine sees it before the last beat of the packet is in, the job ends with MISSING_PACKET (DETAIL 2).
-The engine still finishes the stored-record read and the column sweep of steps 1 to 3, so no read response is left in irb_dma, then leaves step 4 at once and takes the rest of the packet through TLAST without the hold.
+The engine still finishes the stored-record read and the column sweep of steps 1 to 3, so no read response is left in irb_dma, then leaves step 4 at once.
+It reports the result as soon as its core writes have drained and only then takes the rest of the packet through TLAST without the hold, so the record does not wait for a slow packet.
+The engine takes no new job until TLAST is in.
 A job whose last beat is in decodes, and the core's deadline rule applies to it.
 
 The engine takes one symbol per cycle, which is one 64-bit beat per cycle for GF(256) and six bytes of every eight, so three beats in four, for GF(64).

@@ -522,8 +522,10 @@ module irb_harq_job
   // Job sequence
   logic pipe_empty;
   logic samples_in;
+  logic expired;
 
   assign pipe_empty = !op_valid_r && !acc_valid && out_empty;
+  assign expired = error_r == ERR_MISSING_PACKET;
   assign samples_in = stream_r ? ((strm_done && sent_r == e_r) || error_r != ERR_NONE) :
       (sent_r == e_r && rd_last_seen_r && !rd_req_pending_r);
 
@@ -546,16 +548,18 @@ module irb_harq_job
       HQ_SETTLE: begin
         if (pipe_empty) begin
           if (error_r != ERR_NONE || rd_err_r) begin
-            state_nxt = (stream_r && !strm_last_seen) ? HQ_SKIP_STREAM : HQ_RESULT;
+            state_nxt = (stream_r && !strm_last_seen && !expired) ? HQ_SKIP_STREAM : HQ_RESULT;
           end else if (i_go_ready) begin
             state_nxt = harq_en_r ? HQ_WB : HQ_RESULT;
           end
         end
       end
-      HQ_SKIP_STREAM: if (strm_last_seen) state_nxt = HQ_RESULT;
+      HQ_SKIP_STREAM: if (strm_last_seen) state_nxt = expired ? HQ_IDLE : HQ_RESULT;
       HQ_WB: if (wb_idx_r == n_r && pipe_empty && wb_idle) state_nxt = HQ_WB_DONE;
       HQ_WB_DONE: if (i_wr_done) state_nxt = HQ_RESULT;
-      HQ_RESULT: if (i_done_ready) state_nxt = HQ_IDLE;
+      HQ_RESULT: begin
+        if (i_done_ready) state_nxt = (expired && !strm_last_seen) ? HQ_SKIP_STREAM : HQ_IDLE;
+      end
       default: state_nxt = HQ_IDLE;
     endcase
   end
@@ -566,7 +570,8 @@ module irb_harq_job
   end
 
   // A stream job's deadline counts until its last beat is in. The job still runs through its HARQ read and
-  // column pass, so no read response is left behind, and leaves its sample pass at once.
+  // column pass, so no read response is left behind, and leaves its sample pass at once. We give its result
+  // before the rest of the packet is drained, so the record is not late by the packet's tail.
   logic strm_expire;
 
   assign strm_expire = URGENT && stream_r && i_expire && !strm_done &&
@@ -636,6 +641,10 @@ module irb_harq_job
       o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done_error
   ));
+
+  a_expired_result_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == HQ_SETTLE && pipe_empty && expired |=> state_r == HQ_RESULT);
 `endif
 
 endmodule

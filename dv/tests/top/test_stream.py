@@ -16,16 +16,11 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
 LARGE_FIRST_EDGE = ("on the large build the simulation stops at the first clock edge, in reset, before any "
                     "stimulus: assertion a_wr_addr_range of irb_ram_ff in irb_out's output buffer 0 fires from the "
                     "random initial state")
-SAMPLE_ERROR = (
-    "a stream job whose deadline passes while its packet comes in ends with MISSING_PACKET DETAIL 2 only when its "
-    "last beat is in, 631 cycles after the deadline, and the urgent stream job posted after it then gets no record "
-    "within 60,000 cycles, so context 1 is left held by the failed job")
 KNOWN = {
     ("small", "urgent_from_memory"): (
         "urgent start latency from memory: the first row issues 142 cycles after the last sample read, against 64, "
         "because the core's sample port takes one symbol per cycle, so the samples reach the core well after the "
         "last read beat"),
-    ("small", "sample_error_after_core_start"): SAMPLE_ERROR,
 }
 KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS})
 KNOWN.update({("large", test): LARGE_FIRST_EDGE for test in (

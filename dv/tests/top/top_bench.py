@@ -494,6 +494,9 @@ class Bench:
         from top_memory import pauses
 
         self.source.set_pause_generator(pauses(self.stream_rng, gaps) if gaps else None)
+        # Stopping the generator leaves the source paused if its last draw was a gap
+        if not gaps:
+            self.source.pause = False
 
     async def reset(self, cycles=5, before_release=None):
         """Holds i_rst_n low for `cycles` rising edges and releases it at a falling edge."""
