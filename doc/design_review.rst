@@ -5,7 +5,7 @@ Before design work began, the plan was checked by working concrete cases through
 Each row below is a case that failed against the plan as first written, with the fix that the plan or the specification now carries.
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
-Their fixes are proposed and not yet applied, and each is listed among the README's known issues.
+Rows 20 to 23 and 26 are applied, row 19 needed no change, row 24 is applied for a previous job that stopped at its iteration limit, and row 25 is open. What remains of them is listed among the README's known issues.
 
 A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
 
@@ -27,7 +27,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - A bulk job stops at max iterations and the next one starts on its drain, writing its channel hard decisions into the decision store that the first job's syndrome pass and packing still read. The first job reports the second's decisions and a wrong weight. Two urgent jobs fail the same way.
      - high
      - The decision store and its information copy are double-buffered in each context.
-     - ``dv/tests/top/test_decode.py::back_to_back_max_iter`` and ``dv/tests/core/test_core.py::back_to_back`` in context 0, the first job ending with a nonzero syndrome (``make top``, ``make core``). In context 1, ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::second_packet_during_first_iteration`` check the decisions of both jobs and are known issues because the second job starts past 64 cycles
+     - ``dv/tests/top/test_decode.py::back_to_back_max_iter`` and ``dv/tests/core/test_core.py::back_to_back`` in context 0, the first job ending with a nonzero syndrome (``make top``, ``make core``). In context 1, ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::second_packet_during_first_iteration`` check the decisions of both jobs (``make core``, ``make top``)
    * - 3
      - An urgent frame's last sample arrives just after a bulk iteration starts. Waiting for the bulk iteration boundary (648 to 1,000 cycles) breaks the 64-cycle start and the ten-iteration bound.
      - high
@@ -107,44 +107,44 @@ A covering test is named with the make target that runs it. A test listed as a k
      - Two urgent C64[142,71] jobs back to back on the small build. Packet 2 is accepted into the second sample buffer while job 1 runs ten iterations, so job 2 starts about 7,000 cycles after its last sample and its output leaves after more than 14,000 cycles.
      - high
      - The early beats of the next urgent packet are accepted, but its last beat is held with TREADY low until context 1 can start the job at once. The latency bound carries the queueing time as its own term (interface specification, Latency).
-     - ``dv/tests/top/test_stream.py::back_to_back_urgent_latency``, a known issue for the urgent start latency
+     - ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (``make top``)
    * - 19
      - Preemption between a bulk launch and its first issue. The bulk job relaunches at cycle 1000 and announces four rows, and the next urgent go comes at 1010, before any bulk row has issued. The lists are dropped only FETCH_LAT after the context's last issue, which came before the earlier suspension, so the bulk lists stay in the two-row queues and the urgent row 0 can take bulk row r's list.
      - high
-     - Cancel the abandoned launch's timed announcements when the issuer leaves, and drop that context's lists at the later of the leave and its last issue plus FETCH_LAT (proposed, not applied).
-     - ``dv/tests/core/test_preempt.py::urgent_go_in_bulk_launch_window``, go at every cycle from launch to launch + START_LAT (not built yet)
+     - The launch makes its timed announcements only while it is the issuer's state, so they stop when the issuer leaves, and the context's lists are dropped FETCH_LAT after the leave, which is never before FETCH_LAT after its last issue. No change was needed.
+     - ``dv/tests/core/test_preempt.py::urgent_go_in_bulk_launch_window``, go at every cycle of a first launch's window (``make core``). The relaunch window is a known issue of its test, ``::urgent_go_in_bulk_relaunch_window``, because context 1 takes its next start only after its previous job's done, so no urgent go can reach it at the core's ports
    * - 20
      - A stream job waits for a free sample buffer half, and a stale packet with another tag arrives after a reset. Only the engine's step that takes samples raises TREADY, so the stale packet is either taken as the job's samples or blocks the job's own packet until its deadline.
      - high
-     - irb_host drives TREADY for dropped packets and for the rest of ended jobs' packets, and the engine takes beats only after the host has matched the packet (proposed, not applied).
-     - ``dv/tests/top/test_stream.py::stale_packet_while_head_job_waits`` (not built yet)
+     - irb_host_stream drives TREADY itself for dropped packets and for the rest of an ended job's packet, and only a matched packet of a dispatched job reaches irb_harq. The RTL already worked this way and the documents now say so.
+     - ``dv/tests/top/test_stream.py::stale_packet_while_head_job_waits``, with a reset in mid-packet (``make top``)
    * - 21
      - An urgent job fails in its sample stage after its core start (a read error on its last sample beat, STREAM_LENGTH, or MISSING_PACKET with DETAIL 2). It never gets its go, and a scheduler job ends only by converging, max iterations or a deadline cut, so context 1 holds the job for good and no later urgent job starts.
      - high
-     - An abort from the sample stage releases the context's scheduler job, planner and buffer halves (proposed, not applied). Today the host starts the core only at the go, which avoids the hang but puts planning on the start path.
-     - ``dv/tests/top/test_stream.py::sample_error_after_core_start`` followed by an urgent job that must complete (not built yet)
+     - The core is started when the job is dispatched to irb_harq. A job that ends in its sample stage without a go is aborted in the core one cycle later, or withdrawn when the core has not taken its start, and the abort releases the context's scheduler job and planner without a status record.
+     - ``dv/tests/core/test_preempt.py::abort_before_go`` in both contexts (``make core``), ``dv/tests/unit/test_harq.py::stream_deadline`` (``make unit``) and ``dv/tests/top/test_stream.py::sample_error_after_core_start`` (read error on the last sample beat, short packet and a deadline in mid-packet, each followed by an urgent job) (``make top``)
    * - 22
      - A suspended bulk job is checked against its deadline once its new plan is ready, about M + 11 cycles after the suspension, while its own last rows may still be in flight. A cut then starts the syndrome pass while rows still write decisions, so the weight, the packed symbols and ROWS are undefined. With MAX_ITER reached at the suspension, the planner plans one more iteration and the job can be cut instead of stopping at max iterations.
      - high
-     - Start the waiting check only after the job's own rows have drained, and skip it when the job has stopped or its kept row is past MAX_ITER (proposed, not applied).
-     - ``dv/tests/core/test_preempt.py::cut_with_own_rows_in_flight`` and ``::suspended_after_last_iteration`` (not built yet)
+     - The waiting check of a suspended job starts only once its own rows have drained and is skipped when its kept row is past MAX_ITER.
+     - ``dv/tests/core/test_preempt.py::cut_with_own_rows_in_flight`` and ``::suspended_after_last_iteration`` on the small build (``make core``). Both also pass on the RTL before the fix, so they guard the rule without showing the fault
    * - 23
      - A stream job is queued, software posts a second urgent job and clears CTRL.EN before it is fetched. No condition of the first-beat rule can hold, so the queued job never gets its packet and STATUS.BUSY never reads 0.
      - medium
-     - Add CTRL.EN = 0 to the conditions that let the first beat be matched (proposed, not applied).
-     - ``dv/tests/top/test_stream.py::quiesce_with_unfetched_urgent_descriptor`` (not built yet)
+     - A first beat can also be matched while CTRL.EN is 0 and no urgent descriptor read is in flight, and a packet of a job that is still unfetched is then dropped.
+     - ``dv/tests/top/test_stream.py::quiesce_with_unfetched_urgent_descriptor`` (``make top``)
    * - 24
      - The second of two back-to-back urgent jobs starts only after the first job's done plus M + 11 cycles of planning, so its first row comes 117 cycles or more after the first job's stop, and for a stream job the held last beat adds to Q beyond the first job's stop, past the latency bound.
      - medium
-     - The first-iteration plan from empty pipelines depends only on the table and L_row, so compute it at dispatch or at table load rather than after the previous job's done (proposed, not applied).
-     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency``, known issues
+     - A job that has not launched since its start may launch before its first plan when ``I_1 + M L_row`` is no later than its deadline, because M L_row bounds W_1 - I_1 from empty pipelines. After an urgent job that converged, the next one still waits up to L_row for the discarded rows to drain (not built).
+     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` (42 cycles after the previous stop on the small build, ``make core``) and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (``make top``). The converged case has no test
    * - 25
      - On the large build a GF(256) urgent job arrives while a GF(256) bulk job is in its first iteration. The last bulk announcement holds a generator for up to 38 cycles, and the urgent launch waits for it, so its first row can come about 75 cycles after the go.
      - medium
-     - Squash a dropped start in the generator, or accept the miss and state its figure (not decided).
-     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` (not built yet)
+     - Not decided. The miss is measured and listed in the README's known issues.
+     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` on the large build, a known issue: up to 75 cycles from the go, and 14 of 26 go points past 64
    * - 26
      - The urgent ring dispatches strictly in ring order, so an urgent job on bank 1 waits behind an urgent job on bank 0 that waits for a pending load, while the interface specification's example says it runs at once. The same rule for bulk jobs holds a job on the other bank until the held job's samples are in.
      - medium
-     - Let a job on the other bank pass a job held by a pending load in both rings, or state the blocking and correct the example (not decided).
-     - ``dv/tests/top/test_load.py::other_bank_passes_pending_load``, both rings (not built yet); ``dv/tests/top/test_corners.py::urgent_behind_long_bulk_queue`` posts the bank-1 job first for now
+     - In both rings a job on the other bank passes a job held by a pending load, except a later job with HARQ_EN on the held job's HARQ process, which waits behind it so that it cannot combine before the held job's write-back.
+     - ``dv/tests/top/test_load.py::other_bank_passes_pending_load_bulk`` and ``::other_bank_passes_pending_load_urgent`` (``make top``). The HARQ exception has no test
