@@ -94,21 +94,23 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
-| Urgent go to first row issue, decoder core | 41 to 46, 53 behind a bulk first iteration | | `make core` (`test_preempt.py`) |
-| Urgent first row after the last stream beat, small build, C64[142,71] | 125 (129 to 131 when preempting) | 64 | `make known` (`test_latency.py::urgent_latency`) |
-| Urgent first row after the last sample read, memory source | 219 | 64 | `make known` (`test_stream.py::urgent_from_memory`) |
+| Urgent go to first row issue, decoder core | 41 to 46, 53 behind a bulk first iteration (GF(256) behind GF(256), large: up to 75) | | `make core` (`test_preempt.py`), `make regress` |
+| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core, small build | 42 | 64 | `make core` (`test_preempt.py::urgent_back_to_back`) |
+| Urgent first row after the last stream beat, small build, C64[142,71] | 48 (51 when preempting, 48 to 50 in the mixed run) | 64 | `make top` (`test_stream.py::stream_job`), `make known` (`test_latency.py::urgent_latency`) |
+| Urgent first row after the last sample read, memory source | 142 | 64 | `make known` (`test_stream.py::urgent_from_memory`) |
 | Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make known` (`test_latency.py::urgent_latency`) |
 | END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
-| Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.81 dB (2.51 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
-| Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 1.32 dB (2.88 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
+| Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
+| Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +786 ps setup slack | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +786 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps | no negative slack | `make synth` |
+| Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
-The accuracy runs took 2,273 s on two processes (`make accuracy ACCURACY_ARGS="--processes 2"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points and where the loss comes from.
+The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from and the earlier run of the former out-of-list rule (0.81 and 1.32 dB).
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
 CI time: in a `.ci/run` on a clean clone with an empty HOME, on the eight-core development machine with the groups in parallel and other work running, the groups took from 10 minutes (model) and 20 minutes (unit tests of each build, decoder core small) to 41 minutes (decoder core large) and over 45 minutes (top level large, still running when this was written), and the mutants 200 s. It has not been measured on two cores, where it would need well over an hour, past the requirement (see Known issues).
@@ -124,7 +126,7 @@ The first 64 is the start target, C_1 the first iteration's cost (C unless longe
 Q is the time the last beat is held while context 1 decodes the previous urgent job, at most that job's decoding up to its stop.
 For the ten-iteration C64[142,71] frame on the small build with Q = 0 this is 64 + 10 x 720 + 110 + 64 = 7,438 cycles from the targets, and 64 + 10 x 648 + 104 + 64 = 6,712 with the measured C = C_1 = 648 and L_row = 104.
 `dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C and C_1, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
-Both are known issues today, because the start takes 125 cycles, not 64.
+Both are known issues today, `test_mixed.py` for the late deadline cut of a waiting bulk job and `urgent_latency` for the start of a memory-source job (142 cycles); every urgent job of the mixed run meets the bound.
 
 ## Known issues
 
