@@ -15,8 +15,7 @@ from top_bench import ts_later
 TESTS = ("reload_both_banks_queued", "one_entry_lists", "punctured_all_equal", "duplicates_in_decode",
          "fifth_load_refused")
 URGENT_TESTS = ("urgent_behind_long_bulk_queue", "urgent_with_heavier_rows")
-URGENT_KNOWN = {("large", test): "not yet run against the large build since the urgent ring landed"
-                for test in URGENT_TESTS}
+URGENT_KNOWN = {}
 
 # Tables for bank 0 and bank 1, and the table each bank is reloaded with
 RELOADS = {

@@ -10,7 +10,7 @@ from irbmodel.params import NM
 
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point")
 
-KNOWN = {("large", test): "not yet run against the large build" for test in TESTS}
+KNOWN = {}
 
 READ_LATENCY = 8
 

@@ -7,7 +7,7 @@ from top_bench import BEAT, ts_diff, urgent_bench
 
 TESTS = ("retransmission_queued_behind", "urgent_combine_start_latency")
 
-KNOWN = {("large", test): "not yet run against the large build" for test in TESTS}
+KNOWN = {}
 
 
 def process_span(bench, table, base):

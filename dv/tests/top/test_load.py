@@ -14,9 +14,7 @@ TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors", "other_
 BANK_CODES = {"small": ("c64_142_small", "c64_142_small", "c64_w6_small"),
               "large": ("c64_142_large", "c64_142_large", "c256_106_large")}
 
-KNOWN = {("large", test): ("on the large build the simulation stops at the first clock edge, in reset, before any "
-                           "stimulus: assertion a_wr_addr_range of irb_ram_ff in irb_out's output buffer 0 fires "
-                           "from the random initial state") for test in TESTS[3:]}
+KNOWN = {}
 
 
 def slots_expected(loaded):

@@ -14,7 +14,11 @@ KNOWN = {
         "2,946 cycles after the deadline, seed 1101); every urgent job meets its start target (48 to 50 cycles) and "
         "the bound"),
 }
-KNOWN[("large", "random_mixed_run")] = "not yet run against the large build"
+KNOWN[("large", "random_mixed_run")] = (
+    "bulk decodes 6 and 15 are cut 697 and 279 cycles after the later of their deadline and their last sample, "
+    "because a bulk job waiting behind another is not checked until the core starts it, and urgent decodes 1, 10 "
+    "and 12 issue their first row 159 to 198 cycles after their samples are in, behind bulk rows of another field "
+    "(the row latency rule at a job switch is not built)")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16

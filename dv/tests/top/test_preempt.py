@@ -9,7 +9,14 @@ from irbmodel.params import NM, T_ROW
 TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during_bulk_writes",
          "switch_from_longer_rows")
 
-KNOWN = {("large", test): "not yet run against the large build" for test in TESTS}
+KNOWN = {
+    ("large", "urgent_every_phase"): (
+        "on the large build the go meant for the bulk job's first iteration comes while the bulk job is still "
+        "loading, so the test misses the phase it checks (the stimulus is timed for the small build)"),
+    ("large", "switch_from_longer_rows"): (
+        "a GF(64) urgent job behind GF(256) bulk rows of weight 8 makes irb_pipe's assertion that the check node "
+        "output follows the early extrinsic read by two cycles fire in pipeline 2 at 10,668 ns; cause not found"),
+}
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
 READ_LATENCY = 8

@@ -13,19 +13,15 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
          "harq_read_error_mid_packet", "stale_packet_while_head_job_waits", "sample_error_after_core_start",
          "quiesce_with_unfetched_urgent_descriptor")
 
-LARGE_FIRST_EDGE = ("on the large build the simulation stops at the first clock edge, in reset, before any "
-                    "stimulus: assertion a_wr_addr_range of irb_ram_ff in irb_out's output buffer 0 fires from the "
-                    "random initial state")
 KNOWN = {
     ("small", "urgent_from_memory"): (
         "urgent start latency from memory: the first row issues 142 cycles after the last sample read, against 64, "
         "because the core's sample port takes one symbol per cycle, so the samples reach the core well after the "
         "last read beat"),
 }
-KNOWN.update({("large", test): "not yet run against the large build" for test in TESTS})
-KNOWN.update({("large", test): LARGE_FIRST_EDGE for test in (
-    "stream_job", "second_packet_during_first_iteration", "back_to_back_urgent_latency", "missing_packet",
-    "stale_packet_while_head_job_waits", "quiesce_with_unfetched_urgent_descriptor")})
+KNOWN[("large", "urgent_from_memory")] = (
+    "urgent start latency from memory: the first row issues 146 and 147 cycles after the last sample read, against 64, "
+    "because the core's sample port takes one symbol per cycle")
 
 
 def error(name, detail):
