@@ -130,21 +130,22 @@ Both are known issues today, `test_mixed.py` for the late deadline cut of a wait
 
 ## Known issues
 
-* Urgent start latency misses its 64-cycle target at the ports: the first row issues 125 cycles after the last stream beat (129 to 131 when preempting) and 219 cycles after the last sample read of a memory-source job. irb_host starts the decoder core only at irb_harq's go, so the core's M + 11 cycles of planning sit on the start path, and a memory job's samples reach the core at one symbol per cycle. Starting the core at dispatch needs the abort of design review row 21. These tests fail on it and are known issues: `test_stream.py` (stream_job, urgent_from_memory, second_packet_during_first_iteration, back_to_back_urgent_latency), `test_preempt.py` (urgent_every_phase, preempt_near_convergence, urgent_output_during_bulk_writes), `test_deadline.py::suspended_job_deadline`, `test_harq.py::urgent_combine_start_latency`, `test_latency.py::urgent_latency` and `test_mixed.py::random_mixed_run`. Apart from the start latency, these runs match the model (bulk results across preemption, the suspended job's cut, HARQ combining).
-* The mixed run also finds a bulk job that waits behind another bulk job cut 2,637 cycles after its deadline (seed 1101): a job that has not yet been started in the core is not checked every cycle.
-* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain and starts 161 to 162 cycles after its go (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, `dv/tests/top/test_preempt.py::switch_from_longer_rows`, `dv/tests/top/test_corners.py::urgent_with_heavier_rows`, all on the large build).
-* The second of two back-to-back urgent jobs starts 117 cycles or more after the first one's stop, because its planning waits for the first job's done (`dv/tests/core/test_preempt.py::urgent_back_to_back` and `::status_held` on both builds, design review row 24). A GF(256) urgent job behind a GF(256) bulk job in its first iteration is estimated at about 75 cycles and not measured (row 25).
-* Design review rows 19 to 23 and 26 are open: stale channel lists after a go inside a bulk launch window, stale stream packets while the head job waits, the hang of a job that fails after a core start (avoided today by starting at the go), a deadline cut while a suspended job's own rows are in flight, a queued stream job starved after CTRL.EN is cleared, and the order of jobs on the other bank behind a pending load in the urgent ring. The review also lists outcomes the interface specification leaves open (whether an ended stream job's packet counts as a drop, the ARID 4 data path while a job waits, the order at the core's hard-decision port).
-* A stream job whose deadline passes after its packet has reached irb_harq is not ended with MISSING_PACKET (DETAIL 2); it decodes and the core's deadline cut applies.
-* GF(64) stream input is taken at 0.75 beats per cycle, because the core's sample port takes one symbol per cycle.
-* The new urgent-path top-level tests have not been run on the large build, so they are marked as known issues there (`test_stream.py`, `test_preempt.py`, `test_deadline.py`, `test_harq.py`, `test_mixed.py` and `test_corners.py::urgent_behind_long_bulk_queue`, large). `test_corners.py::urgent_behind_long_bulk_queue` and `::urgent_with_heavier_rows` are known issues on the small build as well, written before the urgent ring landed and not rerun on the final RTL.
-* Decoding accuracy misses the 0.3 dB target: 0.81 dB on C64[142,71] and 1.32 dB on C256[106,53] (`make accuracy`). Lowering the out-of-list values of the check node and the channel lists (doc/architecture.rst, Decoding accuracy, Out-of-list offsets) gave 0.52 and 0.83 dB in the harness and is not yet in the specification, the model or the RTL. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
-* Size: the whole design has not been synthesized. A hierarchical run of the small top did not finish synthesis in 85 minutes on a loaded machine, the large decoder is about three million generic gates, and only irb_chan, irb_vnu_front, irb_vnu_back and irb_cnu have been synthesized and timed at full size. irb_sched, irb_dec, irb_host, irb_dma, irb_harq, irb_enc and irb_code are listed in `syn/synth_runs.txt` but were not run to the end, so their timing is unknown. The check node's area after its level-copy change has not been measured with the flow, and irb_harq_acc keeps its running sums in flip-flops (49,152 bits in the large build). Layout is run unit by unit, and only irb_ecn has been laid out.
-* CI time on two cores has not been measured and is estimated at well over an hour, past the requirement of well under an hour. The decoder-core preemption tests and the top-level tests of both builds are the longest groups.
+* Urgent start latency misses its 64-cycle target for urgent jobs whose samples come from memory: the first row issues 142 cycles after the last sample read on the small build (146 and 147 on the large build), because the sample path from irb_harq into the core takes one symbol per cycle and about three are needed. For the same reason GF(64) stream input is taken at 0.75 beats per cycle. Stream jobs meet the target (48 cycles after the last beat, 51 when preempting). Failing: `test_stream.py::urgent_from_memory` (both builds) and `test_latency.py::urgent_latency` (small; not yet run on the large build).
+* A bulk job that waits in the host behind another bulk job of context 0 is not checked against its deadline until the core starts it, so it can be cut thousands of cycles late (`test_mixed.py::random_mixed_run`, both builds: 3,020 and 2,946 cycles on the small build, 697 and 279 on the large). Checking it needs a pending start per context with its own planner, or a check in the host.
+* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core, and 159 to 198 cycles after the samples in the large build's mixed run (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, `test_mixed.py`, large). A GF(256) urgent job behind a GF(256) bulk job in its first iteration issues its first row up to 75 cycles after its go (`test_preempt.py::gf256_urgent_behind_gf256_first_iteration`, large, design review row 25).
+* On the large build, `dv/tests/top/test_preempt.py::switch_from_longer_rows` (a GF(64) urgent job behind GF(256) bulk rows of weight 8) stops on irb_pipe's assertion that the check-node output follows the early extrinsic read by two cycles. The cause has not been found. The pipelines' field and row weight change only at a launch, and a launch waits for the other context's rows to drain when they differ, so the suspect is a row that the drain condition does not count.
+* `test_preempt.py::urgent_every_phase` misses the phase it checks on the large build, because its go times are set for the small build, and `dv/tests/core/test_preempt.py::urgent_go_in_bulk_relaunch_window` cannot reach its window at the core's ports, because context 1 takes its next start only after its previous job's done (both builds).
+* The next urgent job after an urgent job that converged waits for the discarded rows to drain (up to L_row), so its first row can come past 64 cycles after the stop. After a job that stopped at its iteration limit it starts 42 cycles after the stop. The converged case has no test.
+* The large build's decoder-core group (`make core-large`, in `make regress`) is not in CI. It was last run whole before the out-of-list offsets and the abort were added. Since then only `abort_before_go`, `gf256_urgent_behind_gf256_first_iteration`, `urgent_back_to_back` and `first_iteration` were run on the large build, and `urgent_back_to_back`, `status_held` and `switch_from_longer_rows` are still marked as known issues there.
+* Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
+* Timing: irb_sched (large build) misses 450 MHz before placement. Its run was still repairing timing when this was written, at about -240 ps on the output `o_prep_row` against the unit's port constraint (30 % of the period outside), so the path into irb_prep needs a register stage or the constraint of the real neighbour. The runs of irb_dec and irb_harq had not finished, so their timing is unknown. The whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint.
+* Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The check node's area after its level-copy change has not been measured with the flow. Layout is run unit by unit, and only irb_ecn has been laid out.
+* An urgent combining job's HARQ record waits in the read buffer while the job waits for context 1, so later ARID 4 reads wait behind it and bulk reads can wait for a free slot. A large record can hold every read slot for a whole urgent decode (doc/interface.rst, Memory port).
+* The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
-* Mutants: CI runs the 17 rows caught by unit tests; the 10 rows caught by decoder-core and top-level tests run only with `make mutants-all`, because each builds the whole core or top and two cores cannot fit them in CI's time. Two rows are waived, d1-08 (equivalent by reasoning, not proved) and d1-01 (survives since the scheduler rewrite, not analysed). Rows d1-09, d1-15 and d1-30 were removed because the urgent-path rewrite removed their lines, and three more rows are still to be drawn.
+* Mutants: CI runs the 18 rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is waived (equivalent by reasoning, not proved). d3-01 (irb_harq_job) survives its unit test, which never offers the next job of a context while the previous one runs, and irb_harq is not in the eligible list. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
 * One-entry lists from the mu rule occur only with a table of c = 0 and dmax 32 and the test's own samples, not with the documents' parameters, and the GF(256) case is not tested. The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
-* irb_core holds a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
-* irb_host_ring.sv is 908 lines and irb_enc.sv 665 lines including ports and assertions, past the 600-line guide, and the T_row spacing checker is still written out in irb_vnu_front, irb_vnu_back, irb_chan and irb_pipe.
+* irb_host_ring.sv is 852 lines (580 of logic) and irb_enc.sv 623 lines (445 of logic). irb_enc still holds its own copy of the column map fetch of irb_harq_map, because that module does not show its queue head.
+* CI_TIME_PLACEHOLDER
