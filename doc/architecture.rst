@@ -775,7 +775,7 @@ Results
 ~~~~~~~
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
-The runs of irb_sched, irb_dec, irb_harq, irb_enc and irb_code were started but had not finished when these figures were taken (irb_sched was still in technology mapping after two hours on a loaded machine), so their timing is unknown.
+The run of irb_dec had not finished when these figures were taken, so its timing is unknown, and irb_cnu was not run again after its level-copy change.
 
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
@@ -788,6 +788,10 @@ irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's can
 irb_dma             185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
 irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
 irb_prep            32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
+irb_harq            436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
+irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
+irb_code            157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
+irb_sched           149,955  19,824     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 ==================  =======  =========  ===========  ==========  =============================================
 
 The levels with black boxes give these worst setup slacks (netlist timing, no hold check):
@@ -801,7 +805,12 @@ irb_core, small                              +738 ps      init ready (output)
 irb_pipe, small                              +1,021 ps    decision columns (output)
 ===========================================  ===========  ==========================================
 
-In irb_dma 73 % of the area is its flip-flop buffers (``irb_ram_ff``), and in irb_host 66 % is the two rings.
+In irb_dma 73 % of the area is its flip-flop buffers (``irb_ram_ff``), in irb_harq 92 % is the flip-flop arrays of its two engines (the running sums above all), and in irb_host 66 % is the two rings.
+
+irb_sched fails on a path from the write-back row input (``i_wb_row``) through the column interlock to the prepare row output (``o_prep_row``).
+It has no register between its ports, and the unit's constraint gives such a path only 40 % of the period, so it misses by 237 ps.
+In the core this path runs from irb_pipe's write-back register into irb_prep, which the core-level run does not time because both ends are black boxes.
+It needs a register stage on the prepare output, which moves the prepare event one cycle and has to be taken into START_LAT and the planner, and this has not been done.
 
 The check node was run on its RTL before the level copies described below (the ring row).
 Its worst path starts at a level's row descriptor, fans out through the slot and row-weight selection of the ECN inputs and ends in the bubble candidate register of the last forward ECN.
