@@ -791,7 +791,7 @@ irb_prep            32,728   4,569      +1,148.0 ps  +24.6 ps    channel constan
 irb_harq            436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
 irb_code            157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
-irb_sched           149,955  19,824     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
+irb_sched           150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 ==================  =======  =========  ===========  ==========  =============================================
 
 The levels with black boxes give these worst setup slacks (netlist timing, no hold check):
