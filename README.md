@@ -144,7 +144,7 @@ Both are known issues today, `test_mixed.py` for the late deadline cut of a wait
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
 * Mutants: CI runs the 18 rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is waived (equivalent by reasoning, not proved). d3-01 (irb_harq_job) survives its unit test, which never offers the next job of a context while the previous one runs, and irb_harq is not in the eligible list. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
-* One-entry lists from the mu rule occur only with a table of c = 0 and dmax 32 and the test's own samples, not with the documents' parameters, and the GF(256) case is not tested. The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
+* `test_corners.py::one_entry_lists` (both builds) no longer reaches a one-entry list: with the out-of-list offsets an extrinsic list's mean falls below its second entry, so the mu rule keeps more than one entry with its stimulus (0 of 3,452 lists in the model). One-entry lists are now tested only in the unit tests of the VNU front, and the GF(256) case is not tested. The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
 * irb_host_ring.sv is 852 lines (580 of logic) and irb_enc.sv 623 lines (445 of logic). irb_enc still holds its own copy of the column map fetch of irb_harq_map, because that module does not show its queue head.
