@@ -62,20 +62,31 @@ It also runs two jobs back to back in one context with the second job's samples 
 The decoder-core preemption test (``dv/tests/core/test_preempt.py``) starts urgent jobs in context 1 while a bulk job runs in context 0.
 Every row issue of both contexts is replayed against the model's planner, including the switch rule, and every job is checked against the model decoding it alone, or, for a job cut by its deadline, against the model run for exactly the rows it kept.
 
-==========================  =================================================================================
-Case                        Stimulus
-==========================  =================================================================================
-phases                      urgent go while the bulk job loads, mid-iteration, a row before, at and after an
-                            iteration boundary, during the drain and during packing
-first_iteration             urgent go during the bulk job's first iteration
-near_convergence            preemption 0, 3, 5, 8, M/2 and M rows before the bulk job converges
-urgent_back_to_back         a second urgent job loaded during the first one's first iteration
-switch_from_longer_rows     a GF(64) urgent job behind GF(256) bulk rows (large build)
-suspended_deadline          a suspended bulk job whose deadline passes while the urgent job runs
-deadline_points             deadlines one cycle before, at and after an iteration's decision point, both
-                            contexts
-status_held                 a context's status held while its next job runs
-==========================  =================================================================================
+==========================================  ======================================================================
+Case                                        Stimulus
+==========================================  ======================================================================
+phases                                      urgent go while the bulk job loads, mid-iteration, a row before, at
+                                            and after an iteration boundary, during the drain and during packing
+first_iteration                             urgent go during the bulk job's first iteration
+near_convergence                            preemption 0, 3, 5, 8, M/2 and M rows before the bulk job converges
+urgent_back_to_back                         a second urgent job loaded during the first one's first iteration
+switch_from_longer_rows                     a GF(64) urgent job behind GF(256) bulk rows (large build)
+suspended_deadline                          a suspended bulk job whose deadline passes while the urgent job runs
+deadline_points                             deadlines one cycle before, at and after an iteration's decision
+                                            point, both contexts
+status_held                                 a context's status held while its next job runs
+urgent_go_in_bulk_launch_window             urgent go at every cycle from a bulk job's first launch to launch +
+                                            START_LAT
+urgent_go_in_bulk_relaunch_window           the same after a relaunch
+cut_with_own_rows_in_flight                 a suspended bulk job cut by its deadline while its own last rows are
+                                            in flight
+suspended_after_last_iteration              a bulk job suspended in its last iteration, which must stop at max
+                                            iterations
+gf256_urgent_behind_gf256_first_iteration   a GF(256) urgent go at every cycle of a GF(256) bulk job's first
+                                            iteration (large build)
+abort_before_go                             a start aborted before its go in each context, at once, with half the
+                                            samples in and after planning, followed by a job that must complete
+==========================================  ======================================================================
 
 The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
 The urgent path adds these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
@@ -86,7 +97,10 @@ File                Cases
 test_stream.py      stream and memory urgent jobs, a second packet during the first job's first iteration,
                     back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
                     short and long packets, reset in mid-packet with an access in the first cycle after it,
-                    a HARQ read error in mid-packet
+                    a HARQ read error in mid-packet, a stale packet while the head job waits, a sample error
+                    or deadline in mid-packet after the core start followed by an urgent job, CTRL.EN cleared
+                    with an urgent descriptor unfetched
+test_load.py        a job on the other bank passing a job held by a pending load, in each ring
 test_preempt.py     urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
                     GF(256) rows of weight 8
@@ -105,11 +119,6 @@ test_weights.py     codes of row weight 6, 7 and 8 decoded end to end, and L_row
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
-
-Planned
--------
-
-The tests named in ``doc/design_review.rst`` rows 19 to 26 are planned with the fixes of those rows.
 
 Cover points
 ------------
