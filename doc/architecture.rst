@@ -775,7 +775,7 @@ Results
 ~~~~~~~
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
-The run of irb_dec had not finished when these figures were taken, so its timing is unknown, and irb_cnu was not run again after its level-copy change.
+irb_cnu was not run again after its level-copy change, because its run takes hours on this machine.
 
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
@@ -792,6 +792,7 @@ irb_harq            436,553  59,648     +560.1 ps    +21.6 ps    sample data to 
 irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
 irb_code            157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_sched           150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
+irb_dec             403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
 The levels with black boxes give these worst setup slacks (netlist timing, no hold check):

@@ -104,7 +104,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +786 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps, irb_enc +687 ps, irb_code +546 ps, **irb_sched -237 ps** | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +786 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +784 ps, **irb_sched -237 ps** | no negative slack | `make synth` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
@@ -138,7 +138,7 @@ Both are known issues today, `test_mixed.py` for the late deadline cut of a wait
 * The next urgent job after an urgent job that converged waits for the discarded rows to drain (up to L_row), so its first row can come past 64 cycles after the stop. After a job that stopped at its iteration limit it starts 42 cycles after the stop. The converged case has no test.
 * The large build's decoder-core group (`make core-large`, in `make regress`) is not in CI. It was last run whole before the out-of-list offsets and the abort were added. Since then only `abort_before_go`, `gf256_urgent_behind_gf256_first_iteration`, `urgent_back_to_back` and `first_iteration` were run on the large build, and `urgent_back_to_back`, `status_held` and `switch_from_longer_rows` are still marked as known issues there.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
-* Timing: irb_sched (large build) misses 450 MHz before placement by 237 ps (`make synth`), on a path from its write-back row input through the column interlock to its prepare row output, which the unit's port constraint gives 40 % of the period. It needs a register stage on the prepare output, which moves the prepare event by a cycle and has to go into START_LAT and the planner. The run of irb_dec had not finished, so its timing is unknown. The whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint.
+* Timing: irb_sched (large build) misses 450 MHz before placement by 237 ps (`make synth`), on a path from its write-back row input through the column interlock to its prepare row output, which the unit's port constraint gives 40 % of the period. It needs a register stage on the prepare output, which moves the prepare event by a cycle and has to go into START_LAT and the planner. The whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint.
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The check node's area after its level-copy change has not been measured with the flow. Layout is run unit by unit, and only irb_ecn has been laid out.
 * An urgent combining job's HARQ record waits in the read buffer while the job waits for context 1, so later ARID 4 reads wait behind it and bulk reads can wait for a free slot. A large record can hold every read slot for a whole urgent decode (doc/interface.rst, Memory port).
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
