@@ -113,7 +113,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from and the earlier run of the former out-of-list rule (0.81 and 1.32 dB).
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: in a `.ci/run` on a clean clone with an empty HOME, on the eight-core development machine with the groups in parallel and other work running, the groups took from 10 minutes (model) and 20 minutes (unit tests of each build, decoder core small) to 41 minutes (decoder core large) and over 45 minutes (top level large, still running when this was written), and the mutants 200 s. It has not been measured on two cores, where it would need well over an hour, past the requirement (see Known issues).
+CI time: a `.ci/run` on a clean clone with an empty HOME, pinned to six cores of the eight-core development machine (`taskset -c 2-7`) while other work ran, took 1,346 s on the tree before its last test marks and documents. Its longest groups were top-large 1,230 s, top-small 981 s, elab-large 749 s, unit-large 606 s, core-small 575 s, unit-small 517 s and model 330 s, and the mutants took 148 s. Two-core figures are under Known issues.
 
 ### Latency bound
 
@@ -148,4 +148,4 @@ Both are known issues today, `test_mixed.py` for the late deadline cut of a wait
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
 * irb_host_ring.sv is 852 lines (580 of logic) and irb_enc.sv 623 lines (445 of logic). irb_enc still holds its own copy of the column map fetch of irb_harq_map, because that module does not show its queue head.
-* CI_TIME_PLACEHOLDER
+* CI on two cores has been measured only in part. In a run pinned to two cores of the loaded development machine (`taskset -c 0,1`, before the large decoder-core group left CI and before the large top was built with only its ports public), the groups took top-small 1,260 s, core-small 829 s, unit-large 614 s, mutants 539 s, model 366 s, unit-small 340 s, lint 80 s and 168 s and elab-small 141 s, and core-large, now in `make regress`, 2,284 s. Without top-large and elab-large that is about 36 minutes on two cores, and top-large (1,230 s on the six-core run) and elab-large (749 s) add about 17 more, so CI on two cores is estimated at just under an hour, not well under it.
