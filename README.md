@@ -113,7 +113,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from and the earlier run of the former out-of-list rule (0.81 and 1.32 dB).
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: a `.ci/run` on a clean clone with an empty HOME, pinned to six cores of the eight-core development machine (`taskset -c 2-7`) while other work ran, took 1,346 s on the tree before its last test marks and documents. Its longest groups were top-large 1,230 s, top-small 981 s, elab-large 749 s, unit-large 606 s, core-small 575 s, unit-small 517 s and model 330 s, and the mutants took 148 s. Two-core figures are under Known issues.
+CI time: `.ci/run` on a clean clone of the landed tree with an empty HOME, pinned to six cores of the eight-core development machine (`taskset -c 2-7`) while other work ran, passed in 1,852 s. Its longest groups were top-large 1,831 s, top-small 1,004 s, elab-large 806 s, unit-large 641 s, core-small 594 s, unit-small 548 s and model 355 s, and the mutants took 164 s. Pinned to two cores (`taskset -c 0,1`, which other work also used) on the tree before the last test marks and documents, it took 3,349 s: top-large 1,788 s, top-small 868 s, elab-large 707 s, unit-large 521 s, mutants 445 s, core-small 395 s, model 374 s, unit-small 331 s, lint 189 s and 249 s, elab-small 164 s. That run failed only `test_corners.py::one_entry_lists` on both builds, which is now a known issue.
 
 ### Latency bound
 
@@ -148,4 +148,4 @@ Both are known issues today, `test_mixed.py` for the late deadline cut of a wait
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
 * irb_host_ring.sv is 852 lines (580 of logic) and irb_enc.sv 623 lines (445 of logic). irb_enc still holds its own copy of the column map fetch of irb_harq_map, because that module does not show its queue head.
-* CI on two cores has been measured only in part. In a run pinned to two cores of the loaded development machine (`taskset -c 0,1`, before the large decoder-core group left CI and before the large top was built with only its ports public), the groups took top-small 1,260 s, core-small 829 s, unit-large 614 s, mutants 539 s, model 366 s, unit-small 340 s, lint 80 s and 168 s and elab-small 141 s, and core-large, now in `make regress`, 2,284 s. Without top-large and elab-large that is about 36 minutes on two cores, and top-large (1,230 s on the six-core run) and elab-large (749 s) add about 17 more, so CI on two cores is estimated at just under an hour, not well under it.
+* CI on two cores took 3,349 s (56 minutes) on cores that other work also used, which is under the hour but not well under it. The large top-level group alone takes half an hour of one core, and the large decoder-core group (2,284 s on two loaded cores) runs with `make regress`, outside CI.
