@@ -34,7 +34,7 @@ model: venv
 	$(TIMED) $(PY) -m pytest -q dv/model/tests
 
 # Tests that fail today, each listed in the README's known issues; make test leaves them out.
-# The folders hold test modules of the same name, so each runs in its own session (5: none marked).
+# The folders hold test modules of the same name, so each runs in its own pytest run (exit 5: none marked).
 known: venv
 	status=0; for dir in unit core top; do \
 	  $(PY) -m pytest -q -m known_issue dv/tests/$$dir; code=$$?; \
