@@ -34,8 +34,6 @@ module irb_chan
   localparam int unsigned PROD_W = DIST_W + RECIP_W;
   localparam int unsigned POSS_W = PROD_W - RECIP_FRAC;
   localparam int unsigned KMAX = NM_MAX + 1;
-  localparam int unsigned CHAN_FLOOR_OFFSET_GF64 = 16;
-  localparam int unsigned CHAN_FLOOR_OFFSET_GF256 = 32;
 
   // Fixed latency without the list length is 11 cycles plus one per merge stage, so we hold
   // the stream start back by the rest of CHAN_EXTRA.
@@ -73,10 +71,6 @@ module irb_chan
 
   function automatic logic bit_used(field_e field, int unsigned bit_index);
     return bit_index < mbits_of(field);
-  endfunction
-
-  function automatic int unsigned chan_floor_offset_of(field_e field);
-    return (field == FIELD_GF256) ? CHAN_FLOOR_OFFSET_GF256 : CHAN_FLOOR_OFFSET_GF64;
   endfunction
 
   //--------------------------------------------------------------------------

@@ -42,8 +42,6 @@ module irb_ecn
   localparam int unsigned LOW_W = SYM_W / 2;
   localparam int unsigned HIGH_W = SYM_W - LOW_W;
   localparam int unsigned GROUPS = 1 << HIGH_W;
-  localparam int unsigned CN_FLOOR_OFFSET_GF64 = 8;
-  localparam int unsigned CN_FLOOR_OFFSET_GF256 = 16;
 
   typedef logic [TOTAL_W-1:0] total_t;
   typedef logic [TOTAL_W:0] cut_total_t;
@@ -94,10 +92,6 @@ module irb_ecn
 
   function automatic step_t last_step_of(field_e field);
     return step_t'(nm_of(field) + 1);
-  endfunction
-
-  function automatic int unsigned cn_floor_offset_of(field_e field);
-    return (field == FIELD_GF256) ? CN_FLOOR_OFFSET_GF256 : CN_FLOOR_OFFSET_GF64;
   endfunction
 
   // Row control

@@ -22,6 +22,12 @@ package irb_pkg;
   localparam int unsigned MBITS_GF64 = 6;
   localparam int unsigned MBITS_GF256 = 8;
 
+  // Out-of-list values below the least listed value
+  localparam int unsigned CN_FLOOR_OFFSET_GF64 = 8;
+  localparam int unsigned CN_FLOOR_OFFSET_GF256 = 16;
+  localparam int unsigned CHAN_FLOOR_OFFSET_GF64 = 16;
+  localparam int unsigned CHAN_FLOOR_OFFSET_GF256 = 32;
+
   // Widths
   localparam int unsigned COL_W = $clog2(N_MAX);
   localparam int unsigned ROW_W = $clog2(M_MAX);
@@ -154,6 +160,14 @@ package irb_pkg;
 
   function automatic int unsigned mbits_of(field_e field);
     return (field == FIELD_GF256) ? MBITS_GF256 : MBITS_GF64;
+  endfunction
+
+  function automatic int unsigned cn_floor_offset_of(field_e field);
+    return (field == FIELD_GF256) ? CN_FLOOR_OFFSET_GF256 : CN_FLOOR_OFFSET_GF64;
+  endfunction
+
+  function automatic int unsigned chan_floor_offset_of(field_e field);
+    return (field == FIELD_GF256) ? CHAN_FLOOR_OFFSET_GF256 : CHAN_FLOOR_OFFSET_GF64;
   endfunction
 
   function automatic int unsigned chan_lat_of(field_e field);
