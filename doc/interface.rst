@@ -540,6 +540,7 @@ Code    Name             Cause and DETAIL
 0x09    STREAM_LENGTH    1 TLAST came before beat ``ceil(E m / 8)``, 2 that beat came without TLAST
 0x0A    MISSING_PACKET   1 a later stream job's packet arrived first, 2 the deadline passed before the
                          packet's last beat
+0x0B    DEADLINE_PASSED  1 the deadline was reached while the decode job waited for its dispatch
 ======  ===============  =================================================================================
 
 A job with an AXI error ends after all of its outstanding transfers have returned, and the engine then moves to the next job.
@@ -586,6 +587,9 @@ Urgent and bulk decoding
   The next bulk job starts when the current one has drained.
 
 Deadlines of waiting jobs
+  A decode job that has been fetched and waits for its dispatch, behind the previous job of its ring, a free context, the HARQ lock or a pending load, is checked every cycle.
+  In the first cycle in which its deadline is not later than the timestamp counter, it ends with DEADLINE_PASSED without reading anything, and its START_TS, STOP_TS and END_TS are that cycle.
+  A stream job that waits for its packet ends with MISSING_PACKET instead (see Stream jobs).
   A decode job whose samples are in and that waits to start or is suspended is checked every cycle.
   It stops with the deadline cut as soon as the planned last write-back of the rest of its current iteration would be later than its deadline.
   An iteration starts only when its planned last write-back is not later than the deadline.
