@@ -78,9 +78,6 @@ module irb_enc
     output logic o_busy
 );
 
-  localparam int unsigned COL_LAT = 2;
-  localparam int unsigned MAP_DEPTH = 4;
-  localparam int unsigned MAP_CNT_W = $clog2(MAP_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned E_BITS_W = 16 + 3;
@@ -101,11 +98,6 @@ module irb_enc
     ENC_WAIT_DONE,
     ENC_RESULT
   } enc_state_e;
-
-  typedef struct packed {
-    bank_t bank;
-    addr_t addr;
-  } place_t;
 
   enc_state_e state_r;
   enc_state_e state_nxt;
@@ -152,15 +144,10 @@ module irb_enc
   logic gear_take;
   logic gear_clear;
 
-  // Column map requests
-  pos_t col_req_idx_r;
-  logic [COL_LAT-1:0] col_ack_r;
-  logic [MAP_CNT_W-1:0] map_count;
+  // Column map queue
   logic map_empty;
-  logic map_full;
-  place_t map_head;
-  place_t map_resp;
-  logic col_credit;
+  bank_t map_head_bank;
+  addr_t map_head_addr;
 
   // Unpack writes
   pos_t info_idx_r;
@@ -304,40 +291,23 @@ module irb_enc
   );
 
   // Column map of the information columns, in order
-  assign col_credit = 32'(map_count) + 32'($countones(col_ack_r)) < MAP_DEPTH;
-  assign o_col_req  = i_rst_n && state_r == ENC_UNPACK && col_req_idx_r != info_r && col_credit;
-  assign o_col_slot = slot_r;
-  assign o_col_col  = col_t'(col_req_idx_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_ack_r <= '0;
-    end else begin
-      col_ack_r <= {col_ack_r[COL_LAT-2:0], o_col_req && i_col_ack};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) col_req_idx_r <= '0;
-    else if (o_col_req && i_col_ack) col_req_idx_r <= col_req_idx_r + 1'b1;
-  end
-
-  assign map_resp.bank = i_col_bank;
-  assign map_resp.addr = i_col_addr;
-
-  irb_dma_fifo #(
-      .DEPTH(MAP_DEPTH),
-      .WIDTH($bits(place_t))
-  ) u_map_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (col_ack_r[COL_LAT-1]),
-      .i_data (map_resp),
-      .i_pop  (unpack_write),
-      .o_data (map_head),
-      .o_empty(map_empty),
-      .o_full (map_full),
-      .o_count(map_count)
+  irb_col_fetch u_map (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (state_r == ENC_CHECK),
+      .i_run      (state_r == ENC_UNPACK),
+      .i_slot     (slot_r),
+      .i_n        (info_r),
+      .o_col_req  (o_col_req),
+      .i_col_ack  (i_col_ack),
+      .o_col_slot (o_col_slot),
+      .o_col_col  (o_col_col),
+      .i_col_bank (i_col_bank),
+      .i_col_addr (i_col_addr),
+      .o_empty    (map_empty),
+      .o_head_bank(map_head_bank),
+      .o_head_addr(map_head_addr),
+      .i_pop      (unpack_write)
   );
 
   // One information symbol per cycle into both copies
@@ -379,8 +349,8 @@ module irb_enc
       .i_m         (m_r),
       .i_synd_run  (state_r == ENC_SYND),
       .i_wr_en     (unpack_write),
-      .i_wr_bank   (map_head.bank),
-      .i_wr_addr   (map_head.addr),
+      .i_wr_bank   (map_head_bank),
+      .i_wr_addr   (map_head_addr),
       .i_wr_sym    (unpack_sym),
       .o_row_req   (o_row_req),
       .i_row_ack   (i_row_ack),
@@ -584,7 +554,7 @@ module irb_enc
 
   // Table constants and status bits we do not need
   logic unused_ok;
-  assign unused_ok = ^{map_full, seq_ncb, i_rd_rsp.tag, i_job_par.n, i_job_par.dc_max,
+  assign unused_ok = ^{seq_ncb, i_rd_rsp.tag, i_job_par.n, i_job_par.dc_max,
                        i_job_par.offset, i_job_par.scale, gear_out};
 
 `ifndef SYNTHESIS
@@ -600,15 +570,6 @@ module irb_enc
       o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
       o_wr_req
   ));
-
-  a_col_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_col_req && !i_col_ack |=> o_col_req && $stable(
-      o_col_col
-  ));
-
-  a_map_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_ack_r[COL_LAT-1] |-> !map_full);
 
   a_stair_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(unpack_write && stair_valid));

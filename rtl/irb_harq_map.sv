@@ -31,55 +31,31 @@ module irb_harq_map
     output addr_t o_rd_addr
 );
 
-  localparam int unsigned COL_LAT = 2;
-  localparam int unsigned DEPTH = 4;
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
-
   typedef struct packed {
     bank_t bank;
     addr_t addr;
   } place_t;
 
-  pos_t req_idx_r;
-  logic [COL_LAT-1:0] ack_r;
-  logic [CNT_W-1:0] count;
-  logic full;
-  logic credit;
-  place_t resp;
   place_t head;
   place_t kept;
 
-  assign credit = 32'(count) + 32'($countones(ack_r)) < DEPTH;
-  assign o_col_req = i_rst_n && i_run && req_idx_r != i_n && credit;
-  assign o_col_slot = i_slot;
-  assign o_col_col = col_t'(req_idx_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ack_r <= '0;
-    else ack_r <= {ack_r[COL_LAT-2:0], o_col_req && i_col_ack};
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_clear) req_idx_r <= '0;
-    else if (o_col_req && i_col_ack) req_idx_r <= req_idx_r + 1'b1;
-  end
-
-  assign resp.bank = i_col_bank;
-  assign resp.addr = i_col_addr;
-
-  irb_dma_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(place_t))
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (ack_r[COL_LAT-1]),
-      .i_data (resp),
-      .i_pop  (i_pop),
-      .o_data (head),
-      .o_empty(o_empty),
-      .o_full (full),
-      .o_count(count)
+  irb_col_fetch u_fetch (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_run      (i_run),
+      .i_slot     (i_slot),
+      .i_n        (i_n),
+      .o_col_req  (o_col_req),
+      .i_col_ack  (i_col_ack),
+      .o_col_slot (o_col_slot),
+      .o_col_col  (o_col_col),
+      .i_col_bank (i_col_bank),
+      .i_col_addr (i_col_addr),
+      .o_empty    (o_empty),
+      .o_head_bank(head.bank),
+      .o_head_addr(head.addr),
+      .i_pop      (i_pop)
   );
 
   irb_ram_ff #(
@@ -98,17 +74,8 @@ module irb_harq_map
   assign o_rd_addr = kept.addr;
 
 `ifndef SYNTHESIS
-  a_col_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_col_req && !i_col_ack |=> o_col_req && $stable(
-      o_col_col
-  ));
-
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r[COL_LAT-1] |-> !full);
-
-  a_pop_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  a_pop_col_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> 32'(i_pop_col) < N_MAX);
 `endif
 
 endmodule

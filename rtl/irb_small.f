@@ -50,6 +50,7 @@ rtl/irb_dma_wr.sv
 rtl/irb_dma.sv
 rtl/irb_gearbox.sv
 rtl/irb_rm_seq.sv
+rtl/irb_col_fetch.sv
 rtl/irb_enc_stair.sv
 rtl/irb_enc_synd.sv
 rtl/irb_enc_parity.sv
