@@ -158,6 +158,10 @@ module irb_enc_stair
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && !i_start |-> (seen_row_r ? i_row == last_row_r + 1'b1 : i_row == '0));
 
+  // Natural row 0 has no column K - 1, so p_{-1} must never count
+  a_first_row_without_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_row == '0 |-> i_b == '0);
+
   a_start_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> !i_valid && ahead_valid_r == '0 && !coef_valid_r && loop_valid_r == '0);
