@@ -775,7 +775,7 @@ Results
 ~~~~~~~
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
-irb_cnu was not run again after its level-copy change, because its run takes hours on this machine.
+irb_cnu has two rows, before its level-copy change (the ring) and after it.
 
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
@@ -784,6 +784,7 @@ irb_chan            31,533   4,191      +855.9 ps    +22.2 ps    reciprocal mult
 irb_vnu_front       24,469   3,209      +825.1 ps    +25.3 ps    largest raw value (``top_r``)
 irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterior (``o_post``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
+irb_cnu             467,629  59,333     +836.2 ps    +2.6 ps     check-node lists (output) from a row descriptor
 irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's candidate descriptor
 irb_dma             185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
 irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
@@ -813,10 +814,10 @@ It has no register between its ports, and the unit's constraint gives such a pat
 In the core this path runs from irb_pipe's write-back register into irb_prep, which the core-level run does not time because both ends are black boxes.
 It needs a register stage on the prepare output, which moves the prepare event one cycle and has to be taken into START_LAT and the planner, and this has not been done.
 
-The check node was run on its RTL before the level copies described below (the ring row).
-Its worst path starts at a level's row descriptor, fans out through the slot and row-weight selection of the ECN inputs and ends in the bubble candidate register of the last forward ECN.
-The level copies take the slot selection out of that path.
-After synthesis its 18 ECNs are 55 % of its area (1,884 um2 each), and the input ring and the selection of ECN inputs and outputs are the rest.
+Before the level copies described below (the ring row), the check node's worst path started at a level's row descriptor, fanned out through the slot and row-weight selection of the ECN inputs and ended in the bubble candidate register of the last forward ECN.
+The level copies take the slot selection out of that path, and its worst path now ends at its list output, at +836 ps.
+They save 37,914 cells (7.5 %) but only 1,174 um2 (1.9 %), because the saved multiplexers are small cells and the added level copies are flip-flops.
+After synthesis its 18 ECNs are 57 % of its area (1,892 um2 each), and the level copies and the selection of ECN outputs are most of the rest.
 
 Most of a channel generator is its flip-pattern merge chain (67 % of its area).
 The three stages that hold the full n_m + 1 patterns take 570 um2 each.
@@ -838,7 +839,7 @@ This removes m multipliers and narrows every merge buffer entry by four bits.
 The check node held the input lists of a row in a ring of four row slots, and each of its levels read its row's slot through a 4:1 multiplexer of all lanes (3,576 bits in the large build).
 Each level now keeps its own copy of the lists, loaded from the intake on the row's first level and from the level above otherwise.
 This saves the multiplexers but adds two levels' worth of flip-flops.
-The cell count drops, and the area after this change has not been measured with the flow.
+With the flow (table above) the check node drops from 505,543 to 467,629 cells and from 60,507 to 59,333 um2.
 The level inputs of every ECN now come straight from flip-flops.
 
 The figures are generic gates after ``yosys synth -flatten -noabc`` (``syn/area.sh large irb_chan irb_cnu``), before and after the change.
