@@ -7,18 +7,19 @@
 module irb_dec
   import irb_pkg::*;
 #(
-    parameter int unsigned CTX_N = 2,
-    parameter int unsigned OUT_W = 128
+    parameter int unsigned CTX_N      = 2,
+    parameter int unsigned OUT_W      = 128,
+    parameter int unsigned INIT_LANES = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Channel hard decisions
-    output logic [CTX_N-1:0] o_init_ready,
-    input  logic             i_init_valid,
-    input  ctx_t             i_init_ctx,
-    input  col_t             i_init_col,
-    input  sym_t             i_init_dec,
+    output logic [     CTX_N-1:0] o_init_ready,
+    input  logic [INIT_LANES-1:0] i_init_valid,
+    input  ctx_t                  i_init_ctx,
+    input  col_t [INIT_LANES-1:0] i_init_col,
+    input  sym_t [INIT_LANES-1:0] i_init_dec,
 
     // Job start
     input logic                i_start_valid,
@@ -265,8 +266,11 @@ module irb_dec
 
   // Decision store writes: initial decisions into the load half, row decisions into the active half
   always_ff @(posedge i_clk) begin
-    if (i_init_valid) begin
-      store_r[rec_of(i_init_ctx, !act_half_r[i_init_ctx])][i_init_col] <= i_init_dec;
+    // Lanes of one cycle name different columns
+    for (int w = 0; w < INIT_LANES; w++) begin
+      if (i_init_valid[w]) begin
+        store_r[rec_of(i_init_ctx, !act_half_r[i_init_ctx])][i_init_col[w]] <= i_init_dec[w];
+      end
     end
     if (chk_keep) begin
       for (int l = 0; l < DC_MAX; l++) begin
@@ -469,7 +473,7 @@ module irb_dec
       o_stat_valid && o_stat_converged |-> o_stat_weight == '0);
 
   // Initial decisions only into a free half, and a job starts after its predecessor finished
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> o_init_ready[i_init_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_init_valid |-> o_init_ready[i_init_ctx]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start_valid |-> o_init_ready[i_start_ctx]);
 
