@@ -36,20 +36,20 @@ module irb_core
     input logic i_abort_valid,
     input ctx_t i_abort_ctx,
 
-    // Sample load
-    input  logic         i_smp_valid,
-    output logic         o_smp_ready,
-    input  ctx_t         i_smp_ctx,
-    input  bank_t        i_smp_bank,
-    input  addr_t        i_smp_addr,
-    input  sym_samples_t i_smp_data,
+    // Sample load, up to SMP_LANES symbols in distinct banks
+    input  logic         [SMP_LANES-1:0] i_smp_valid,
+    output logic                         o_smp_ready,
+    input  ctx_t                         i_smp_ctx,
+    input  bank_t        [SMP_LANES-1:0] i_smp_bank,
+    input  addr_t        [SMP_LANES-1:0] i_smp_addr,
+    input  sym_samples_t [SMP_LANES-1:0] i_smp_data,
 
-    // Channel hard decisions
-    input  logic             i_init_valid,
-    output logic [CTX_N-1:0] o_init_ready,
-    input  ctx_t             i_init_ctx,
-    input  col_t             i_init_col,
-    input  sym_t             i_init_sym,
+    // Channel hard decisions, up to SMP_LANES columns
+    input  logic [SMP_LANES-1:0] i_init_valid,
+    output logic [    CTX_N-1:0] o_init_ready,
+    input  ctx_t                 i_init_ctx,
+    input  col_t [SMP_LANES-1:0] i_init_col,
+    input  sym_t [SMP_LANES-1:0] i_init_sym,
 
     // Code table rows for the scheduler
     output logic                  o_tab_req,
@@ -356,7 +356,7 @@ module irb_core
       .i_rst_n     (i_rst_n),
       .i_swap_valid(go_fire),
       .i_swap_ctx  (i_go_ctx),
-      .i_load_valid(i_smp_valid && alive_r),
+      .i_load_valid(alive_r ? i_smp_valid : '0),
       .o_load_ready(smp_load_ready),
       .i_load_ctx  (i_smp_ctx),
       .i_load_bank (i_smp_bank),
@@ -459,13 +459,15 @@ module irb_core
   );
 
   // Decisions, stop rule and output
-  logic             init_write;
-  logic [CTX_N-1:0] dec_init_ready;
-  logic             out_valid;
+  logic [SMP_LANES-1:0] init_write;
+  logic [    CTX_N-1:0] dec_init_ready;
+  logic                 out_valid;
 
-  assign init_write = i_init_valid && o_init_ready[i_init_ctx];
+  assign init_write = o_init_ready[i_init_ctx] ? i_init_valid : '0;
 
-  irb_dec u_dec (
+  irb_dec #(
+      .INIT_LANES(SMP_LANES)
+  ) u_dec (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .o_init_ready       (dec_init_ready),
@@ -609,7 +611,7 @@ module irb_core
 
   // No hard decision is taken in the cycle of its context's go
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      go_fire |-> !(init_write && i_init_ctx == i_go_ctx));
+      go_fire |-> !(|init_write && i_init_ctx == i_go_ctx));
 
   // Abort only a started job without its go, and never with a start or go of its context
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

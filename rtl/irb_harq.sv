@@ -77,20 +77,20 @@ module irb_harq
     input  logic              i_strm_last,
     input  logic              i_strm_hold_last,
 
-    // Core sample load
-    output logic         o_smp_valid,
-    input  logic         i_smp_ready,
-    output ctx_t         o_smp_ctx,
-    output bank_t        o_smp_bank,
-    output addr_t        o_smp_addr,
-    output sym_samples_t o_smp_data,
+    // Core sample load, one lane per symbol
+    output logic         [SMP_LANES-1:0] o_smp_valid,
+    input  logic                         i_smp_ready,
+    output ctx_t                         o_smp_ctx,
+    output bank_t        [SMP_LANES-1:0] o_smp_bank,
+    output addr_t        [SMP_LANES-1:0] o_smp_addr,
+    output sym_samples_t [SMP_LANES-1:0] o_smp_data,
 
-    // Core channel hard decisions
-    output logic             o_init_valid,
-    input  logic [CTX_N-1:0] i_init_ready,
-    output ctx_t             o_init_ctx,
-    output col_t             o_init_col,
-    output sym_t             o_init_sym,
+    // Core channel hard decisions, written with the samples
+    output logic [SMP_LANES-1:0] o_init_valid,
+    input  logic [    CTX_N-1:0] i_init_ready,
+    output ctx_t                 o_init_ctx,
+    output col_t [SMP_LANES-1:0] o_init_col,
+    output sym_t [SMP_LANES-1:0] o_init_sym,
 
     output logic o_busy
 );
@@ -111,13 +111,12 @@ module irb_harq
   col_t [CTX_N-1:0] col_col;
   logic [CTX_N-1:0] smp_valid;
   logic [CTX_N-1:0] smp_ready;
-  bank_t [CTX_N-1:0] smp_bank;
-  addr_t [CTX_N-1:0] smp_addr;
-  sym_samples_t [CTX_N-1:0] smp_data;
-  logic [CTX_N-1:0] init_valid;
-  logic [CTX_N-1:0] init_grant;
-  col_t [CTX_N-1:0] init_col;
-  sym_t [CTX_N-1:0] init_sym;
+  logic [CTX_N-1:0][SMP_LANES-1:0] smp_lanes;
+  bank_t [CTX_N-1:0][SMP_LANES-1:0] smp_bank;
+  addr_t [CTX_N-1:0][SMP_LANES-1:0] smp_addr;
+  sym_samples_t [CTX_N-1:0][SMP_LANES-1:0] smp_data;
+  col_t [CTX_N-1:0][SMP_LANES-1:0] smp_col;
+  sym_t [CTX_N-1:0][SMP_LANES-1:0] smp_hd;
   logic [CTX_N-1:0] strm_ready;
   logic [CTX_N-1:0] busy;
 
@@ -128,7 +127,7 @@ module irb_harq
   ctx_t done_owner_r;
   logic done_hold_r;
   ctx_t col_pick;
-  ctx_t init_pick;
+  logic smp_fire;
 
   // Jobs go to their context's engine
   assign o_job_ready = i_rst_n && job_ready[i_job_ctx];
@@ -190,20 +189,18 @@ module irb_harq
         .i_strm_hold_last  (c == URG && i_strm_hold_last),
         .o_smp_valid       (smp_valid[c]),
         .i_smp_ready       (smp_ready[c]),
+        .o_smp_lanes       (smp_lanes[c]),
         .o_smp_bank        (smp_bank[c]),
         .o_smp_addr        (smp_addr[c]),
         .o_smp_data        (smp_data[c]),
-        .o_init_valid      (init_valid[c]),
+        .o_smp_col         (smp_col[c]),
+        .o_smp_hd          (smp_hd[c]),
         .i_init_ready      (i_init_ready[c]),
-        .i_init_grant      (init_grant[c]),
-        .o_init_col        (init_col[c]),
-        .o_init_sym        (init_sym[c]),
         .o_busy            (busy[c])
     );
 
     assign col_ack[c] = i_col_ack && col_req[c] && col_pick == ctx_t'(c);
-    assign smp_ready[c] = i_smp_ready && smp_pick == ctx_t'(c);
-    assign init_grant[c] = init_pick == ctx_t'(c);
+    assign smp_ready[c] = smp_fire && smp_pick == ctx_t'(c);
     assign go_ready[c] = c == URG || !go_valid[URG];
     assign done_ready[c] = i_done_ready && done_pick == ctx_t'(c);
   end
@@ -215,30 +212,34 @@ module irb_harq
   assign o_col_col  = col_col[col_pick];
 
   // Core sample port, held by its owner until taken
-  assign smp_pick   = smp_hold_r ? smp_owner_r : (smp_valid[URG] ? ctx_t'(URG) : ctx_t'(0));
+  // A write goes only while its context's decision half is free, because the hard decisions of its lanes
+  // are taken in the same cycle and cannot wait.
+  logic smp_offer;
+
+  assign smp_pick = smp_hold_r ? smp_owner_r : (smp_valid[URG] ? ctx_t'(URG) : ctx_t'(0));
+  assign smp_offer = i_rst_n && smp_valid[smp_pick] && i_init_ready[smp_pick];
+  assign smp_fire = smp_offer && i_smp_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       smp_hold_r  <= 1'b0;
       smp_owner_r <= '0;
     end else begin
-      smp_hold_r  <= o_smp_valid && !i_smp_ready;
+      smp_hold_r  <= smp_offer && !smp_fire;
       smp_owner_r <= smp_pick;
     end
   end
 
-  assign o_smp_valid = i_rst_n && smp_valid[smp_pick];
+  assign o_smp_valid = smp_offer ? smp_lanes[smp_pick] : '0;
   assign o_smp_ctx = smp_pick;
   assign o_smp_bank = smp_bank[smp_pick];
   assign o_smp_addr = smp_addr[smp_pick];
   assign o_smp_data = smp_data[smp_pick];
 
-  // Hard decisions, taken in the cycle they are offered
-  assign init_pick = init_valid[URG] ? ctx_t'(URG) : ctx_t'(0);
-  assign o_init_valid = i_rst_n && |init_valid;
-  assign o_init_ctx = init_pick;
-  assign o_init_col = init_col[init_pick];
-  assign o_init_sym = init_sym[init_pick];
+  assign o_init_valid = smp_fire ? smp_lanes[smp_pick] : '0;
+  assign o_init_ctx = smp_pick;
+  assign o_init_col = smp_col[smp_pick];
+  assign o_init_sym = smp_hd[smp_pick];
 
   // Go, one pulse per cycle
   assign o_go_valid = i_rst_n && |go_valid;
@@ -269,14 +270,10 @@ module irb_harq
   assign unused_ok = strm_ready[0];
 
 `ifndef SYNTHESIS
-  a_smp_held :
+  a_smp_owner_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_smp_valid && !i_smp_ready |=> o_smp_valid && $stable(
+      smp_offer && !smp_fire |=> smp_valid[smp_pick] && $stable(
       o_smp_ctx
-  ) && $stable(
-      o_smp_addr
-  ) && $stable(
-      o_smp_data
   ));
 
   a_done_held :
@@ -288,7 +285,11 @@ module irb_harq
   ));
 
   a_init_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_valid |-> i_init_ready[o_init_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_init_valid |-> i_init_ready[o_init_ctx]);
+
+  a_init_with_samples :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_init_valid == (i_smp_ready ? o_smp_valid : '0));
 
   a_bulk_no_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !strm_ready[0]);

@@ -1,9 +1,9 @@
 // De-rate-matching engine of one decoding context, with HARQ combining and write-back
 // Every column is first written to the core with its starting record (the stored HARQ record or
-// zero) while the column map is kept. Samples then arrive as bytes, m of them make a transmitted
-// symbol, and each symbol is added into its column's running record and written to the core again,
-// one symbol per cycle, so the core keeps the last write of a column. The write-back reads the
-// running records out in column order.
+// zero) and its place in the core's sample buffer. Samples then arrive as bytes, m of them make a
+// transmitted symbol, and up to SMP_LANES symbols per cycle are added into their columns' running
+// records and written to the core again, so the core keeps the last write of a column. The write-back
+// reads the running records out in column order.
 module irb_harq_job
   import irb_pkg::*;
   import irb_host_pkg::ERR_NONE;
@@ -84,24 +84,24 @@ module irb_harq_job
     input  logic              i_strm_last,
     input  logic              i_strm_hold_last,
 
-    // Core sample load
-    output logic         o_smp_valid,
-    input  logic         i_smp_ready,
-    output bank_t        o_smp_bank,
-    output addr_t        o_smp_addr,
-    output sym_samples_t o_smp_data,
+    // Core write of updated columns: samples and channel hard decisions
+    output logic                         o_smp_valid,
+    input  logic                         i_smp_ready,
+    output logic         [SMP_LANES-1:0] o_smp_lanes,
+    output bank_t        [SMP_LANES-1:0] o_smp_bank,
+    output addr_t        [SMP_LANES-1:0] o_smp_addr,
+    output sym_samples_t [SMP_LANES-1:0] o_smp_data,
+    output col_t         [SMP_LANES-1:0] o_smp_col,
+    output sym_t         [SMP_LANES-1:0] o_smp_hd,
 
-    // Core channel hard decisions
-    output logic o_init_valid,
-    input  logic i_init_ready,
-    input  logic i_init_grant,
-    output col_t o_init_col,
-    output sym_t o_init_sym,
+    // The core's decision store half for the next job is free
+    input logic i_init_ready,
 
     output logic o_busy
 );
 
-  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned ACC_BANK_W = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned WB_DEPTH = 4;
   localparam int unsigned WB_CNT_W = $clog2(WB_DEPTH + 1);
@@ -189,21 +189,29 @@ module irb_harq_job
   logic init_op;
   logic add_op;
   logic read_op;
+  logic [SMP_LANE_W-1:0] add_count;
+  logic [SMP_LANE_W-1:0] step;
+  logic [SMP_LANE_W-1:0] left_cap;
+  logic [SMP_LANES-1:0] add_lanes;
   logic op_valid_r;
   logic op_add_r;
   logic op_write_r;
-  col_t op_col_r;
+  logic [SMP_LANES-1:0] op_lanes_r;
+  col_t [SMP_LANES-1:0] op_col_r;
   harq_rec_t op_rec_r;
-  logic [SYM_W-1:0][SAMPLE_W-1:0] op_samples_r;
-  logic [SYM_W-1:0][SAMPLE_W-1:0] symbol_samples;
+  logic [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] op_samples_r;
+  logic [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] symbol_samples;
   logic acc_valid;
-  col_t acc_col;
-  logic [REC_W-1:0] acc_rec_raw;
+  logic [SMP_LANES-1:0] acc_lanes;
+  col_t [SMP_LANES-1:0] acc_col;
+  logic [SMP_LANES-1:0][REC_W-1:0] acc_rec_raw;
+  bank_t [SMP_LANES-1:0] acc_bank;
+  addr_t [SMP_LANES-1:0] acc_addr;
   logic [1:0] in_flight;
 
   // Sample source
   logic mem_ready;
-  logic smp_in_valid;
+  logic [SMP_LANE_W-1:0] smp_avail;
   logic strm_done;
   logic strm_last_seen;
   logic strm_early_last;
@@ -212,8 +220,8 @@ module irb_harq_job
   // Rate-matching walk
   logic seq_init;
   logic seq_ready;
-  col_t seq_col;
-  logic [POS_W-1:0] seq_ncb;
+  col_t [SMP_LANES-1:0] seq_cols;
+  logic [SMP_LANE_W-1:0] seq_run;
 
   // Core writes
   logic out_push;
@@ -343,7 +351,7 @@ module irb_harq_job
       .o_empty   (map_empty),
       .i_pop     (init_op),
       .i_pop_col (col_t'(init_idx_r)),
-      .i_rd_col  (acc_col),
+      .i_rd_col  (op_col_r[0]),
       .o_rd_bank (place_bank),
       .o_rd_addr (place_addr)
   );
@@ -365,10 +373,22 @@ module irb_harq_job
   assign op_credit = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
   assign wb_credit = 32'(wb_count) + 32'(in_flight) < WB_DEPTH;
 
+  // Symbols added this cycle: as many as the source holds, the walk's run allows and the job has left
+  always_comb begin
+    logic [15:0] left;
+    left = e_r - sent_r;
+    left_cap = (left >= 16'(SMP_LANES)) ? SMP_LANE_W'(SMP_LANES) : SMP_LANE_W'(left);
+    add_count = smp_avail;
+    if (seq_run < add_count) add_count = seq_run;
+    if (left_cap < add_count) add_count = left_cap;
+    for (int l = 0; l < SMP_LANES; l++) add_lanes[l] = SMP_LANE_W'(l) < add_count;
+  end
+
   assign init_op = state_r == HQ_INIT && init_idx_r != n_r && !map_empty && rec_avail && op_credit;
-  assign add_op = state_r == HQ_SAMPLES && sent_r != e_r && smp_in_valid && seq_ready && op_credit &&
+  assign add_op = state_r == HQ_SAMPLES && add_count != '0 && seq_ready && op_credit &&
       !(stream_r && error_r != ERR_NONE);
   assign read_op = state_r == HQ_WB && wb_idx_r != n_r && wb_credit;
+  assign step = add_op ? add_count : '0;
 
   always_ff @(posedge i_clk) begin
     if (state_r == HQ_CHECK) begin
@@ -378,7 +398,7 @@ module irb_harq_job
     end else begin
       if (init_op) init_idx_r <= init_idx_r + 1'b1;
       if (read_op) wb_idx_r <= wb_idx_r + 1'b1;
-      if (add_op) sent_r <= sent_r + 1'b1;
+      if (add_op) sent_r <= sent_r + 16'(add_count);
     end
   end
 
@@ -388,26 +408,41 @@ module irb_harq_job
   end
 
   always_ff @(posedge i_clk) begin
-    op_add_r     <= add_op;
-    op_write_r   <= init_op;
-    op_col_r     <= add_op ? seq_col : (init_op ? col_t'(init_idx_r) : col_t'(wb_idx_r));
+    if (!i_rst_n) op_lanes_r <= '0;
+    else if (add_op) op_lanes_r <= add_lanes;
+    else op_lanes_r <= SMP_LANES'(init_op || read_op);
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_add_r   <= add_op;
+    op_write_r <= init_op;
+    if (add_op) op_col_r <= seq_cols;
+    else op_col_r[0] <= init_op ? col_t'(init_idx_r) : col_t'(wb_idx_r);
     op_rec_r     <= combine_r ? stored_rec : '0;
     op_samples_r <= symbol_samples;
   end
 
-  irb_harq_acc u_acc (
+  irb_harq_acc #(
+      .ACC_BANK_W(ACC_BANK_W)
+  ) u_acc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_field     (field_r),
       .i_op_valid  (op_valid_r),
       .i_op_add    (op_add_r),
       .i_op_write  (op_write_r),
+      .i_op_lanes  (op_lanes_r),
       .i_op_col    (op_col_r),
       .i_op_rec    (op_rec_r),
+      .i_op_bank   (place_bank),
+      .i_op_addr   (place_addr),
       .i_op_samples(op_samples_r),
       .o_valid     (acc_valid),
+      .o_lanes     (acc_lanes),
       .o_col       (acc_col),
-      .o_rec       (acc_rec_raw)
+      .o_rec       (acc_rec_raw),
+      .o_bank      (acc_bank),
+      .o_addr      (acc_addr)
   );
 
 
@@ -440,15 +475,17 @@ module irb_harq_job
       .o_mem_ready     (mem_ready),
       .i_mem_data      (rd_beat.data),
       .i_mem_bytes     (rd_beat.bytes),
-      .o_valid         (smp_in_valid),
-      .i_take          (add_op),
+      .o_avail         (smp_avail),
+      .i_take          (step),
       .o_samples       (symbol_samples)
   );
 
   // Only a job that passed its checks starts the walk, so its buffer is never empty
   assign seq_init = state_r == HQ_CHECK && check_error == ERR_NONE;
 
-  irb_rm_seq u_seq (
+  irb_harq_walk #(
+      .ACC_BANK_W(ACC_BANK_W)
+  ) u_walk (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_init (seq_init),
@@ -458,9 +495,9 @@ module irb_harq_job
       .i_pn   (pos_t'(pn_r)),
       .i_rv   (rv_r),
       .o_ready(seq_ready),
-      .i_step (add_op),
-      .o_col  (seq_col),
-      .o_ncb  (seq_ncb)
+      .i_step (step),
+      .o_cols (seq_cols),
+      .o_run  (seq_run)
   );
 
   // Core writes: samples and channel hard decision of each updated column
@@ -469,28 +506,27 @@ module irb_harq_job
   irb_harq_load #(
       .DEPTH(OUT_DEPTH)
   ) u_load (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_field     (field_r),
-      .i_info      (info_r),
-      .i_k         (k_r),
-      .i_valid     (out_push),
-      .i_col       (acc_col),
-      .i_bank      (place_bank),
-      .i_addr      (place_addr),
-      .i_rec       (acc_rec_raw),
-      .o_count     (out_count),
-      .o_empty     (out_empty),
-      .o_smp_valid (o_smp_valid),
-      .i_smp_ready (i_smp_ready),
-      .o_smp_bank  (o_smp_bank),
-      .o_smp_addr  (o_smp_addr),
-      .o_smp_data  (o_smp_data),
-      .o_init_valid(o_init_valid),
-      .i_init_ready(i_init_ready),
-      .i_init_grant(i_init_grant),
-      .o_init_col  (o_init_col),
-      .o_init_sym  (o_init_sym)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_field    (field_r),
+      .i_info     (info_r),
+      .i_k        (k_r),
+      .i_valid    (out_push),
+      .i_lanes    (acc_lanes),
+      .i_col      (acc_col),
+      .i_bank     (acc_bank),
+      .i_addr     (acc_addr),
+      .i_rec      (acc_rec_raw),
+      .o_count    (out_count),
+      .o_empty    (out_empty),
+      .o_smp_valid(o_smp_valid),
+      .i_smp_ready(i_smp_ready),
+      .o_smp_lanes(o_smp_lanes),
+      .o_smp_bank (o_smp_bank),
+      .o_smp_addr (o_smp_addr),
+      .o_smp_data (o_smp_data),
+      .o_smp_col  (o_smp_col),
+      .o_smp_hd   (o_smp_hd)
   );
 
   // Write-back
@@ -507,8 +543,8 @@ module irb_harq_job
       .i_n            (n_r),
       .i_start        (wb_start),
       .i_valid        (acc_valid && state_r == HQ_WB),
-      .i_col          (acc_col),
-      .i_rec          (acc_rec_raw),
+      .i_col          (acc_col[0]),
+      .i_rec          (acc_rec_raw[0]),
       .o_count        (wb_count),
       .o_idle         (wb_idle),
       .o_wr_req_valid (o_wr_req_valid),
@@ -617,7 +653,7 @@ module irb_harq_job
 
   // Table constants and status bits we do not need
   logic unused_ok;
-  assign unused_ok = ^{seq_ncb, rd_beat.tag, i_job_par.dc_max, i_job_par.offset, i_job_par.scale};
+  assign unused_ok = ^{rd_beat.tag, i_job_par.dc_max, i_job_par.offset, i_job_par.scale};
 
 `ifndef SYNTHESIS
   a_rd_req_stable :

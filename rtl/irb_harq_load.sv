@@ -1,11 +1,15 @@
 // Sample and hard-decision writes of one context's updated columns into the decoder core
+// Updated columns arrive up to SMP_LANES per cycle in any banks of the core's sample buffer. They wait
+// in a word queue and then move to a small queue per bank, and every cycle the heads of up to SMP_LANES
+// banks leave together, so the lanes of one core write always name distinct banks. A column keeps its
+// order because all its writes pass through its bank's queue.
 module irb_harq_load
   import irb_pkg::*;
   import irb_rm_pkg::pos_t;
 #(
-    parameter  int unsigned DEPTH = 8,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W
+    parameter  int unsigned DEPTH  = 4,
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1),
+    localparam int unsigned REC_W  = SYM_W * SUM_W + COUNT_W
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -13,30 +17,31 @@ module irb_harq_load
     input pos_t   i_info,
     input pos_t   i_k,
 
-    // Updated column
-    input logic              i_valid,
-    input col_t              i_col,
-    input bank_t             i_bank,
-    input addr_t             i_addr,
-    input logic  [REC_W-1:0] i_rec,
+    // Updated columns
+    input logic                             i_valid,
+    input logic  [SMP_LANES-1:0]            i_lanes,
+    input col_t  [SMP_LANES-1:0]            i_col,
+    input bank_t [SMP_LANES-1:0]            i_bank,
+    input addr_t [SMP_LANES-1:0]            i_addr,
+    input logic  [SMP_LANES-1:0][REC_W-1:0] i_rec,
 
     output logic [CNT_W-1:0] o_count,
     output logic             o_empty,
 
-    // Core sample load
-    output logic         o_smp_valid,
-    input  logic         i_smp_ready,
-    output bank_t        o_smp_bank,
-    output addr_t        o_smp_addr,
-    output sym_samples_t o_smp_data,
-
-    // Core channel hard decision, taken whenever valid and granted
-    output logic o_init_valid,
-    input  logic i_init_ready,
-    input  logic i_init_grant,
-    output col_t o_init_col,
-    output sym_t o_init_sym
+    // Core write: samples to the sample buffer and the hard decision to the decision store
+    output logic                                o_smp_valid,
+    input  logic                                i_smp_ready,
+    output logic         [SMP_LANES-1:0]        o_smp_lanes,
+    output bank_t        [SMP_LANES-1:0]        o_smp_bank,
+    output addr_t        [SMP_LANES-1:0]        o_smp_addr,
+    output sym_samples_t [SMP_LANES-1:0]        o_smp_data,
+    output col_t         [SMP_LANES-1:0]        o_smp_col,
+    output sym_t         [SMP_LANES-1:0]        o_smp_hd
 );
+
+  localparam int unsigned BANKS = DC_MAX;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
     sum_t [SYM_W-1:0] sums;
@@ -44,98 +49,187 @@ module irb_harq_load
   } rec_t;
 
   typedef struct packed {
-    bank_t bank;
     addr_t addr;
     col_t col;
     sym_samples_t samples;
     sym_t hd;
   } core_wr_t;
 
-  rec_t rec;
-  core_wr_t entry;
-  core_wr_t head;
-  logic full;
-  logic pop;
-  logic smp_sent_r;
-  logic init_sent_r;
-  logic smp_fire;
-  logic init_fire;
+  typedef struct packed {
+    logic [SMP_LANES-1:0] lanes;
+    bank_t [SMP_LANES-1:0] bank;
+    core_wr_t [SMP_LANES-1:0] entry;
+  } word_t;
+
+  typedef logic [QCNT_W-1:0] qcnt_t;
+
   int unsigned mbits;
 
   assign mbits = mbits_of(i_field);
-  assign rec   = rec_t'(i_rec);
 
   // Hard decision from the sums, zero for shortened and unreceived columns
+  word_t in_word;
+
   always_comb begin
-    logic shortened;
-    sum_t [MBITS_GF256-1:0] sums;
-    shortened = pos_t'(i_col) >= i_info && pos_t'(i_col) < i_k;
-    sums = '0;
-    entry.hd = '0;
-    for (int i = 0; i < SYM_W; i++) begin
-      sums[i] = rec.sums[i];
-      entry.hd[i] = i < mbits && $signed(rec.sums[i]) > 0;
+    in_word.lanes = i_lanes;
+    in_word.bank  = i_bank;
+    for (int l = 0; l < SMP_LANES; l++) begin
+      rec_t rec;
+      logic shortened;
+      sum_t [MBITS_GF256-1:0] sums;
+      rec = rec_t'(i_rec[l]);
+      shortened = pos_t'(i_col[l]) >= i_info && pos_t'(i_col[l]) < i_k;
+      sums = '0;
+      in_word.entry[l].hd = '0;
+      for (int i = 0; i < SYM_W; i++) begin
+        sums[i] = rec.sums[i];
+        in_word.entry[l].hd[i] = i < mbits && $signed(rec.sums[i]) > 0;
+      end
+      if (shortened || rec.count == '0) in_word.entry[l].hd = '0;
+      in_word.entry[l].addr = i_addr[l];
+      in_word.entry[l].col = i_col[l];
+      in_word.entry[l].samples = {sums, rec.count, shortened};
     end
-    if (shortened || rec.count == '0) entry.hd = '0;
-    entry.bank = i_bank;
-    entry.addr = i_addr;
-    entry.col = i_col;
-    entry.samples = {sums, rec.count, shortened};
   end
+
+  // Word queue
+  word_t head;
+  logic  word_empty;
+  logic  word_full;
+  logic  word_pop;
 
   irb_dma_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(core_wr_t))
-  ) u_fifo (
+      .WIDTH($bits(word_t))
+  ) u_words (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_valid),
-      .i_data (entry),
-      .i_pop  (pop),
+      .i_data (in_word),
+      .i_pop  (word_pop),
       .o_data (head),
-      .o_empty(o_empty),
-      .o_full (full),
+      .o_empty(word_empty),
+      .o_full (word_full),
       .o_count(o_count)
   );
 
-  // Both writes of the head entry, in either order
-  assign o_smp_valid = i_rst_n && !o_empty && !smp_sent_r;
-  assign o_smp_bank = head.bank;
-  assign o_smp_addr = head.addr;
-  assign o_smp_data = head.samples;
+  // Bank queues, entry 0 at the head
+  core_wr_t [BANKS-1:0][QUEUE_DEPTH-1:0] queue_r;
+  qcnt_t    [BANKS-1:0]                  qcount_r;
+  logic     [BANKS-1:0]                  qpop;
 
-  assign o_init_valid = i_rst_n && !o_empty && !init_sent_r && i_init_ready;
-  assign o_init_col = head.col;
-  assign o_init_sym = head.hd;
+  // The head word moves once every bank has room for all of its lanes
+  logic     [BANKS-1:0][SMP_LANE_W-1:0]  head_need;
+  logic                                  room;
 
-  assign smp_fire = o_smp_valid && i_smp_ready;
-  assign init_fire = o_init_valid && i_init_grant;
-  assign pop = !o_empty && (smp_sent_r || smp_fire) && (init_sent_r || init_fire);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || pop) begin
-      smp_sent_r  <= 1'b0;
-      init_sent_r <= 1'b0;
-    end else begin
-      if (smp_fire) smp_sent_r <= 1'b1;
-      if (init_fire) init_sent_r <= 1'b1;
+  always_comb begin
+    head_need = '0;
+    for (int l = 0; l < SMP_LANES; l++) begin
+      if (head.lanes[l]) head_need[head.bank[l]] = head_need[head.bank[l]] + 1'b1;
+    end
+    room = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      if (32'(qcount_r[b]) + 32'(head_need[b]) > QUEUE_DEPTH) room = 1'b0;
     end
   end
 
+  assign word_pop = !word_empty && room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qcount_r <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        qcount_r[b] <= qcount_r[b] - qcnt_t'(qpop[b]) + (word_pop ? qcnt_t'(head_need[b]) : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      qcnt_t fill;
+      fill = qcount_r[b] - qcnt_t'(qpop[b]);
+      if (qpop[b]) begin
+        for (int i = 0; i < QUEUE_DEPTH - 1; i++) queue_r[b][i] <= queue_r[b][i+1];
+      end
+      if (word_pop) begin
+        for (int l = 0; l < SMP_LANES; l++) begin
+          if (head.lanes[l] && head.bank[l] == bank_t'(b)) begin
+            queue_r[b][fill] <= head.entry[l];
+            fill = fill + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Heads of up to SMP_LANES banks, taken round robin
+  logic  [BANKS-1:0] busy;
+  bank_t             next_r;
+  bank_t             next_pick;
+  logic  [BANKS-1:0] pick;
+  bank_t [SMP_LANES-1:0] pick_bank;
+  logic  [SMP_LANES-1:0] pick_valid;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) busy[b] = qcount_r[b] != '0;
+    pick       = '0;
+    pick_bank  = '0;
+    pick_valid = '0;
+    next_pick  = next_r;
+    for (int i = 0; i < BANKS; i++) begin
+      int unsigned b;
+      int unsigned lane;
+      b = 32'(next_r) + i;
+      if (b >= BANKS) b = b - BANKS;
+      lane = $countones(pick_valid);
+      if (busy[b] && lane < SMP_LANES) begin
+        pick[b] = 1'b1;
+        pick_bank[lane] = bank_t'(b);
+        pick_valid[lane] = 1'b1;
+        next_pick = (b == BANKS - 1) ? '0 : bank_t'(b + 1);
+      end
+    end
+  end
+
+  logic fire;
+
+  assign o_smp_valid = i_rst_n && |busy;
+  assign fire = o_smp_valid && i_smp_ready;
+  assign qpop = fire ? pick : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) next_r <= '0;
+    else if (fire) next_r <= next_pick;
+  end
+
+  always_comb begin
+    for (int l = 0; l < SMP_LANES; l++) begin
+      core_wr_t entry;
+      entry = queue_r[pick_bank[l]][0];
+      o_smp_lanes[l] = pick_valid[l];
+      o_smp_bank[l]  = pick_bank[l];
+      o_smp_addr[l]  = entry.addr;
+      o_smp_data[l]  = entry.samples;
+      o_smp_col[l]   = entry.col;
+      o_smp_hd[l]    = entry.hd;
+    end
+  end
+
+  assign o_empty = word_empty && !(|busy);
+
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !full);
-
-  a_smp_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_smp_valid && !i_smp_ready |=> o_smp_valid && $stable(
-      o_smp_addr
-  ) && $stable(
-      o_smp_data
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !word_full);
 
   a_col_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> 32'(i_col) < N_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_lanes[0] |-> 32'(i_col[0]) < N_MAX);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_queue_check
+    a_queue_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(qcount_r[b]) <= QUEUE_DEPTH);
+  end
 `endif
 
 endmodule

@@ -53,6 +53,10 @@ package irb_pkg;
   localparam int unsigned PBITS_W = 4;
   localparam int unsigned DMAX_W = 8;
 
+  // Sample path into the core: symbols per cycle, enough for a 128-bit beat of GF(64) samples
+  localparam int unsigned SMP_LANES = 3;
+  localparam int unsigned SMP_LANE_W = $clog2(SMP_LANES + 1);
+
   // Check node parameters
   localparam int unsigned SCALE_W = 6;
   localparam int unsigned SCALE_FRAC = 5;

@@ -55,6 +55,7 @@ rtl/irb_enc_synd.sv
 rtl/irb_enc_parity.sv
 rtl/irb_enc_pack.sv
 rtl/irb_enc.sv
+rtl/irb_harq_walk.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
 rtl/irb_harq_map.sv

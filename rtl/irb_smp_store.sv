@@ -1,7 +1,9 @@
 // Sample buffer of both contexts, banked like the posterior store.
 // Each context has two halves: the load port fills one while channel list preparation reads the other,
 // and a job's go swaps them. A preparation read fetches the samples of every lane of one row, one bank
-// per lane, and hands them back on the row's lanes three cycles later.
+// per lane, and hands them back on the row's lanes three cycles later. A load writes up to SMP_LANES
+// symbols in distinct banks, and each goes straight to its bank's write buffer, which drains on cycles
+// without a read and forwards to reads.
 module irb_smp_store
   import irb_pkg::*;
 (
@@ -12,13 +14,13 @@ module irb_smp_store
     input logic i_swap_valid,
     input ctx_t i_swap_ctx,
 
-    // Load
-    input  logic         i_load_valid,
-    output logic         o_load_ready,
-    input  ctx_t         i_load_ctx,
-    input  bank_t        i_load_bank,
-    input  addr_t        i_load_addr,
-    input  sym_samples_t i_load_data,
+    // Load, lanes in distinct banks
+    input  logic         [SMP_LANES-1:0] i_load_valid,
+    output logic                         o_load_ready,
+    input  ctx_t                         i_load_ctx,
+    input  bank_t        [SMP_LANES-1:0] i_load_bank,
+    input  addr_t        [SMP_LANES-1:0] i_load_addr,
+    input  sym_samples_t [SMP_LANES-1:0] i_load_data,
 
     // Preparation read, from registers
     input  logic                      i_rd_valid,
@@ -34,6 +36,8 @@ module irb_smp_store
   localparam int unsigned SMP_AW = $clog2(SMP_DEPTH);
   localparam int unsigned SMP_W = $bits(sym_samples_t);
   localparam int unsigned RD_LAT = 2;
+  localparam int unsigned WBUF_DEPTH = 4;
+  localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
 
   typedef logic [SMP_AW-1:0] smp_addr_t;
 
@@ -79,29 +83,67 @@ module irb_smp_store
     end
   end
 
-  // Loads wait out the cycles with a read, so the write buffers stay empty
-  assign o_load_ready = !i_rd_valid;
+  // Lane to bank
+  logic         [BANKS-1:0] bank_wr_en;
+  addr_t        [BANKS-1:0] bank_wr_addr;
+  sym_samples_t [BANKS-1:0] bank_wr_data;
+
+  always_comb begin
+    bank_wr_en   = '0;
+    bank_wr_addr = '0;
+    bank_wr_data = '0;
+    for (int l = 0; l < SMP_LANES; l++) begin
+      if (i_load_valid[l] && o_load_ready) begin
+        bank_wr_en[i_load_bank[l]]   = 1'b1;
+        bank_wr_addr[i_load_bank[l]] = i_load_addr[l];
+        bank_wr_data[i_load_bank[l]] = i_load_data[l];
+      end
+    end
+  end
+
+  // Write buffer fill of every bank, counted as the RAM wrapper fills and drains it
+  // A load is taken only while every bank can take one more write, so a read in any bank never overflows
+  // its buffer.
+  logic [BANKS-1:0][WBUF_CNT_W-1:0] wbuf_fill_r;
+  logic [BANKS-1:0]                 bank_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbuf_fill_r <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        logic parked;
+        logic drained;
+        parked  = bank_wr_en[b] && (bank_rd_en[b] || wbuf_fill_r[b] != '0);
+        drained = !bank_rd_en[b] && wbuf_fill_r[b] != '0;
+        wbuf_fill_r[b] <= wbuf_fill_r[b] + WBUF_CNT_W'(parked) - WBUF_CNT_W'(drained);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) bank_room[b] = 32'(wbuf_fill_r[b]) < WBUF_DEPTH;
+  end
+
+  assign o_load_ready = &bank_room;
 
   // Banks
   logic [BANKS-1:0][SMP_W-1:0] bank_rd_data;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic load_write;
-
-    assign load_write = i_load_valid && o_load_ready && i_load_bank == bank_t'(b);
-
     irb_ram_sp #(
-        .DEPTH(SMP_DEPTH),
-        .WIDTH(SMP_W)
+        .DEPTH     (SMP_DEPTH),
+        .WIDTH     (SMP_W),
+        .WBUF_DEPTH(WBUF_DEPTH)
     ) u_bank (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_rd_en  (bank_rd_en[b]),
         .i_rd_addr(bank_rd_addr[b]),
         .o_rd_data(bank_rd_data[b]),
-        .i_wr_en  (load_write),
-        .i_wr_addr(smp_addr(i_load_ctx, load_half, i_load_addr)),
-        .i_wr_data(i_load_data)
+        .i_wr_en  (bank_wr_en[b]),
+        .i_wr_addr(smp_addr(i_load_ctx, load_half, bank_wr_addr[b])),
+        .i_wr_data(bank_wr_data[b])
     );
   end
 
@@ -133,13 +175,27 @@ module irb_smp_store
   assign o_rd_samples = samples_r;
 
 `ifndef SYNTHESIS
-  // Loads and swaps are in range and never meet a read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid |-> 32'(i_load_bank) < BANKS && 32'(i_load_addr) < BANK_DEPTH);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid && !o_load_ready |=> i_load_valid);
+  // Loads are in range and in distinct banks, and swaps never meet a read
+  for (genvar l = 0; l < SMP_LANES; l++) begin : g_lane_check
+    a_load_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_load_valid[l] |-> 32'(i_load_bank[l]) < BANKS && 32'(i_load_addr[l]) < BANK_DEPTH);
+
+    for (genvar e = 0; e < l; e++) begin : g_pair
+      a_load_banks_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_load_valid[l] && i_load_valid[e] |-> i_load_bank[l] != i_load_bank[e]);
+    end
+  end
+
+  a_swap_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> !(i_swap_valid && i_swap_ctx == i_rd_ctx));
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_fill_check
+    a_wbuf_fill_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wbuf_fill_r[b]) <= WBUF_DEPTH);
+  end
 `endif
 
 endmodule

@@ -239,17 +239,17 @@ module irb_top
   logic                                        strm_hold_last;
 
   // Core samples and hard decisions
-  logic                                        smp_valid;
+  logic         [SMP_LANES-1:0]                smp_valid;
   logic                                        smp_ready;
   ctx_t                                        smp_ctx;
-  bank_t                                       smp_bank;
-  addr_t                                       smp_addr;
-  sym_samples_t                                smp_data;
-  logic                                        init_valid;
+  bank_t        [SMP_LANES-1:0]                smp_bank;
+  addr_t        [SMP_LANES-1:0]                smp_addr;
+  sym_samples_t [SMP_LANES-1:0]                smp_data;
+  logic         [SMP_LANES-1:0]                init_valid;
   logic         [    CTX_N-1:0]                init_ready;
   ctx_t                                        init_ctx;
-  col_t                                        init_col;
-  sym_t                                        init_sym;
+  col_t         [SMP_LANES-1:0]                init_col;
+  sym_t         [SMP_LANES-1:0]                init_sym;
 
   // Core start, go and status
   logic                                        core_start_valid;

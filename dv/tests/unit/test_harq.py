@@ -17,6 +17,8 @@ ERR_READ, ERR_WRITE, ERR_FIELD, ERR_LENGTH, ERR_STREAM_LENGTH = 0x01, 0x02, 0x06
 ERR_MISSING_PACKET, DETAIL_MISSING_DEADLINE = 0x0A, 2
 JOB_TIMEOUT = 30000
 CTX_N = 2
+SMP_LANES = 3
+SAMPLES_W = irb_unit.MBITS_MAX * irb_unit.SUM_W + irb_unit.COUNT_W + 1
 
 QUIET = ("o_job_ready", "o_done_valid", "o_go_valid", "o_col_req", "o_rd_req_valid", "o_rd_rsp_ready",
          "o_wr_req_valid", "o_wr_data_valid", "o_strm_ready", "o_smp_valid", "o_init_valid")
@@ -60,11 +62,12 @@ class HarqJob:
 # Core sample and hard-decision ports
 
 class Core:
-    def __init__(self, rng):
-        self.rng = rng
+    def __init__(self, rng, lay):
+        self.rng, self.lay = rng, lay
         self.samples = [dict() for _ in range(CTX_N)]
         self.decisions = [dict() for _ in range(CTX_N)]
         self.go = []
+        self.violations = []
         self.reset()
 
     def reset(self):
@@ -82,14 +85,27 @@ class Core:
         bench.bus.set("i_init_ready", self.init_ready)
 
     def sample(self, bench):
-        bus = bench.bus
-        if bus.get("o_smp_valid") and self.smp_ready:
-            key = (bus.get("o_smp_bank"), bus.get("o_smp_addr"))
-            self.samples[bus.get("o_smp_ctx")][key] = bus.get("o_smp_data")
-        if bus.get("o_init_valid"):
-            ctx = bus.get("o_init_ctx")
-            if self.init_ready >> ctx & 1:
-                self.decisions[ctx][bus.get("o_init_col")] = bus.get("o_init_sym")
+        bus, lay, cycle = bench.bus, self.lay, bench.cycle
+        smp_lanes, init_lanes = bus.get("o_smp_valid"), bus.get("o_init_valid")
+        if smp_lanes:
+            ctx = bus.get("o_smp_ctx")
+            banks = [bus.get("o_smp_bank", l, lay.bank_w) for l in range(SMP_LANES) if smp_lanes >> l & 1]
+            if len(set(banks)) != len(banks):
+                self.violations.append(f"cycle {cycle}: sample lanes {smp_lanes:b} share a bank {banks}")
+            if not self.init_ready >> ctx & 1:
+                self.violations.append(f"cycle {cycle}: samples offered while context {ctx}'s decisions are held")
+        # The hard decisions of the lanes are written in the cycle their samples are taken
+        taken = smp_lanes if self.smp_ready else 0
+        if init_lanes != taken or (taken and bus.get("o_init_ctx") != bus.get("o_smp_ctx")):
+            self.violations.append(f"cycle {cycle}: decision lanes {init_lanes:b}, sample lanes taken {taken:b}")
+        for l in range(SMP_LANES):
+            if taken >> l & 1:
+                key = (bus.get("o_smp_bank", l, lay.bank_w), bus.get("o_smp_addr", l, lay.addr_w))
+                self.samples[bus.get("o_smp_ctx")][key] = bus.get("o_smp_data", l, SAMPLES_W)
+            if init_lanes >> l & 1:
+                ctx = bus.get("o_init_ctx")
+                if self.init_ready >> ctx & 1:
+                    self.decisions[ctx][bus.get("o_init_col", l, lay.col_w)] = bus.get("o_init_sym", l, lay.sym_w)
         if bus.get("o_go_valid"):
             self.go.append((bench.cycle, bus.get("o_go_ctx")))
 
@@ -110,6 +126,7 @@ class Stream:
         self.hold = 0
         self.stream_job = False
         self.expire_at = None
+        self.ends_early = False
         self.taken = 0
 
     def load(self, job):
@@ -127,6 +144,7 @@ class Stream:
         self.beats = deque((word, int(b == last), b) for b, word in enumerate(beats[:last + 1]))
         self.stream_job = True
         self.expire_at = job.expire_at
+        self.ends_early = job.read_fault is not None
         self.taken = 0
 
     def drive(self, bench):
@@ -154,10 +172,11 @@ class Stream:
             self.violations.append(f"cycle {bench.cycle}: o_strm_ready high without a stream job")
         if self.offered is not None and ready:
             _, last, index = self.offered
-            # Beats after the job's own last beat, and beats of a job whose deadline has passed, are a drain,
-            # which the hold does not cover
+            # Beats after the job's own last beat, and beats of a job whose deadline has passed or that ended
+            # on a read error, are a drain, which the hold does not cover
             expired = self.expire_at is not None and self.taken >= self.expire_at
-            if self.hold and index <= self.last_beat and (last or index == self.last_beat) and not expired:
+            drain = expired or self.ends_early
+            if self.hold and index <= self.last_beat and (last or index == self.last_beat) and not drain:
                 self.violations.append(f"cycle {bench.cycle}: last beat {index} taken while held")
             self.beats.popleft()
             self.accepted += 1
@@ -229,7 +248,7 @@ class HarqBench:
         self.wr = [self.bench.add(WritePort(self.memory, self.rng, index=c, errors=self.wr_errors))
                    for c in range(CTX_N)]
         self.cols = self.bench.add(ColumnPort(self.rng, self.lay, self.tables))
-        self.core = self.bench.add(Core(self.rng))
+        self.core = self.bench.add(Core(self.rng, self.lay))
         self.stream = self.bench.add(Stream(self.rng))
         self.port = self.bench.add(JobPort(self.lay, self.rng, self.core))
         self.next_addr = 0x80000
@@ -364,6 +383,7 @@ class HarqBench:
 
     def finish(self, quiet_reset=False):
         assert not self.stream.violations, "; ".join(self.stream.violations[:5])
+        assert not self.core.violations, "; ".join(self.core.violations[:5])
         self.bench.finish(quiet_reset)
 
 
@@ -618,6 +638,35 @@ async def stream_deadline(dut):
         # A clean job on the same engine afterwards
         await hb.run(hb.job(name, ctx=1, stream=n % 2 == 0, rv=(n + 1) % 4))
     assert hb.checked == 6
+    hb.finish()
+
+
+@cocotb.test()
+async def next_job_while_busy(dut):
+    # Each engine takes one job at a time: a context's next job is offered while its previous one runs and
+    # must wait until that job's result has been taken
+    hb = await harq_bench(dut, 1400)
+    bench = hb.bench
+    names = TABLES[hb.lay.build]
+    for n, ctx in enumerate((0, 1, 1, 0)):
+        name = names[n % len(names)]
+        first = hb.job(name, ctx=ctx, slot=0, harq_en=True, rv=n % 4)
+        second = hb.job(names[(n + 1) % len(names)], ctx=ctx, slot=1, harq_en=n % 2 == 0, rv=(n + 2) % 4)
+        hb.tables.update({0: first.table, 1: second.table})
+        hb.job_now = None
+        count = len(hb.port.results)
+        for job in (first, second):
+            hb.memory.write(job.src_addr, signed_bytes(job.samples))
+
+        hb.port.job = first
+        await bench.until(lambda: ctx in hb.port.active, 200, f"{first} taken")
+        hb.port.job = second
+        await bench.until(lambda: len(hb.port.results) > count, JOB_TIMEOUT, f"result of {first}")
+        assert hb.port.results[-1]["job"] is first and hb.port.job is second, f"{second} taken before {first} ended"
+        await bench.until(lambda: len(hb.port.results) > count + 1, JOB_TIMEOUT, f"result of {second}")
+        for result, job in zip(hb.port.results[count:], (first, second)):
+            assert result["job"] is job and (result["error"], result["detail"]) == (0, 0), f"{job}: {result}"
+        check_core(hb, second)
     hb.finish()
 
 
