@@ -68,6 +68,8 @@ class Core:
         self.decisions = [dict() for _ in range(CTX_N)]
         self.go = []
         self.violations = []
+        self.smp_ready_p = 0.8
+        self.init_ready_all = False
         self.reset()
 
     def reset(self):
@@ -79,8 +81,8 @@ class Core:
         self.decisions[ctx] = {}
 
     def drive(self, bench):
-        self.smp_ready = int(self.rng.random() < 0.8)
-        self.init_ready = self.rng.getrandbits(CTX_N)
+        self.smp_ready = int(self.rng.random() < self.smp_ready_p)
+        self.init_ready = (1 << CTX_N) - 1 if self.init_ready_all else self.rng.getrandbits(CTX_N)
         bench.bus.set("i_smp_ready", self.smp_ready)
         bench.bus.set("i_init_ready", self.init_ready)
 
@@ -118,6 +120,8 @@ class Stream:
         self.beats = deque()
         self.violations = []
         self.accepted = 0
+        self.offer_p, self.hold_p = 0.85, 0.3
+        self.beat_cycles = []
         self.reset()
 
     def reset(self):
@@ -149,9 +153,9 @@ class Stream:
 
     def drive(self, bench):
         bus = bench.bus
-        self.hold = int(bool(self.beats) and self.rng.random() < 0.3)
+        self.hold = int(bool(self.beats) and self.rng.random() < self.hold_p)
         bus.set("i_strm_hold_last", self.hold)
-        self.offered = self.beats[0] if self.beats and self.rng.random() < 0.85 else None
+        self.offered = self.beats[0] if self.beats and self.rng.random() < self.offer_p else None
         bus.set("i_strm_valid", int(self.offered is not None))
         word, last, _ = self.offered if self.offered else (self.rng.getrandbits(64), self.rng.getrandbits(1), 0)
         bus.set("i_strm_data", word)
@@ -179,8 +183,22 @@ class Stream:
             if self.hold and index <= self.last_beat and (last or index == self.last_beat) and not drain:
                 self.violations.append(f"cycle {bench.cycle}: last beat {index} taken while held")
             self.beats.popleft()
+            self.beat_cycles.append(bench.cycle)
             self.accepted += 1
             self.taken += 1
+
+
+class CountingReadPort(ReadPort):
+    """A read client port that also keeps the cycle of every accepted response beat."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.beat_cycles = []
+
+    def sample(self, bench):
+        if self.offered is not None and self.look(bench, "o_rd_rsp_ready"):
+            self.beat_cycles.append(bench.cycle)
+        super().sample(bench)
 
 
 # Job port
@@ -243,7 +261,7 @@ class HarqBench:
         self.memory = Memory()
         self.tables = {}
         self.job_now = None
-        self.rd = [self.bench.add(ReadPort(self.memory, self.rng, index=c, errors=self.rd_errors(c)))
+        self.rd = [self.bench.add(CountingReadPort(self.memory, self.rng, index=c, errors=self.rd_errors(c)))
                    for c in range(CTX_N)]
         self.wr = [self.bench.add(WritePort(self.memory, self.rng, index=c, errors=self.wr_errors))
                    for c in range(CTX_N)]
@@ -667,6 +685,37 @@ async def next_job_while_busy(dut):
         for result, job in zip(hb.port.results[count:], (first, second)):
             assert result["job"] is job and (result["error"], result["detail"]) == (0, 0), f"{job}: {result}"
         check_core(hb, second)
+    hb.finish()
+
+
+@cocotb.test()
+async def full_rate_intake(dut):
+    # With every source beat offered back to back and the core always ready, the engine takes a memory beat
+    # and a stream beat every cycle, for both fields. The samples are in the core (its go) within 18 cycles of
+    # the last beat: the start target is 64 cycles and the core's go-to-first-row time is up to 46 cycles
+    # (microarchitecture specification, Urgent start path).
+    hb = await harq_bench(dut, 1500)
+    bench = hb.bench
+    hb.core.smp_ready_p, hb.core.init_ready_all = 1.0, True
+    hb.stream.offer_p, hb.stream.hold_p = 1.0, 0.0
+    for port in hb.rd:
+        port.rsp_valid_p, port.latency = 1.0, (8, 8)
+    for name in TABLES[hb.lay.build][:2]:
+        for stream in (False, True):
+            job = hb.job(name, ctx=1, stream=stream, rv=1)
+            beats_before = len(hb.stream.beat_cycles) if stream else len(hb.rd[1].beat_cycles)
+            go_before = len(hb.core.go)
+            await hb.run(job)
+            cycles = (hb.stream.beat_cycles if stream else hb.rd[1].beat_cycles)[beats_before:]
+            beats = -(-job.e * job.m // (8 if stream else 16))
+            source = "stream" if stream else "memory"
+            assert len(cycles) == beats, f"{job}: {len(cycles)} {source} beats taken, expected {beats}"
+            assert cycles[-1] - cycles[0] == beats - 1, \
+                f"{job}: {beats} {source} beats taken over {cycles[-1] - cycles[0] + 1} cycles"
+            go = hb.core.go[go_before][0]
+            assert go - cycles[-1] <= 18, f"{job}: go {go - cycles[-1]} cycles after the last {source} beat"
+            dut._log.info("%s: %d beats in %d cycles, go %d cycles after the last beat", job, beats,
+                              cycles[-1] - cycles[0] + 1, go - cycles[-1])
     hb.finish()
 
 
