@@ -216,9 +216,9 @@ module irb_harq
   // are taken in the same cycle and cannot wait.
   logic smp_offer;
 
-  assign smp_pick = smp_hold_r ? smp_owner_r : (smp_valid[URG] ? ctx_t'(URG) : ctx_t'(0));
+  assign smp_pick  = smp_hold_r ? smp_owner_r : (smp_valid[URG] ? ctx_t'(URG) : ctx_t'(0));
   assign smp_offer = i_rst_n && smp_valid[smp_pick] && i_init_ready[smp_pick];
-  assign smp_fire = smp_offer && i_smp_ready;
+  assign smp_fire  = smp_offer && i_smp_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

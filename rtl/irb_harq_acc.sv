@@ -14,22 +14,22 @@ module irb_harq_acc
     input field_e i_field,
 
     // Operation: add samples, write a starting record (lane 0) or read (lane 0)
-    input logic                                          i_op_valid,
-    input logic                                          i_op_add,
-    input logic                                          i_op_write,
-    input logic [SMP_LANES-1:0]                          i_op_lanes,
-    input col_t [SMP_LANES-1:0]                          i_op_col,
-    input logic [    REC_W-1:0]                          i_op_rec,
-    input bank_t                                         i_op_bank,
-    input addr_t                                         i_op_addr,
-    input logic [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] i_op_samples,
+    input logic                                           i_op_valid,
+    input logic                                           i_op_add,
+    input logic                                           i_op_write,
+    input logic  [SMP_LANES-1:0]                          i_op_lanes,
+    input col_t  [SMP_LANES-1:0]                          i_op_col,
+    input logic  [    REC_W-1:0]                          i_op_rec,
+    input bank_t                                          i_op_bank,
+    input addr_t                                          i_op_addr,
+    input logic  [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] i_op_samples,
 
-    output logic                              o_valid,
-    output logic  [SMP_LANES-1:0]             o_lanes,
-    output col_t  [SMP_LANES-1:0]             o_col,
-    output logic  [SMP_LANES-1:0][REC_W-1:0]  o_rec,
-    output bank_t [SMP_LANES-1:0]             o_bank,
-    output addr_t [SMP_LANES-1:0]             o_addr
+    output logic                             o_valid,
+    output logic  [SMP_LANES-1:0]            o_lanes,
+    output col_t  [SMP_LANES-1:0]            o_col,
+    output logic  [SMP_LANES-1:0][REC_W-1:0] o_rec,
+    output bank_t [SMP_LANES-1:0]            o_bank,
+    output addr_t [SMP_LANES-1:0]            o_addr
 );
 
   localparam int unsigned ACC_BANKS = 2 ** ACC_BANK_W;
@@ -54,8 +54,8 @@ module irb_harq_acc
   typedef logic [ACC_AW-1:0] acc_addr_t;
 
   // Bank and address of each lane's column
-  acc_bank_t  [SMP_LANES-1:0] lane_bank;
-  acc_addr_t  [SMP_LANES-1:0] lane_addr;
+  acc_bank_t [SMP_LANES-1:0] lane_bank;
+  acc_addr_t [SMP_LANES-1:0] lane_addr;
 
   always_comb begin
     for (int l = 0; l < SMP_LANES; l++) begin
@@ -63,13 +63,13 @@ module irb_harq_acc
     end
   end
 
-  acc_entry_t [ACC_BANKS-1:0] bank_rd_data;
-  acc_entry_t [ACC_BANKS-1:0] bank_wr_data;
-  acc_addr_t  [ACC_BANKS-1:0] bank_addr;
-  logic       [ACC_BANKS-1:0] bank_wr_en;
-  acc_entry_t [SMP_LANES-1:0] old_entry;
-  acc_entry_t [SMP_LANES-1:0] new_entry;
-  int unsigned                mbits;
+  acc_entry_t  [ACC_BANKS-1:0] bank_rd_data;
+  acc_entry_t  [ACC_BANKS-1:0] bank_wr_data;
+  acc_addr_t   [ACC_BANKS-1:0] bank_addr;
+  logic        [ACC_BANKS-1:0] bank_wr_en;
+  acc_entry_t  [SMP_LANES-1:0] old_entry;
+  acc_entry_t  [SMP_LANES-1:0] new_entry;
+  int unsigned                 mbits;
 
   assign mbits = mbits_of(i_field);
 
@@ -138,10 +138,10 @@ module irb_harq_acc
   end
 
   // Results
-  logic                                   out_valid_r;
-  logic       [SMP_LANES-1:0]             out_lanes_r;
-  col_t       [SMP_LANES-1:0]             out_col_r;
-  acc_entry_t [SMP_LANES-1:0]             out_entry_r;
+  logic                       out_valid_r;
+  logic       [SMP_LANES-1:0] out_lanes_r;
+  col_t       [SMP_LANES-1:0] out_col_r;
+  acc_entry_t [SMP_LANES-1:0] out_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -7,9 +7,9 @@ module irb_harq_load
   import irb_pkg::*;
   import irb_rm_pkg::pos_t;
 #(
-    parameter  int unsigned DEPTH  = 4,
-    localparam int unsigned CNT_W  = $clog2(DEPTH + 1),
-    localparam int unsigned REC_W  = SYM_W * SUM_W + COUNT_W
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -29,14 +29,14 @@ module irb_harq_load
     output logic             o_empty,
 
     // Core write: samples to the sample buffer and the hard decision to the decision store
-    output logic                                o_smp_valid,
-    input  logic                                i_smp_ready,
-    output logic         [SMP_LANES-1:0]        o_smp_lanes,
-    output bank_t        [SMP_LANES-1:0]        o_smp_bank,
-    output addr_t        [SMP_LANES-1:0]        o_smp_addr,
-    output sym_samples_t [SMP_LANES-1:0]        o_smp_data,
-    output col_t         [SMP_LANES-1:0]        o_smp_col,
-    output sym_t         [SMP_LANES-1:0]        o_smp_hd
+    output logic                         o_smp_valid,
+    input  logic                         i_smp_ready,
+    output logic         [SMP_LANES-1:0] o_smp_lanes,
+    output bank_t        [SMP_LANES-1:0] o_smp_bank,
+    output addr_t        [SMP_LANES-1:0] o_smp_addr,
+    output sym_samples_t [SMP_LANES-1:0] o_smp_data,
+    output col_t         [SMP_LANES-1:0] o_smp_col,
+    output sym_t         [SMP_LANES-1:0] o_smp_hd
 );
 
   localparam int unsigned BANKS = DC_MAX;
@@ -119,7 +119,7 @@ module irb_harq_load
   logic     [BANKS-1:0]                  qpop;
 
   // The head word moves once every bank has room for all of its lanes
-  logic     [BANKS-1:0][SMP_LANE_W-1:0]  head_need;
+  logic     [BANKS-1:0][ SMP_LANE_W-1:0] head_need;
   logic                                  room;
 
   always_comb begin
@@ -164,10 +164,10 @@ module irb_harq_load
   end
 
   // Heads of up to SMP_LANES banks, taken round robin
-  logic  [BANKS-1:0] busy;
-  bank_t             next_r;
-  bank_t             next_pick;
-  logic  [BANKS-1:0] pick;
+  logic  [    BANKS-1:0] busy;
+  bank_t                 next_r;
+  bank_t                 next_pick;
+  logic  [    BANKS-1:0] pick;
   bank_t [SMP_LANES-1:0] pick_bank;
   logic  [SMP_LANES-1:0] pick_valid;
 

@@ -39,8 +39,8 @@ module irb_harq_src
     input  logic [ DMA_CNT_W-1:0] i_mem_bytes,
 
     // Symbols, lane 0 first
-    output logic [SMP_LANE_W-1:0]                         o_avail,
-    input  logic [SMP_LANE_W-1:0]                         i_take,
+    output logic [SMP_LANE_W-1:0]                          o_avail,
+    input  logic [SMP_LANE_W-1:0]                          i_take,
     output logic [ SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] o_samples
 );
 
@@ -138,9 +138,9 @@ module irb_harq_src
     for (int u = 0; u < DMA_BYTES; u++) begin
       if (DMA_CNT_W'(u) < in_bytes) in_mask[u*SAMPLE_W+:SAMPLE_W] = '1;
     end
-    incoming = (buf_t'(in_data) & in_mask) << (left * SAMPLE_W);
+    incoming  = (buf_t'(in_data) & in_mask) << (left * SAMPLE_W);
 
-    buf_nxt = kept & kept_mask;
+    buf_nxt   = kept & kept_mask;
     count_nxt = left;
     if (in_valid && in_ready) begin
       buf_nxt |= incoming;

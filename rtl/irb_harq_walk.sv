@@ -23,10 +23,10 @@ module irb_harq_walk
     input logic [1:0] i_rv,
 
     // Window, ready three cycles after i_init
-    output logic                            o_ready,
-    input  logic [SMP_LANE_W-1:0]           i_step,
-    output col_t [ SMP_LANES-1:0]           o_cols,
-    output logic [SMP_LANE_W-1:0]           o_run
+    output logic                  o_ready,
+    input  logic [SMP_LANE_W-1:0] i_step,
+    output col_t [ SMP_LANES-1:0] o_cols,
+    output logic [SMP_LANE_W-1:0] o_run
 );
 
   localparam int unsigned SPAN = 2 * SMP_LANES;
