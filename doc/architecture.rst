@@ -337,9 +337,9 @@ Urgent start path
   When the bulk job is in its first iteration, its last announcements can keep a generator busy for up to ``3 T_row - START_LAT`` cycles, and the launch waits for that (see Channel list preparation).
   For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 53 and 51 cycles after it behind a bulk job in its first iteration.
   These figures are measured for every phase of a C64[142,71] bulk job by ``dv/tests/core/test_preempt.py`` (``make known`` while its cases are listed as known issues), and GF(256) urgent jobs are not measured yet.
-  A stream job's samples are in a few cycles after its last beat, once the engine's accumulator and load queue have emptied.
-  On the small build a C64[142,71] stream job issues its first row 48 cycles after its last beat was accepted, and 51 cycles after it when it preempts a bulk job (``dv/tests/top/test_latency.py::urgent_latency``, ``make known``, which writes the figures to ``build/measure/top_urgent_small.txt``).
-  A job with samples in memory is still limited by the core's sample port (see irb_harq), and its first row issues 142 cycles after its last sample read beat in the same test.
+  The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
+  With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
+  On the small build a C64[142,71] stream job issues its first row 49 cycles after its last beat was accepted, and 50 cycles after it when it preempts a bulk job, and a job with samples in memory issues it 55 cycles after its last sample read beat (``dv/tests/top/test_latency.py::urgent_latency``, ``make known`` while it is marked as a known issue, which writes the figures to ``build/measure/top_urgent_small.txt``).
 
   A job that fails in its sample stage after its start never gets its go.
   This happens on a read error on a sample or record beat, on STREAM_LENGTH and when a stream job's deadline passes before its last beat.
@@ -552,10 +552,10 @@ Engine 0 reads on ARID 2 and writes through the bulk queue, and engine 1 reads o
 
 An engine runs a job in these steps:
 
-1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails. A job that combines requests its stored HARQ record right away.
-2. It waits until the core can take hard decisions for the context.
+1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails.
+2. It waits until the core can take hard decisions for the context, and a job that combines then requests its stored HARQ record.
 3. It sweeps the column map and writes every column to the core with its starting record (the stored record or zero).
-4. It takes the samples, from memory or from the input stream, one transmitted symbol per cycle, adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
+4. It takes the samples, from memory or from the input stream, up to three transmitted symbols per cycle (``SMP_LANES``), adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
 5. Once every write has reached the core it asserts ``o_go`` for the context.
 6. With HARQ_EN it writes all N records back, and it reports the result after the last write's B response.
 
@@ -565,12 +565,13 @@ The engines share four ports, and engine 1 wins each of them.
 Shared port         Arbitration
 ==================  ==================================================================
 column map          granted again every cycle, engine 1 first
-core sample load    engine 1 first, and a write that is not taken keeps its port
-core hard decision  engine 1 first, taken in the cycle it is offered
+core sample load    engine 1 first, and a write that is offered and not taken keeps its port
+core hard decision  goes with the sample write of the same lanes
 go and result       engine 1 first, and a result that is not taken keeps its port
 ==================  ==================================================================
 
-An urgent job's stored record is therefore read on ARID 4 as soon as the job arrives, even while both halves of context 1's decision store are still in use, and the response waits in irb_dma until step 3.
+The core can take the hard decisions of a context's next job unless both of the context's decision halves still hold a job, so an urgent job's stored record is usually requested on ARID 4 two cycles after the job arrives.
+When both halves are in use, we hold the request back until one frees rather than let the response wait in irb_dma's read buffer, where it would hold read slots and the later ARID 4 reads behind it.
 A stream job's packet is let in only after every record is in, in step 4.
 TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E m / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
 A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
@@ -581,13 +582,28 @@ It reports the result as soon as its core writes have drained and only then take
 The engine takes no new job until TLAST is in.
 A job whose last beat is in decodes, and the core's deadline rule applies to it.
 
-The engine takes one symbol per cycle, which is one 64-bit beat per cycle for GF(256) and six bytes of every eight, so three beats in four, for GF(64).
-We keep this rate because the core's sample port takes one symbol per cycle.
-A faster intake would only queue the core writes behind the last beat, and that backlog (E/4 cycles for GF(64)) would come out of the 64-cycle start budget.
-The same port limits urgent jobs with samples in memory.
-irb_dma can deliver a 16-byte beat every cycle, so the last sample beat can arrive E - ceil(E m / 16) cycles before the engine has taken every symbol, which is 88 cycles for a 142-symbol GF(64) frame.
-Such a job misses the 64-cycle start bound (its first row comes 142 cycles after its last sample read beat on the small build) until the sample path from the engine to the core's sample buffer takes about three symbols per cycle.
-Two per cycle are not enough, because the backlog of 17 cycles and the go-to-issue time of about 46 cycles together still pass 64.
+Sample rate
+  A 128-bit read beat carries two GF(256) symbols or two and two thirds GF(64) symbols, and a stream beat one or one and a third.
+  The engine therefore takes up to three symbols per cycle, so neither source waits for it and the samples are in the core a few cycles after the last beat.
+  irb_harq_src keeps the sample bytes in a 40-byte buffer, which takes a whole beat whenever 24 bytes or fewer are held and gives out as many whole symbols as it holds, up to three.
+  irb_harq_walk gives the columns of the next three transmitted symbols, and the walk, the source and the accumulator all step by the number of symbols taken.
+
+Accumulator banks
+  The running records are held in four flip-flop banks by the column's two low bits, each read, added and written in one cycle.
+  Three symbols are added in one cycle only if their columns are in three different banks.
+  Consecutive positions of the circular buffer are consecutive columns, except where the buffer skips the shortened columns or wraps, so a cycle takes fewer symbols only there.
+  For example, with K = 71 and S = 11 the positions 59, 60 and 61 are the columns 59, 71 and 72, and columns 59 and 71 share bank 3, so that cycle takes one symbol.
+  A repeated column always meets itself in its bank, so a circular buffer shorter than three symbols is walked at one or two symbols per cycle.
+  Each record also holds its column's bank and address in the core's sample buffer, written with the starting record in step 3, so the updated columns carry their place without another lookup.
+
+Core writes
+  The core's sample buffer is banked like the posterior store, and consecutive columns can share a bank (in the C64[142,71] table of the small build, 46 of 140 column triples do).
+  A write to the core has three lanes, and the lanes of one write always name different banks.
+  irb_harq_load puts every updated column into a four-entry queue for its bank, and each cycle the heads of up to three non-empty banks leave together, chosen round robin from the bank after the last one served.
+  All writes of a column pass through one queue, so the core still sees them in order.
+  In irb_smp_store each lane goes straight to its bank's write buffer (``WBUF_DEPTH`` = 4), which drains on cycles without a preparation read and forwards to reads of the same address, so a sample still in the buffer at the go is read correctly.
+  The store takes a write only while every bank's buffer has room for one more entry, which it counts the way the RAM wrapper fills and drains it.
+  The hard decisions of the lanes go to irb_dec in the same cycle, so a write is offered only while the context's decision half for the next job is free.
 
 A bulk output packet to memory waits for the bulk write queue, which can be busy with a bulk HARQ write-back of up to 384 beats.
 irb_out therefore buffers a whole bulk packet (``ceil(N_MAX m / 128)`` beats), so the core's beat port is free for the urgent packet behind it.

@@ -296,8 +296,9 @@ module irb_harq_job
   end
 
   // Read client: records first when combining, then samples from memory
-  // The record read goes out at dispatch, before the core is ready for the job, so an urgent job's
-  // process is in by the time its packet arrives. The response waits in irb_dma until step 3.
+  // The record read goes out as soon as the core's decision half is free, which is at dispatch unless the
+  // context still holds two jobs, so the record never waits in irb_dma's read buffer for the core and
+  // never holds read slots that later reads need.
   assign o_rd_req_valid = i_rst_n && rd_req_pending_r;
   assign o_rd_req.addr = rd_samples_r ? src_addr_r : base_r;
   assign o_rd_req.len = rd_samples_r ? dma_len_t'(smp_bytes) : dma_len_t'(rec_bytes);
@@ -315,7 +316,7 @@ module irb_harq_job
       rd_last_seen_r   <= 1'b0;
       rd_err_r         <= 1'b0;
     end else begin
-      if (state_r == HQ_CHECK && check_error == ERR_NONE && combine_r) begin
+      if (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r) begin
         rd_req_pending_r <= 1'b1;
         rd_samples_r     <= 1'b0;
         rd_last_seen_r   <= 1'b0;

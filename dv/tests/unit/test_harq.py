@@ -70,6 +70,7 @@ class Core:
         self.violations = []
         self.smp_ready_p = 0.8
         self.init_ready_all = False
+        self.init_mask = (1 << CTX_N) - 1
         self.reset()
 
     def reset(self):
@@ -83,6 +84,7 @@ class Core:
     def drive(self, bench):
         self.smp_ready = int(self.rng.random() < self.smp_ready_p)
         self.init_ready = (1 << CTX_N) - 1 if self.init_ready_all else self.rng.getrandbits(CTX_N)
+        self.init_ready &= self.init_mask
         bench.bus.set("i_smp_ready", self.smp_ready)
         bench.bus.set("i_init_ready", self.init_ready)
 
@@ -716,6 +718,28 @@ async def full_rate_intake(dut):
             assert go - cycles[-1] <= 18, f"{job}: go {go - cycles[-1]} cycles after the last {source} beat"
             dut._log.info("%s: %d beats in %d cycles, go %d cycles after the last beat", job, beats,
                               cycles[-1] - cycles[0] + 1, go - cycles[-1])
+    hb.finish()
+
+
+@cocotb.test()
+async def record_read_waits_for_core(dut):
+    # While the core cannot take a combining job's columns, the engine does not request the stored record, so
+    # its data never waits in the read buffer (microarchitecture specification, irb_harq)
+    hb = await harq_bench(dut, 1600)
+    bench = hb.bench
+    names = TABLES[hb.lay.build]
+    for n, (ctx, stream) in enumerate(((1, False), (1, True), (0, False))):
+        job = hb.job(names[n % len(names)], ctx=ctx, stream=stream, harq_en=True, combine=True, rv=n)
+        hb.store_process(job)
+        reads = len(hb.rd[ctx].requests)
+        hb.core.init_mask = ((1 << CTX_N) - 1) & ~(1 << ctx)
+        task = cocotb.start_soon(hb.run(job))
+        await bench.until(lambda: ctx in hb.port.active, 200, f"{job} taken")
+        await bench.cycles(300)
+        assert len(hb.rd[ctx].requests) == reads, f"{job}: {hb.rd[ctx].requests[reads:]} requested while the core " \
+            "could not take the job"
+        hb.core.init_mask = (1 << CTX_N) - 1
+        await task
     hb.finish()
 
 
