@@ -290,6 +290,9 @@ Issue rule
   A row may issue in cycle t when its pipeline took its previous row, of either context, at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
   It issues in the first such cycle.
   Busy bits per context and column are set at issue and cleared at write-back, and a row only ever waits for busy bits of its own context, because the contexts share no column state.
+  The scheduler clears them from its own record of the rows in flight, not from the pipelines' write-back ports.
+  Every row in flight has the same L_row, so write-backs come in issue order, at most one per cycle, and the record gives the columns of the next write-back a cycle ahead, so that no port-to-port path runs through the interlock.
+  An assertion compares the record with the write-back ports.
 
 Launch
   A job starts issuing with a *launch*, either when it is started or when it resumes after a suspension.

@@ -107,6 +107,17 @@ module irb_sched
   localparam int unsigned FLUSH_W = $clog2(FETCH_LAT + 1);
   localparam int unsigned URGENT = 1;
 
+  // Rows in flight: a pipeline holds at most ceil(L_row / T_row) of them
+  function automatic int unsigned pipe_flight_of(field_e field);
+    return (l_row_of(field, DC_MAX) + t_row_of(field) - 1) / t_row_of(field);
+  endfunction
+
+  localparam int unsigned FLIGHT_GF64 = pipe_flight_of(FIELD_GF64);
+  localparam int unsigned FLIGHT_GF256 = pipe_flight_of(FIELD_GF256);
+  localparam int unsigned FLIGHT_DEPTH =
+      PIPES * ((FLIGHT_GF256 > FLIGHT_GF64 && GF256_EN) ? FLIGHT_GF256 : FLIGHT_GF64);
+  localparam int unsigned FQ_PTR_W = $clog2(FLIGHT_DEPTH);
+
   typedef logic [DC_MAX-1:0][BANK_DEPTH-1:0] col_mask_t;
   typedef logic [BODY_PTR_W-1:0] body_ptr_t;
   typedef logic [BODY_CNT_W-1:0] body_cnt_t;
@@ -153,6 +164,33 @@ module irb_sched
     for (int l = 0; l < DC_MAX; l++) begin
       if (dc_t'(l) < dc) mask_of[edges[l].bank][edges[l].addr] = 1'b1;
     end
+  endfunction
+
+  // A row in flight as the write-back record keeps it
+  typedef struct packed {
+    dc_t                dc;
+    bank_t [DC_MAX-1:0] bank;
+    addr_t [DC_MAX-1:0] addr;
+  } flight_cols_t;
+
+  typedef struct packed {
+    ctx_t         ctx;
+    lrow_t        due;
+    flight_cols_t cols;
+  } flight_row_t;
+
+  typedef logic [FQ_PTR_W-1:0] fq_ptr_t;
+  typedef logic [FQ_PTR_W:0] fq_cnt_t;
+
+  function automatic col_mask_t flight_mask_of(flight_cols_t cols);
+    flight_mask_of = '0;
+    for (int l = 0; l < DC_MAX; l++) begin
+      if (dc_t'(l) < cols.dc) flight_mask_of[cols.bank[l]][cols.addr[l]] = 1'b1;
+    end
+  endfunction
+
+  function automatic fq_ptr_t fq_at(fq_ptr_t ptr);
+    return (32'(ptr) == FLIGHT_DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
   function automatic body_ptr_t body_at(body_ptr_t base, body_ptr_t ofs);
@@ -718,7 +756,8 @@ module irb_sched
   always_comb begin
     if (prep_idx_r == '0) prep_entry = head_r;
     else prep_entry = body_q[body_at(body_rd_r, body_ptr_t'(prep_idx_r-1'b1))];
-    if (run_prep) prep_entry = body_q[body_at(body_rd_r, body_ptr_t'(PREP_AHEAD-1))];
+    // Chosen by the state, so that the row leaves no path from the issue decision
+    if (state_r == ISS_RUN) prep_entry = body_q[body_at(body_rd_r, body_ptr_t'(PREP_AHEAD-1))];
   end
 
   assign o_prep_valid = launch_prep || run_prep;
@@ -879,17 +918,59 @@ module irb_sched
   assign o_flush_valid = flush_pend_r && flush_cnt_r == FLUSH_W'(FETCH_LAT - 1);
   assign o_flush_ctx   = flush_ctx_r;
 
-  // Busy, touched and in-flight state per context
-  always_comb begin
-    clear_mask = '0;
-    for (int p = 0; p < PIPES; p++) begin
-      for (int c = 0; c < CTX_N; c++) begin
-        if (i_wb_valid[p] && i_wb_ctx[p] == ctx_t'(c))
-          clear_mask[c] |= mask_of(i_wb_row[p].dc, i_wb_row[p].edges);
-      end
+  // Write-back record. The columns a write-back frees must not come from the write-back port, whose
+  // path through the interlock to the issue and prepare outputs misses the clock. Every row in flight
+  // has the same L_row, so rows write back in issue order, at most one per cycle, exactly L_row after
+  // their issue, and we keep our own queue of them and form the clear mask one cycle ahead.
+  flight_row_t [FLIGHT_DEPTH-1:0] fq_r;
+  fq_ptr_t                        fq_wr_r;
+  fq_ptr_t                        fq_rd_r;
+  fq_cnt_t                        fq_cnt_r;
+  lrow_t                          fq_cycle_r;
+  logic                           fq_pop;
+  logic                           wb_now_r;
+  ctx_t                           wb_now_ctx_r;
+  col_mask_t                      wb_now_mask_r;
+
+  assign fq_pop = fq_cnt_r != '0 && fq_r[fq_rd_r].due == fq_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fq_wr_r    <= '0;
+      fq_rd_r    <= '0;
+      fq_cnt_r   <= '0;
+      fq_cycle_r <= '0;
+      wb_now_r   <= 1'b0;
+    end else begin
+      fq_cycle_r <= fq_cycle_r + 1'b1;
+      if (issue) fq_wr_r <= fq_at(fq_wr_r);
+      if (fq_pop) fq_rd_r <= fq_at(fq_rd_r);
+      fq_cnt_r <= fq_cnt_r + fq_cnt_t'(issue) - fq_cnt_t'(fq_pop);
+      wb_now_r <= fq_pop;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      fq_r[fq_wr_r].ctx <= act_r;
+      fq_r[fq_wr_r].due <= fq_cycle_r + act_job.l_row - 1'b1;
+      fq_r[fq_wr_r].cols.dc <= head_r.row.dc;
+      for (int l = 0; l < DC_MAX; l++) begin
+        fq_r[fq_wr_r].cols.bank[l] <= head_r.row.edges[l].bank;
+        fq_r[fq_wr_r].cols.addr[l] <= head_r.row.edges[l].addr;
+      end
+    end
+    wb_now_ctx_r  <= fq_r[fq_rd_r].ctx;
+    wb_now_mask_r <= flight_mask_of(fq_r[fq_rd_r].cols);
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      clear_mask[c] = (wb_now_r && wb_now_ctx_r == ctx_t'(c)) ? wb_now_mask_r : '0;
+    end
+  end
+
+  // Busy, touched and in-flight state per context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r    <= '0;
@@ -994,10 +1075,11 @@ module irb_sched
   assign o_busy = present_r;
   assign o_stop = stop;
 
-  // Row index, table sizes and list parameters belong to other units
+  // Table sizes and list parameters belong to other units, and the write-back rows are only checked
+  // against our own record
   logic unused_inputs;
   assign unused_inputs = ^{i_start_par.n, i_start_par.k, i_start_par.offset, i_start_par.scale,
-                           prep_entry.iter, prep_entry.slot, i_wb_row[0].row};
+                           prep_entry.iter, prep_entry.slot, i_wb_row};
 
   if (PIPES != (1 << PIPE_W)) begin : g_pipes_check
     $error("irb_sched: PIPES must be a power of two");
@@ -1042,6 +1124,19 @@ module irb_sched
   // One flush at a time
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       leave && (state_r == ISS_LAUNCH || state_r == ISS_RUN) |-> !flush_pend_r);
+
+  // The write-back record matches the write-back ports
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wb_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wb_valid != '0) == wb_now_r);
+  for (genvar p = 0; p < PIPES; p++) begin : g_record_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wb_valid[p] |-> i_wb_ctx[p] == wb_now_ctx_r &&
+        mask_of(
+        i_wb_row[p].dc, i_wb_row[p].edges
+    ) == wb_now_mask_r);
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> 32'(fq_cnt_r) < FLIGHT_DEPTH || fq_pop);
 
   // Write-back never frees a column that is not busy
   for (genvar c = 0; c < CTX_N; c++) begin : g_ctx_checks
