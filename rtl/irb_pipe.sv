@@ -312,8 +312,11 @@ module irb_pipe
     endcase
   end
 
-  // Early read of the extrinsic ring, two cycles ahead of the check node output
+  // Early read of the extrinsic ring, two cycles ahead of the check node output. A row's mark is
+  // cleared once it has passed the tap. Otherwise a launch with deeper rows, which moves the tap, would
+  // meet the marks of the previous job's last rows a second time and read the ring for them again.
   logic     [CNU_LAT_MAX-1:0] cnu_sr_r;
+  logic     [CNU_LAT_MAX-1:0] cnu_live_r;
   logic     [  CNU_TAP_W-1:0] ext_tap_r;
   logic                       ext_read_fire;
   ext_ptr_t                   ext_wr_r;
@@ -321,6 +324,9 @@ module irb_pipe
 
   always_ff @(posedge i_clk) begin
     ext_tap_r <= CNU_TAP_W'(cnu_lat_of(i_field, int'(i_dc_max)) - 3);
+    for (int k = 0; k < CNU_LAT_MAX; k++) begin
+      cnu_live_r[k] <= k + 3 <= cnu_lat_of(i_field, int'(i_dc_max));
+    end
   end
 
   assign ext_read_fire = cnu_sr_r[ext_tap_r];
@@ -331,7 +337,7 @@ module irb_pipe
       ext_wr_r <= '0;
       ext_rd_r <= '0;
     end else begin
-      cnu_sr_r <= {cnu_sr_r[CNU_LAT_MAX-2:0], front_out_valid};
+      cnu_sr_r <= {cnu_sr_r[CNU_LAT_MAX-2:0], front_out_valid} & cnu_live_r;
       if (front_out_valid) ext_wr_r <= ext_wr_r + 1'b1;
       if (ext_read_fire) ext_rd_r <= ext_rd_r + 1'b1;
     end
@@ -540,6 +546,12 @@ module irb_pipe
   // The extrinsic read leads the check node output by the RAM latency
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ext_tap_r) < CNU_LAT_MAX);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_read_fire |-> ##2 cnu_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnu_out_valid |-> $past(
+      ext_read_fire, 2
+  ));
+
+  // The tap moves only at a launch that waited for the pipeline to drain
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(ext_tap_r) |-> cnu_sr_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ext_count_r < (EXT_W + 1)'(EXT_DEPTH) || !front_out_valid);
 
