@@ -135,3 +135,36 @@ def latency_bound(iterations, cost, first_cost, row_lat, queued=0, start=64, out
     if iterations == 0:
         return queued + start + output
     return queued + start + first_cost + (iterations - 1) * cost + row_lat + output
+
+
+# Deadlines of waiting jobs
+DEADLINE_PASSED = 0x0B
+DEADLINE_PASSED_WAITING = 1
+
+
+def later(a, b):
+    """a is later than b on the 32-bit timestamp counter."""
+    return 0 < (a - b) % 2**32 < 2**31
+
+
+def waiting_end(deadline, fetched):
+    """The cycle in which a fetched decode job that still waits for its dispatch ends with DEADLINE_PASSED.
+
+    It is checked from its fetch on, and ends in the first cycle whose timestamp is not earlier than its
+    deadline, so at the deadline itself, or at once when the deadline had passed before the fetch. None for
+    a job without a deadline.
+    """
+    if not deadline:
+        return None
+    return deadline if later(deadline, fetched) else fetched
+
+
+def waiting_record(deadline, fetched):
+    """(error, detail, START_TS, STOP_TS, END_TS) of a job that ends while it waits for its dispatch."""
+    end = waiting_end(deadline, fetched)
+    return DEADLINE_PASSED, DEADLINE_PASSED_WAITING, end, end, end
+
+
+def cut_in_time(stop, deadline):
+    """The Latency rule for a job that the deadline cuts: STOP_TS is not later than the deadline."""
+    return not deadline or not later(stop, deadline)

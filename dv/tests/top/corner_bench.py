@@ -7,9 +7,10 @@ import numpy as np
 
 import irb_regs as regs
 import top_bench
-from irbmodel.codes import table_image
+from irbmodel.codes import Row, table_image
 from irbmodel.decoder import decode
 from irbmodel.encoder import encode
+from irbmodel.gf import mul_table
 from irbmodel.params import MBITS
 from irbmodel.ratematch import derate, rate_match, sym_samples
 from top_bench import Bench
@@ -149,4 +150,22 @@ def sharp_samples(table, rng, weak_fraction, strong=92, noise=5, weak_sigma=40):
     weak = np.repeat(rng.random(table.n) < weak_fraction, m)
     noisy = sign * 32 + rng.normal(0, weak_sigma, len(bits))
     values = np.where(weak, noisy, sign * strong + rng.normal(0, noise, len(bits)))
+    return [int(v) for v in np.clip(np.round(values), -128, 127)]
+
+
+def unsatisfiable_rows(table):
+    """The table's rows with the first coefficient of the first row in the order changed, so that no codeword of
+    the table satisfies that row and a decode of a clean frame never converges."""
+    first = table.rows[0]
+    h = first.h[0] % (table.q - 1) + 1
+    hinv = mul_table(table.q)[h].index(1)
+    changed = Row(first.row, first.cols, (h,) + first.h[1:], (hinv,) + first.hinv[1:])
+    return (changed,) + table.rows[1:]
+
+
+def strong_samples(table, rng, magnitude, noise=4):
+    """A codeword of the table with every sample near +-magnitude."""
+    info = [int(x) for x in rng.integers(0, table.q, table.k)]
+    bits = np.array(rate_match(table, encode(table, info), 0, 0, 0, table.n))
+    values = (2 * bits - 1) * magnitude + rng.normal(0, noise, len(bits))
     return [int(v) for v in np.clip(np.round(values), -128, 127)]

@@ -8,15 +8,16 @@ from cocotbext.axi import AxiResp
 import irb_image
 import irb_regs as regs
 import top_bench
-from corner_bench import CornerBench, ecn_rounds, sample_job, sharp_samples, trace_job, variant
+from corner_bench import (CornerBench, ecn_rounds, sample_job, sharp_samples, strong_samples, trace_job,
+                          unsatisfiable_rows, variant)
 from irbmodel.params import NM, VMAX
 from top_bench import ts_later
 
-TESTS = ("reload_both_banks_queued", "one_entry_lists", "punctured_all_equal", "duplicates_in_decode",
-         "fifth_load_refused")
+TESTS = ("reload_both_banks_queued", "one_entry_lists", "one_entry_lists_saturated", "punctured_all_equal",
+         "duplicates_in_decode", "fifth_load_refused")
 URGENT_TESTS = ("urgent_behind_long_bulk_queue", "urgent_with_heavier_rows")
 # The stimulus of one_entry_lists no longer reaches one-entry lists since the channel floor sits
-# CHAN_FLOOR_OFFSET below the listed values, so it is kept as a known issue until it has a new stimulus
+# CHAN_FLOOR_OFFSET below the listed values, and one_entry_lists_saturated reaches them another way
 ONE_ENTRY = ("with the out-of-list offsets an extrinsic list's mean falls below its second entry, so the mu rule "
              "leaves no one-entry list with this stimulus (0 of 3,452 lists in the model); the case needs a new "
              "stimulus")
@@ -121,6 +122,56 @@ async def one_entry_lists(dut):
     assert stats["one after iteration 1"] > 0, "no one-entry list after the first iteration"
     assert any(job.model.iterations > 1 for job in jobs), "every frame stops in its first iteration"
     await bench.run_jobs(jobs, batch=len(jobs))
+    bench.finish()
+
+
+# Parameters that saturate the lists, per field: p and dmax at the loader's limits, sample magnitude, slot,
+# frames, iterations and the least number of one-entry lists the frames must give in the model
+SATURATING = {64: (9, 64, 120, 1, 2, 8, 200), 256: (10, 128, 120, 2, 2, 6, 40)}
+
+
+@cocotb.test()
+async def one_entry_lists_saturated(dut):
+    bench = CornerBench(dut, 806)
+    await bench.start()
+    await bench.configure()
+
+    # With s = 32 the check messages add up over the iterations until a posterior's other entries clip to zero
+    # against its maximum. The extrinsic is then the maximum over a flat floor, whose mean is above the floor,
+    # so c = 0 keeps one entry. A changed coefficient in one row keeps the decode from converging first.
+    fields = (64, 256) if bench.build == "large" else (64,)
+    cases = []
+    for q in fields:
+        p, dmax, magnitude, slot, frames, max_iter, least = SATURATING[q]
+        base = table_of(next(name for name in top_bench.BUILD_CODES[bench.build]
+                             if name.startswith("c64_142" if q == 64 else "c256_106")))
+        table, words = variant(base, f"{base.name}_saturating", rows=unsatisfiable_rows(base), offset=0, scale=32,
+                               p=p, dmax=dmax)
+        await bench.run_jobs([bench.load_job(f"load the saturating GF({q}) variant into slot {slot}", slot, words)])
+        jobs = []
+        for n in range(frames):
+            bench.np_rng = top_bench.np.random.default_rng(860 + n + q)
+            samples = strong_samples(base, bench.np_rng, magnitude)
+            jobs.append(sample_job(bench, f"strong GF({q}) frame {n}", table, slot, samples, max_iter))
+        cases.append((q, least, jobs))
+
+    for q, least, jobs in cases:
+        stats = Counter()
+
+        def visit(iteration, position, row, lanes, run):
+            for trunc, ext, *_ in lanes:
+                stats["lists"] += 1
+                if len(trunc) == 1 and len(ext) > 1:
+                    stats["one"] += 1
+                    stats[f"one in iteration {iteration}"] += 1
+
+        for job in jobs:
+            trace_job(bench, job, visit)
+        bench.log.info("model, GF(%d): %s", q, dict(stats))
+        assert stats["one"] >= least, f"GF({q}): {stats['one']} one-entry lists of {stats['lists']}, expected {least}"
+        assert sum(1 for key in stats if key.startswith("one in")) >= 2, f"GF({q}): one-entry lists in one iteration only"
+        assert not any(job.model.converged for job in jobs), f"GF({q}): a frame converges"
+    await bench.run_jobs([job for *_, jobs in cases for job in jobs], batch=4)
     bench.finish()
 
 

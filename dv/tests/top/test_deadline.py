@@ -5,12 +5,18 @@ from cocotb.triggers import FallingEdge, Timer
 
 import irb_regs as regs
 import top_bench
-from top_bench import ts_diff, urgent_bench
+from top_bench import Bench, ts_diff, ts_later, urgent_bench
 from irbmodel.params import NM
 
-TESTS = ("suspended_job_deadline", "deadline_at_decision_point")
+TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_past_deadline",
+         "urgent_waits_past_deadline", "deadline_at_dispatch")
 
-KNOWN = {}
+WAITING = ("a decode job that waits for its dispatch is not ended with DEADLINE_PASSED at its deadline "
+           "(interface specification, Deadlines of waiting jobs), which irb_host does not build yet")
+KNOWN = {"bulk_waits_past_deadline": WAITING, "urgent_waits_past_deadline": WAITING,
+         "deadline_at_dispatch": WAITING}
+
+PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
 
 READ_LATENCY = 8
 
@@ -173,6 +179,144 @@ async def deadline_at_decision_point(dut):
         bench.fail(f"CUT_COUNT reads {cuts}, expected 12")
     if regs.get("STATUS_BUSY", await bench.read("STATUS")):
         bench.fail("STATUS.BUSY set after every job retired")
+    bench.finish()
+
+
+def ends_waiting(job):
+    job.expect_error = PASSED
+    job.checks.append(Bench.check_waiting_end)
+    return job
+
+
+def fetched_before_deadline(bench, job):
+    fetched = bench.fetch_cycle(job)
+    bench.expect(job, fetched is not None and ts_later(job.deadline, fetched + top_bench.FETCH_MARGIN),
+                 f"descriptor read in cycle {fetched}, not before the deadline {job.deadline}, so the test does not "
+                 "reach a fetched job waiting for its dispatch")
+
+
+@cocotb.test()
+async def bulk_waits_past_deadline(dut):
+    bench, slots = await urgent_bench(dut, 903)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+    cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+
+    # The job right behind the long one may load its samples and wait to start, or wait for its dispatch, and
+    # either way its deadline must end it in time. The one behind it cannot be dispatched before the long job
+    # stops, and its earlier deadline ends it while it waits.
+    long = bench.decode_job("long bulk job", table, slot, 0.5, 12)
+    assert not long.model.converged, "the long frame converges"
+    await bench.post([long])
+    now = await bench.read("TIMESTAMP")
+    first = bench.decode_job("bulk job behind the long one", table, slot, 3.0, 10, deadline=(now + 5 * cost) % 2**32)
+    second = ends_waiting(bench.decode_job("bulk job waiting for its dispatch, earlier deadline", table, slot, 3.0,
+                                           10, to_stream=True, deadline=(now + 2 * cost) % 2**32))
+    after = bench.decode_job("bulk job behind them", table, slot, 3.0, 10)
+    jobs = [long, first, second, after]
+    await bench.post(jobs[1:])
+    await bench.collect()
+    await bench.check_all(jobs)
+
+    for job in (first, second):
+        fetched_before_deadline(bench, job)
+        if long.record is not None:
+            bench.expect(job, ts_later(long.record.stop, job.deadline),
+                         f"the long job stopped in cycle {long.record.stop}, before the deadline {job.deadline}")
+    if first.record is not None:
+        await bench.expect_register("JOB_ERR_COUNT", 1 + (first.record.error != 0))
+        await bench.expect_register("CUT_COUNT", first.record.cut)
+    bench.finish()
+
+
+@cocotb.test()
+async def urgent_waits_past_deadline(dut):
+    bench, slots = await urgent_bench(dut, 904)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+    cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+
+    # Memory-source jobs behind a ten-iteration stream job, as in the bulk case
+    long = bench.decode_job("long urgent stream job", table, slot, 0.5, 10, queue="urgent", from_stream=True)
+    assert not long.model.converged, "the long frame converges"
+    await bench.submit([long])
+    await bench.wait_until(lambda: long.in_packet is not None, 5_000, "the long job's packet")
+    now = await bench.read("TIMESTAMP")
+    first = bench.decode_job("urgent memory job behind the long one", table, slot, 3.0, 10, queue="urgent",
+                             deadline=(now + 4 * cost) % 2**32)
+    second = ends_waiting(bench.decode_job("urgent memory job waiting for its dispatch, earlier deadline", table,
+                                           slot, 3.0, 10, queue="urgent", deadline=(now + 2 * cost) % 2**32))
+    after = bench.decode_job("urgent memory job behind them", table, slot, 3.0, 10, queue="urgent")
+    jobs = [long, first, second, after]
+    await bench.post(jobs[1:])
+    await bench.collect()
+    await bench.check_all(jobs)
+
+    for job in (first, second):
+        fetched_before_deadline(bench, job)
+        if long.record is not None:
+            bench.expect(job, ts_later(long.record.stop, job.deadline),
+                         f"the long job stopped in cycle {long.record.stop}, before the deadline {job.deadline}")
+    bench.urgent_figures(long)
+    if first.record is not None:
+        await bench.expect_register("JOB_ERR_COUNT", 1 + (first.record.error != 0))
+        await bench.expect_register("CUT_COUNT", first.record.cut)
+    bench.finish()
+
+
+async def behind_short_job(bench, table, slot, label, deadline_after=None):
+    """A one-iteration bulk job and a bulk job behind it on one doorbell, the second job's deadline
+    `deadline_after` cycles after the doorbell's first descriptor write."""
+    ahead = bench.decode_job(f"{label}: job ahead", table, slot, 0.5, 1)
+    assert not ahead.model.converged, "the job ahead converges"
+    await sync(bench)
+    posted = bench.now
+    deadline = 0 if deadline_after is None else (posted + deadline_after) % 2**32
+    job = bench.decode_job(f"{label}: job behind", table, slot, 3.0, 10, deadline=deadline)
+    await bench.post([ahead, job])
+    await bench.collect()
+    await bench.check_all([ahead, job])
+    return job, posted
+
+
+@cocotb.test()
+async def deadline_at_dispatch(dut):
+    bench, slots = await urgent_bench(dut, 905)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+
+    # The dispatch is not seen at the ports, so we sweep the deadline over the cycles before the first sample
+    # read request of the job behind, which the calibration gives
+    reference, posted = await behind_short_job(bench, table, slot, "calibration")
+    request = bench.sample_request(reference)
+    assert request is not None, "the calibration job read no samples"
+    request_at = ts_diff(request, posted)
+    outcomes = []
+    lines = ["deadline - first request  outcome  START_TS  STOP_TS  iterations  rows"]
+    for delta in range(-top_bench.DISPATCH_MARGIN - 4, 3):
+        job, _ = await behind_short_job(bench, table, slot, f"deadline {delta:+d}", request_at + delta)
+        record = job.record
+        if record is None:
+            continue
+        ended = record.error == PASSED[0]
+        if not ended:
+            bench.expect(job, (record.cut, record.iterations) == (1, 0),
+                         f"dispatched within {-delta} cycles of its deadline but (cut, iterations) "
+                         f"{(record.cut, record.iterations)}")
+        outcomes.append((delta, ended))
+        lines.append(f"{delta:+d}  {'DEADLINE_PASSED' if ended else 'dispatched'}  {record.start}  {record.stop}  "
+                     f"{record.iterations}  {record.rows}")
+    bench.log.info("\n%s", "\n".join(lines))
+
+    # Deadlines up to the dispatch end the job, later ones let it read, and the sweep must cross the boundary
+    kinds = [ended for _, ended in outcomes]
+    if True not in kinds or False not in kinds:
+        bench.fail(f"the sweep did not cross the dispatch: outcomes {outcomes}")
+    elif kinds != sorted(kinds, reverse=True):
+        bench.fail(f"outcomes are not ordered by the deadline: {outcomes}")
+    else:
+        bench.log.info("first deadline that lets the job read: %+d cycles from its first sample request",
+                       outcomes[kinds.index(False)][0])
     bench.finish()
 
 

@@ -151,7 +151,9 @@ URGENT_KNOWN = {
     "small": ("urgent start latency from memory: the first row issues 142 cycles after the last sample read, against "
               "64, because the core's sample port takes one symbol per cycle (stream jobs start 48 cycles after their "
               "last beat, 51 when preempting)"),
-    "large": "not yet run against the large build",
+    "large": ("urgent start latency from memory: the first row issues 147 (C64[142,71]), 290 (C64[378,197]) and 112 "
+              "(C256[106,53]) cycles after the last sample read, against 64, because the core's sample port takes one "
+              "symbol per cycle (stream jobs start 52, 52 and 60 cycles after their last beat, 53 when preempting)"),
 }
 
 

@@ -9,16 +9,14 @@ TESTS = ("random_mixed_run",)
 
 KNOWN = {
     ("small", "random_mixed_run"): (
-        "bulk jobs whose samples are in and that wait behind another bulk job are not checked against their deadline "
-        "every cycle, and are cut only after that job stops (bulk decode 2 cut 3,020 cycles and bulk decode 10 "
-        "2,946 cycles after the deadline, seed 1101); every urgent job meets its start target (48 to 50 cycles) and "
-        "the bound"),
+        "a bulk decode that waits behind another bulk decode is not ended with DEADLINE_PASSED at its deadline but "
+        "cut only after that job stops (bulk decode 2 cut 3,020 cycles and bulk decode 10 2,946 cycles after the "
+        "deadline, seed 1101); every urgent job meets its start target (48 to 50 cycles) and the bound"),
 }
 KNOWN[("large", "random_mixed_run")] = (
-    "bulk decodes 6 and 15 are cut 697 and 279 cycles after the later of their deadline and their last sample, "
-    "because a bulk job waiting behind another is not checked until the core starts it, and urgent decodes 1, 10 "
-    "and 12 issue their first row 159 to 198 cycles after their samples are in, behind bulk rows of another field "
-    "(the row latency rule at a job switch is not built)")
+    "bulk decodes 6 and 15 are cut 697 and 279 cycles after their deadline instead of ending with DEADLINE_PASSED "
+    "while they wait, and urgent decodes 1, 10 and 12 issue their first row 159 to 198 cycles after their samples "
+    "are in, behind bulk rows of another field (the row latency rule at a job switch is not built)")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
@@ -94,6 +92,20 @@ async def random_mixed_run(dut):
         lines.append(line)
         previous = job
     bench.log.info("\n%s", "\n".join(lines))
+
+    # Every job with a deadline, against the rules of waiting and cut jobs that check_all applied
+    lines = ["job  deadline  outcome  START_TS  STOP_TS  STOP_TS - deadline"]
+    for job in (job for job in jobs if job.deadline and job.record is not None):
+        record = job.record
+        outcome = ("DEADLINE_PASSED" if record.error == top_bench.job_model.DEADLINE_PASSED
+                   else "cut" if record.cut else "decoded")
+        lines.append(f"{job}  {job.deadline}  {outcome}  {record.start}  {record.stop}  "
+                     f"{top_bench.ts_diff(record.stop, job.deadline) if ts_later(record.stop, job.deadline) else 0}")
+    bench.log.info("\n%s", "\n".join(lines))
+    errors = sum(1 for job in jobs if job.record is not None and job.record.error)
+    cuts = sum(1 for job in jobs if job.record is not None and job.record.cut)
+    await bench.expect_register("JOB_ERR_COUNT", errors)
+    await bench.expect_register("CUT_COUNT", cuts)
     kinds = {(job.kind, job.queue) for job in jobs}
     assert {("decode", "urgent"), ("decode", "bulk")} <= kinds, f"the run lacks a job kind: {kinds}"
     bench.finish()

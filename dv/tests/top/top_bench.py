@@ -41,6 +41,11 @@ GUARD = 48
 # The requirements' urgent start and output latency
 URGENT_LIMIT = 64
 
+# The specification fixes neither the cycle in which a fetched descriptor is held in its ring after its last
+# read beat nor the one in which a dispatched job requests its first sample read, so both get this margin
+FETCH_MARGIN = 8
+DISPATCH_MARGIN = 16
+
 # Codes each build takes, by the build's limits
 BUILD_CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_large", "c256_106_large"]}
 
@@ -401,6 +406,10 @@ class Monitor:
         cycles = [c for c, _, addr, beats in self.r_log if addr < end and start < addr + BEAT * beats]
         return max(cycles) if cycles else None
 
+    def first_ar_cycle(self, start, end):
+        cycles = [c for c, _, addr, beats in self.ar_log if addr < end and start < addr + BEAT * beats]
+        return min(cycles) if cycles else None
+
     def last_aw_cycle(self, addr):
         cycles = [c for c, a, _ in self.aw_log if a == addr]
         return max(cycles) if cycles else None
@@ -666,6 +675,7 @@ class Bench:
             inflight, size = self.inflight, self.bulk_size
         self.mem.write(self.ring_entry(index, job.queue), b"".join(w.to_bytes(4, "little") for w in job.words))
         job.index = index
+        job.posted = self.now
         assert len(inflight) < size - 1, f"{job.queue} ring over-committed by the test"
         inflight.append(job)
         if job.packet is not None:
@@ -695,6 +705,25 @@ class Bench:
         tid = job.tag if tid is None else tid
         self.sent_packets.append(job)
         await self.source.send(AxiStreamFrame(data, tid=tid))
+
+    async def send_held(self, job, held=2):
+        """Sends the job's packet and holds its last beats back until release_packet().
+
+        The pause takes effect a cycle after the monitor counts the beats, so one or two beats stay back.
+        """
+        beats = len(job.packet) // 8
+        self.packet_held = True
+
+        def pauses():
+            while True:
+                yield self.packet_held and self.monitor.in_beats >= beats - held
+
+        self.source.set_pause_generator(pauses())
+        await self.send_packet(job)
+        await self.wait_until(lambda: self.monitor.in_beats >= beats - held, 20 * beats, "the held part of the packet")
+
+    def release_packet(self):
+        self.packet_held = False
 
     def packet_done(self, packet):
         if not self.sent_packets:
@@ -924,11 +953,87 @@ class Bench:
         want = (result.iterations, int(result.converged), cut, result.syndrome_weight, result.rows)
         self.expect(job, seen == want, f"(iterations, converged, cut, weight, rows) {seen}, model {want}")
         self.expect(job, not record.converged or record.weight == 0, "converged with a nonzero syndrome")
-        if job.deadline and record.iterations:
-            self.expect(job, not ts_later(record.stop, job.deadline),
-                        f"STOP_TS {record.stop} is after the deadline {job.deadline}")
-        elif job.deadline and record.cut:
-            self.check_late_cut(job)
+        if job.deadline and record.cut:
+            self.expect(job, job_model.cut_in_time(record.stop, job.deadline),
+                        f"cut with STOP_TS {record.stop}, {ts_diff(record.stop, job.deadline)} cycles after the "
+                        f"deadline {job.deadline}")
+            if not record.iterations:
+                self.check_late_cut(job)
+        if job.deadline:
+            self.check_dispatch(job)
+
+    def fetch_cycle(self, job):
+        """Last beat of the job's descriptor read after its doorbell."""
+        entry = self.ring_entry(job.index, job.queue)
+        cycles = [c for c, _, addr, beats in self.monitor.r_log
+                  if addr < entry + 32 and entry < addr + BEAT * beats and c >= job.posted]
+        return min(cycles) if cycles else None
+
+    def sample_request(self, job):
+        """First read request of the job's samples in memory."""
+        addr, length = job.words[4], job.words[5]
+        return self.monitor.first_ar_cycle(addr, addr + length) if length else None
+
+    def check_dispatch(self, job):
+        """A decode job that decoded was dispatched before its deadline, so it did not wait past it."""
+        if job.packet is not None:
+            return
+        request = self.sample_request(job)
+        if not self.expect(job, request is not None, "decoded with no read of its samples"):
+            return
+        latest = (job.deadline + DISPATCH_MARGIN) % 2**32
+        self.expect(job, not ts_later(request, latest),
+                    f"first sample read requested in cycle {request}, {ts_diff(request, job.deadline)} cycles "
+                    f"after its deadline {job.deadline}, so it waited past the deadline and should have ended "
+                    "with DEADLINE_PASSED")
+
+    def resolve_deadline(self, job):
+        """A decode job from memory with a deadline may end with DEADLINE_PASSED while it waits for its
+        dispatch, which depends on the timing of the jobs ahead of it; check_waiting_end holds it to the rule."""
+        record = job.record
+        if (job.kind != "decode" or not job.deadline or record is None or job.packet is not None
+                or job.expect_error != (0, 0) or record.error != job_model.DEADLINE_PASSED):
+            return
+        job.expect_error = (job_model.DEADLINE_PASSED, job_model.DEADLINE_PASSED_WAITING)
+        job.checks.append(Bench.check_waiting_end)
+
+    def check_waiting_end(self, job):
+        """DEADLINE_PASSED in the first cycle the deadline is reached after the fetch, having read and written
+        nothing, while a job ahead of it in its ring still held the context."""
+        record = job.record
+        if record.error != job_model.DEADLINE_PASSED:
+            return
+        fetched = self.fetch_cycle(job)
+        if not self.expect(job, fetched is not None, "ended with DEADLINE_PASSED with no descriptor read seen"):
+            return
+        seen = (record.error, record.detail, record.start, record.stop, record.end)
+        if ts_later(job.deadline, (fetched + FETCH_MARGIN) % 2**32):
+            want = job_model.waiting_record(job.deadline, fetched)
+            self.expect(job, seen == want, f"(error, detail, START_TS, STOP_TS, END_TS) {seen}, expected {want}, "
+                        f"fetched in cycle {fetched}")
+        else:
+            earliest = job_model.waiting_end(job.deadline, fetched)
+            self.expect(job, record.start == record.stop == record.end
+                        and not ts_later(earliest, record.end)
+                        and not ts_later(record.end, (fetched + FETCH_MARGIN) % 2**32),
+                        f"timestamps {record.start}/{record.stop}/{record.end}, the deadline {job.deadline} had "
+                        f"passed at its fetch in cycle {fetched}")
+        request = self.sample_request(job)
+        self.expect(job, request is None, f"ended with DEADLINE_PASSED but requested its samples in cycle {request}")
+        if job.dst is not None and not job.to_stream:
+            written = self.monitor.first_write_cycle(job.dst[0], job.dst[0] + job.dst[1])
+            self.expect(job, written is None, f"ended with DEADLINE_PASSED but wrote its output in cycle {written}")
+
+        # The job ahead of it that decoded still held the ring or its context
+        ahead = [other for other in self.done[:self.done.index(job)]
+                 if other.queue == job.queue and other.kind == "decode" and other.record
+                 and not other.record.error]
+        if ahead:
+            other = ahead[-1]
+            free = (other.record.end + other.table.m + URGENT_LIMIT) % 2**32
+            self.expect(job, not ts_later(record.end, free),
+                        f"ended with DEADLINE_PASSED in cycle {record.end}, long after {other} ended in cycle "
+                        f"{other.record.end}, so it was not waiting behind it")
 
     def check_late_cut(self, job):
         """A job cut before its first iteration is cut within its planning time of the later of its deadline
@@ -1024,6 +1129,8 @@ class Bench:
 
     async def check_all(self, jobs):
         await self.cycles(20)
+        for job in jobs:
+            self.resolve_deadline(job)
         self.settle_outputs(jobs)
         for job in jobs:
             self.check_job(job)
