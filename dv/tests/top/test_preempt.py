@@ -10,9 +10,6 @@ TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during
          "switch_from_longer_rows")
 
 KNOWN = {
-    ("large", "urgent_every_phase"): (
-        "on the large build the go meant for the bulk job's first iteration comes while the bulk job is still "
-        "loading, so the test misses the phase it checks (the stimulus is timed for the small build)"),
     ("large", "switch_from_longer_rows"): (
         "a GF(64) urgent job behind GF(256) bulk rows of weight 8 makes irb_pipe's assertion that the check node "
         "output follows the early extrinsic read by two cycles fire in pipeline 2 at 10,668 ns; cause not found"),
@@ -88,6 +85,39 @@ async def preempt(bench, bulk, urgent, urgent_at, send_delay):
     await bench.collect()
 
 
+async def calibrate_held(bench, bulk, urgent):
+    """Offsets of a bulk job's START_TS and STOP_TS after its doorbell, and of an urgent START_TS after the
+    release of its held packet."""
+    posted = await post_and_time(bench, [bulk])
+    await bench.collect()
+    urgent.send = False
+    await bench.post([urgent])
+    await bench.send_held(urgent)
+    await bench.cycles(50)
+    released = bench.now
+    bench.release_packet()
+    await bench.collect()
+    await bench.check_all([bulk, urgent])
+    assert bulk.record and urgent.record, "calibration jobs did not complete"
+    return (ts_diff(bulk.record.start, posted), ts_diff(bulk.record.stop, posted),
+            ts_diff(urgent.record.start, released))
+
+
+async def preempt_held(bench, bulk, urgent, urgent_at, release_delay):
+    """Sends all of the urgent packet but its last beats before the bulk doorbell, and releases them so that the
+    urgent job should start `urgent_at` cycles after the doorbell. The bulk job's loading then never waits for
+    the urgent samples, so its timing is that of the calibration."""
+    urgent.send = False
+    await bench.post([urgent])
+    await bench.send_held(urgent)
+    lead = urgent_at - release_delay
+    assert lead >= 0, f"the release would come {-lead} cycles before the bulk doorbell"
+    posted = await post_and_time(bench, [bulk])
+    await bench.wait_until(lambda: ts_diff(bench.now, posted) >= lead, lead + 10, "release time")
+    bench.release_packet()
+    await bench.collect()
+
+
 @cocotb.test()
 async def urgent_every_phase(dut):
     bench, slots = await urgent_bench(dut, 801)
@@ -105,23 +135,27 @@ async def urgent_every_phase(dut):
     def urgent_job(label):
         return bench.decode_job(label, table, slot, 4.0, 10, queue="urgent", from_stream=True, to_stream=True)
 
-    start_at, stop_at, send_delay = await calibrate(bench, bulk_job("calibration bulk"), urgent_job("calibration urgent"))
-    bench.log.info("bulk starts %d and stops %d cycles after its doorbell, urgent starts %d after its send",
-                   start_at, stop_at, send_delay)
+    start_at, stop_at, release_delay = await calibrate_held(bench, bulk_job("calibration bulk"),
+                                                            urgent_job("calibration urgent"))
+    bench.log.info("bulk starts %d and stops %d cycles after its doorbell, urgent starts %d after its release",
+                   start_at, stop_at, release_delay)
+
+    # Each phase's target sits in the middle of its window of the planner's timeline for this build
     first = timeline.first_issue
+    t_row = T_ROW[table.q]
     targets = {
         "loading": start_at - 60,
-        "first iteration": start_at + first[1] // 2,
+        "first iteration": start_at + (first[1] - 2 * t_row) // 2,
         "mid-iteration": start_at + (first[1] + first[2]) // 2,
         "iteration boundary": start_at + first[2],
         "drain": stop_at - row_lat // 2,
-        "packing": stop_at + 12,
+        "packing": stop_at + 32,
     }
     pairs = []
     for phase, urgent_at in targets.items():
         bulk = bulk_job(f"bulk preempted in {phase}")
         urgent = urgent_job(f"urgent in {phase}")
-        await preempt(bench, bulk, urgent, urgent_at, send_delay)
+        await preempt_held(bench, bulk, urgent, urgent_at, release_delay)
         pairs.append((phase, bulk, urgent))
     await bench.check_all([job for _, bulk, urgent in pairs for job in (bulk, urgent)])
 
@@ -129,6 +163,7 @@ async def urgent_every_phase(dut):
     for phase, bulk, urgent in pairs:
         figures = bench.urgent_figures(urgent)
         if bulk.record is None or urgent.record is None or figures is None:
+            bench.fail(f"{phase}: no figures")
             continue
         seen = timeline.phase(bulk, urgent.record.start)
         bench.expect(urgent, seen == phase, f"started in the bulk job's {seen} phase, not in {phase}")
