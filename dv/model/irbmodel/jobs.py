@@ -140,6 +140,7 @@ def latency_bound(iterations, cost, first_cost, row_lat, queued=0, start=64, out
 # Deadlines of waiting jobs
 DEADLINE_PASSED = 0x0B
 DEADLINE_PASSED_WAITING = 1
+DEADLINE_PASSED_LOADED = 2
 
 
 def later(a, b):
@@ -159,10 +160,11 @@ def waiting_end(deadline, fetched):
     return deadline if later(deadline, fetched) else fetched
 
 
-def waiting_record(deadline, fetched):
-    """(error, detail, START_TS, STOP_TS, END_TS) of a job that ends while it waits for its dispatch."""
+def waiting_record(deadline, fetched, detail=DEADLINE_PASSED_WAITING):
+    """(error, detail, START_TS, STOP_TS, END_TS) of a job that ends while it waits for its dispatch (DETAIL 1),
+    or after its dispatch while the decoder has not taken it (DETAIL 2)."""
     end = waiting_end(deadline, fetched)
-    return DEADLINE_PASSED, DEADLINE_PASSED_WAITING, end, end, end
+    return DEADLINE_PASSED, detail, end, end, end
 
 
 def cut_in_time(stop, deadline):

@@ -9,14 +9,16 @@ TESTS = ("random_mixed_run",)
 
 KNOWN = {
     ("small", "random_mixed_run"): (
-        "a bulk decode that waits behind another bulk decode is not ended with DEADLINE_PASSED at its deadline but "
-        "cut only after that job stops (bulk decode 2 cut 3,020 cycles and bulk decode 10 2,946 cycles after the "
-        "deadline, seed 1101); every urgent job meets its start target (48 to 50 cycles) and the bound"),
+        "bulk decodes with a deadline do not end with DEADLINE_PASSED while they wait (seed 1101): bulk decode 10 "
+        "requests its samples 5,841 cycles after its deadline and is cut 8,880 cycles after it, and bulk decode 2, "
+        "loaded behind the previous bulk decode, is cut 3,020 cycles after its deadline; every urgent job meets its "
+        "start target (48 to 50 cycles) and the bound"),
 }
 KNOWN[("large", "random_mixed_run")] = (
-    "bulk decodes 6 and 15 are cut 697 and 279 cycles after their deadline instead of ending with DEADLINE_PASSED "
-    "while they wait, and urgent decodes 1, 10 and 12 issue their first row 159 to 198 cycles after their samples "
-    "are in, behind bulk rows of another field (the row latency rule at a job switch is not built)")
+    "bulk decodes 6, 8 and 15 request their samples 1,980, 5,925 and 1,848 cycles after their deadlines and are "
+    "cut 2,753, 6,050 and 2,341 cycles after them instead of ending with DEADLINE_PASSED (seed 1102), and urgent "
+    "decodes 1, 10 and 12 issue their first row 168, 159 and 198 cycles after their samples are in, behind bulk "
+    "rows of another field (the row latency rule at a job switch is not built)")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16

@@ -994,21 +994,25 @@ class Bench:
         if (job.kind != "decode" or not job.deadline or record is None or job.packet is not None
                 or job.expect_error != (0, 0) or record.error != job_model.DEADLINE_PASSED):
             return
-        job.expect_error = (job_model.DEADLINE_PASSED, job_model.DEADLINE_PASSED_WAITING)
+        job.expect_error = (job_model.DEADLINE_PASSED, record.detail)
+        if record.detail not in (job_model.DEADLINE_PASSED_WAITING, job_model.DEADLINE_PASSED_LOADED):
+            self.fail(f"{job}: DEADLINE_PASSED with DETAIL {record.detail}")
         job.checks.append(Bench.check_waiting_end)
 
     def check_waiting_end(self, job):
-        """DEADLINE_PASSED in the first cycle the deadline is reached after the fetch, having read and written
-        nothing, while a job ahead of it in its ring still held the context."""
+        """DEADLINE_PASSED in the first cycle the deadline is reached after the fetch, having written nothing,
+        while a job ahead of it in its ring still held the context. With DETAIL 1 it read nothing, and with
+        DETAIL 2 it was dispatched before its deadline and may have read its samples."""
         record = job.record
         if record.error != job_model.DEADLINE_PASSED:
             return
+        loaded = record.detail == job_model.DEADLINE_PASSED_LOADED
         fetched = self.fetch_cycle(job)
         if not self.expect(job, fetched is not None, "ended with DEADLINE_PASSED with no descriptor read seen"):
             return
         seen = (record.error, record.detail, record.start, record.stop, record.end)
         if ts_later(job.deadline, (fetched + FETCH_MARGIN) % 2**32):
-            want = job_model.waiting_record(job.deadline, fetched)
+            want = job_model.waiting_record(job.deadline, fetched, record.detail)
             self.expect(job, seen == want, f"(error, detail, START_TS, STOP_TS, END_TS) {seen}, expected {want}, "
                         f"fetched in cycle {fetched}")
         else:
@@ -1019,7 +1023,12 @@ class Bench:
                         f"timestamps {record.start}/{record.stop}/{record.end}, the deadline {job.deadline} had "
                         f"passed at its fetch in cycle {fetched}")
         request = self.sample_request(job)
-        self.expect(job, request is None, f"ended with DEADLINE_PASSED but requested its samples in cycle {request}")
+        if not loaded:
+            self.expect(job, request is None, f"ended with DEADLINE_PASSED DETAIL 1 but requested its samples in "
+                        f"cycle {request}")
+        elif request is not None:
+            self.expect(job, not ts_later(request, job.deadline), f"ended with DEADLINE_PASSED DETAIL 2 but requested "
+                        f"its samples in cycle {request}, after its deadline {job.deadline}")
         if job.dst is not None and not job.to_stream:
             written = self.monitor.first_write_cycle(job.dst[0], job.dst[0] + job.dst[1])
             self.expect(job, written is None, f"ended with DEADLINE_PASSED but wrote its output in cycle {written}")
