@@ -9,12 +9,19 @@ from top_bench import Bench, ts_diff, ts_later, urgent_bench
 from irbmodel.params import NM
 
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_past_deadline",
-         "urgent_waits_past_deadline", "deadline_at_dispatch")
+         "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go")
 
 WAITING = ("a decode job that waits for its dispatch is not ended with DEADLINE_PASSED at its deadline "
            "(interface specification, Deadlines of waiting jobs), which irb_host does not build yet")
 KNOWN = {"bulk_waits_past_deadline": WAITING, "urgent_waits_past_deadline": WAITING,
-         "deadline_at_dispatch": WAITING}
+         "deadline_at_dispatch": WAITING,
+         "deadline_in_sample_stage": (
+             "a job dispatched to an idle context whose deadline passes while its samples load is cut only once they "
+             "are in, after its deadline, instead of ending with DEADLINE_PASSED DETAIL 2 at the deadline"),
+         "deadline_at_go": (
+             "a short job whose deadline comes just before its go is cut at the go, 5 to 20 cycles after the deadline "
+             "on the small build and 3 to 15 on the large build, instead of ending with DEADLINE_PASSED DETAIL 2; "
+             "deadlines after the go are cut in time")}
 
 PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
 
@@ -298,25 +305,97 @@ async def deadline_at_dispatch(dut):
         record = job.record
         if record is None:
             continue
-        ended = record.error == PASSED[0]
-        if not ended:
-            bench.expect(job, (record.cut, record.iterations) == (1, 0),
-                         f"dispatched within {-delta} cycles of its deadline but (cut, iterations) "
-                         f"{(record.cut, record.iterations)}")
-        outcomes.append((delta, ended))
-        lines.append(f"{delta:+d}  {'DEADLINE_PASSED' if ended else 'dispatched'}  {record.start}  {record.stop}  "
-                     f"{record.iterations}  {record.rows}")
+        read = bench.sample_request(job) is not None
+        if read:
+            bench.expect(job, record.error == PASSED[0] or (record.cut, record.iterations) == (1, 0),
+                         f"dispatched within {-delta} cycles of its deadline but neither ended with DEADLINE_PASSED "
+                         f"nor cut before its first iteration: {record}")
+        outcomes.append((delta, not read))
+        name = regs.ERROR_NAMES.get(record.error, hex(record.error)) if record.error else "decoded"
+        lines.append(f"{delta:+d}  {'read' if read else 'no read'}, {name}/{record.detail}  {record.start}  "
+                     f"{record.stop}  {record.iterations}  {record.rows}")
     bench.log.info("\n%s", "\n".join(lines))
 
-    # Deadlines up to the dispatch end the job, later ones let it read, and the sweep must cross the boundary
+    # Deadlines up to the dispatch end the job before it reads, later ones let it read, and the sweep must cross
+    # that boundary
     kinds = [ended for _, ended in outcomes]
     if True not in kinds or False not in kinds:
-        bench.fail(f"the sweep did not cross the dispatch: outcomes {outcomes}")
+        bench.fail(f"the sweep did not cross the dispatch: (deadline - first request, ended unread) {outcomes}")
     elif kinds != sorted(kinds, reverse=True):
         bench.fail(f"outcomes are not ordered by the deadline: {outcomes}")
     else:
         bench.log.info("first deadline that lets the job read: %+d cycles from its first sample request",
                        outcomes[kinds.index(False)][0])
+    bench.finish()
+
+
+@cocotb.test()
+async def deadline_in_sample_stage(dut):
+    bench, slots = await urgent_bench(dut, 906)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_142"]
+
+    # A lone job on an idle context is dispatched at once, and its deadline passes while its samples load. The
+    # Latency rule wants the cut no later than the deadline.
+    await sync(bench)
+    reference = bench.decode_job("calibration", table, slot, 3.0, 10)
+    await bench.post([reference])
+    await bench.collect()
+    await bench.check_all([reference])
+    request = bench.sample_request(reference)
+    last = bench.monitor.last_read_cycle(reference.words[4], reference.words[4] + reference.words[5])
+    assert request is not None and last is not None, "the calibration job read no samples"
+    for share in (0.1, 0.5, 0.9):
+        await sync(bench)
+        posted = bench.now
+        deadline = (posted + ts_diff(request, reference.posted) + int(share * ts_diff(last, request))) % 2**32
+        job = bench.decode_job(f"deadline {share:.0%} into the sample reads", table, slot, 3.0, 10, deadline=deadline)
+        await bench.post([job])
+        await bench.collect()
+        await bench.check_all([job])
+        read = bench.sample_request(job)
+        bench.expect(job, read is not None and ts_later(deadline, read),
+                     f"first sample request in cycle {read}, not before the deadline {deadline}")
+        if job.record is not None:
+            bench.log.info("%s: %s", job, job.record)
+    bench.finish()
+
+
+@cocotb.test()
+async def deadline_at_go(dut):
+    bench, slots = await urgent_bench(dut, 907)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    table, slot = slots["c64_378" if "c64_378" in slots else "c64_142"]
+
+    # Two transmitted symbols make the sample stage short against the planner's M + 11 cycles, and the
+    # deadlines fall just before and after the go, which comes some 40 cycles before the first row
+    S, Pn = table.k - 1, table.m - 1
+    E = table.k - S + table.m - Pn
+
+    def job_with(label, deadline):
+        return bench.decode_job(label, table, slot, 3.0, 10, S=S, Pn=Pn, E=E, deadline=deadline)
+
+    await sync(bench)
+    reference = job_with("calibration", 0)
+    await bench.post([reference])
+    await bench.collect()
+    await bench.check_all([reference])
+    assert reference.record is not None and reference.record.iterations, "the calibration job did not decode"
+    start_at = ts_diff(reference.record.start, reference.posted)
+    cut_by_core = 0
+    lines = ["deadline - calibrated START_TS  outcome"]
+    for delta in range(-60, -20, 4):
+        await sync(bench)
+        job = job_with(f"deadline {delta:+d} from the first row", (bench.now + start_at + delta) % 2**32)
+        await bench.post([job])
+        await bench.collect()
+        await bench.check_all([job])
+        if job.record is not None:
+            cut_by_core += not job.record.error and job.record.cut and not job.record.iterations
+            lines.append(f"{delta:+d}  {job.record}")
+    bench.log.info("\n%s", "\n".join(lines))
+    if not cut_by_core:
+        bench.fail("no job was cut by the decoder before its first iteration, so no go came just before a deadline")
     bench.finish()
 
 

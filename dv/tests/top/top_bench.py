@@ -1033,7 +1033,9 @@ class Bench:
             written = self.monitor.first_write_cycle(job.dst[0], job.dst[0] + job.dst[1])
             self.expect(job, written is None, f"ended with DEADLINE_PASSED but wrote its output in cycle {written}")
 
-        # The job ahead of it that decoded still held the ring or its context
+        # Without a dispatch, the job ahead of it that decoded still held the ring or its context
+        if loaded:
+            return
         ahead = [other for other in self.done[:self.done.index(job)]
                  if other.queue == job.queue and other.kind == "decode" and other.record
                  and not other.record.error]
