@@ -519,6 +519,7 @@ Errors
 
 A job's error code goes into its record, and JOB_ERR_COUNT counts it.
 Before a job reads anything other than its descriptor, it is checked for JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID, FIELD and LENGTH errors, in that order, and the first failure is reported.
+JOB_TYPE and LOAD_DOORBELL are checked when the descriptor arrives and the others at the dispatch, so a decode job whose deadline passes before its dispatch ends with DEADLINE_PASSED even when it names an invalid slot or has a bad field.
 Within FIELD and LENGTH the lowest DETAIL broken is reported.
 
 ======  ===============  =================================================================================
@@ -540,7 +541,8 @@ Code    Name             Cause and DETAIL
 0x09    STREAM_LENGTH    1 TLAST came before beat ``ceil(E m / 8)``, 2 that beat came without TLAST
 0x0A    MISSING_PACKET   1 a later stream job's packet arrived first, 2 the deadline passed before the
                          packet's last beat
-0x0B    DEADLINE_PASSED  1 the deadline was reached while the decode job waited for its dispatch
+0x0B    DEADLINE_PASSED  1 the deadline was reached while the decode job waited for its dispatch, 2 it was
+                         reached after its samples were read and before the decoder core took the job
 ======  ===============  =================================================================================
 
 A job with an AXI error ends after all of its outstanding transfers have returned, and the engine then moves to the next job.
@@ -587,10 +589,24 @@ Urgent and bulk decoding
   The next bulk job starts when the current one has drained.
 
 Deadlines of waiting jobs
-  A decode job that has been fetched and waits for its dispatch, behind the previous job of its ring, a free context, the HARQ lock or a pending load, is checked every cycle.
-  In the first cycle in which its deadline is not later than the timestamp counter, it ends with DEADLINE_PASSED without reading anything, and its START_TS, STOP_TS and END_TS are that cycle.
-  A stream job that waits for its packet ends with MISSING_PACKET instead (see Stream jobs).
-  A decode job whose samples are in and that waits to start or is suspended is checked every cycle.
+  A decode job that has been fetched and waits for its dispatch, behind the previous job of its ring, a busy sample stage of its context, the HARQ lock or a pending load, is checked every cycle.
+  In the first cycle in which its deadline is not later than the timestamp counter, it ends with DEADLINE_PASSED (DETAIL 1) without reading anything, and its START_TS, STOP_TS and END_TS are that cycle.
+  Every waiting job of both rings is checked, not only the oldest, so a job held by a pending load or by the HARQ lock ends at its deadline and the jobs behind it no longer wait for it.
+  A job is dispatched only in a cycle before its deadline, so a job whose deadline is reached in the cycle in which it would have been dispatched ends instead.
+  A job whose descriptor arrives after its deadline ends in the second cycle after the block has taken the descriptor's last beat.
+
+  A decode job from memory is dispatched once the previous job of its context has its samples in, so it reads its samples while that job still decodes, and the decoder core takes it only when that job is done.
+  Until the core takes it, it is checked every cycle in the same way, and at its deadline it ends with DEADLINE_PASSED (DETAIL 2), its timestamps again at that cycle.
+  The core takes a job only in a cycle before its deadline, at the earliest in the cycle after the dispatch, so a job whose deadline falls in the cycle after its dispatch ends with DETAIL 2 although its context was free.
+  Such a job is not decoded and writes no output.
+  Its sample stage still runs to its end, so that every read returns, and a job with HARQ_EN writes its combined record back and keeps the HARQ lock until then, so a retransmission combines with it.
+  When that sample stage fails after the deadline, the record reports its error instead, with the same timestamps.
+  For example, bulk job B with deadline 5,000 is dispatched in cycle 3,100 behind bulk job A, which decodes until cycle 6,200. B reads its samples and ends in cycle 5,000 with DETAIL 2, and its record is written after A's.
+
+  An urgent stream job ends with MISSING_PACKET instead as long as its last beat is not in (see Stream jobs).
+  JOB_ERR_COUNT counts both DETAIL values, and CUT_COUNT counts neither.
+
+  A decode job whose samples are in and that the core has taken, and that waits to start or is suspended, is checked every cycle.
   It stops with the deadline cut as soon as the planned last write-back of the rest of its current iteration would be later than its deadline.
   An iteration starts only when its planned last write-back is not later than the deadline.
 

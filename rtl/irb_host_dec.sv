@@ -4,7 +4,8 @@
 // irb_core on the same context at dispatch, so the core plans the job while its samples load, and give the core
 // its go once irb_harq reports the samples in. A job that fails in its sample stage never gets a go, and irb_host
 // aborts it in the core instead. Two small FIFOs keep the window index of every job that had its go, because the
-// core and the output writer report their results in go order.
+// core and the output writer report their results in go order. A job from memory whose deadline is reached while
+// its start still waits for the core ends there. Its go is dropped, and its sample stage runs to its end.
 module irb_host_dec
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -12,6 +13,7 @@ module irb_host_dec
 (
     input logic i_clk,
     input logic i_rst_n,
+    input ts_t  i_now,
 
     // Dispatch from the job window
     input logic                                      i_disp,
@@ -28,7 +30,9 @@ module irb_host_dec
     // Events for the window, with the index they belong to
     output logic     o_harq_done,
     output logic     o_harq_done_go,
+    output logic     o_harq_done_passed,
     output job_idx_t o_harq_idx,
+    output logic     o_passed,
     output logic     o_go,
     output logic     o_core_stat,
     output job_idx_t o_core_idx,
@@ -85,6 +89,8 @@ module irb_host_dec
   proc_t harq_lock_proc_r;
   logic [HARQ_PROCS-1:0] lock_r;
   logic go_seen_r;
+  logic due_r;
+  logic passed_r;
 
   logic go_pend_r;
   logic start_valid_r;
@@ -114,16 +120,22 @@ module irb_host_dec
 
   logic start_take;
   logic start_cancel;
+  logic start_passed;
+  logic go_kept;
   logic sample_fail;
   logic go_issue;
   logic abort_issue;
 
-  assign start_take = start_valid_r && i_core_start_ready;
+  // The core takes a start only in a cycle before the job's deadline. Stream jobs are left to irb_harq, which
+  // ends them at the deadline until their last beat is in, and the core soon after.
+  assign start_passed = start_valid_r && due_r && !harq_desc_r.src_stream;
+  assign start_take = start_valid_r && !start_passed && i_core_start_ready;
+  assign go_kept = i_harq_go_valid && !passed_r && !start_passed;
 
   // A job that ends in irb_harq without a go failed in its sample stage. If the core has not yet taken its
   // start, we withdraw the start. Otherwise irb_host aborts the job in the core, from the same events.
   assign sample_fail = i_harq_done_valid && !go_seen_r && !i_harq_go_valid;
-  assign start_cancel = sample_fail && start_valid_r && !i_core_start_ready;
+  assign start_cancel = sample_fail && start_valid_r && !start_take;
   assign abort_issue = sample_fail && (started_r || start_take);
 
   assign go_issue = go_pend_r && (started_r || start_take) && !out_valid_r &&
@@ -136,6 +148,7 @@ module irb_host_dec
       harq_lock_en_r <= 1'b0;
       lock_r <= '0;
       go_seen_r <= 1'b0;
+      passed_r <= 1'b0;
       go_pend_r <= 1'b0;
       start_valid_r <= 1'b0;
       started_r <= 1'b0;
@@ -157,6 +170,7 @@ module irb_host_dec
         harq_valid_r <= 1'b1;
         harq_lock_en_r <= i_disp_desc.harq_en;
         go_seen_r <= 1'b0;
+        passed_r <= 1'b0;
         if (i_disp_desc.harq_en) begin
           lock_r[i_disp_desc.harq_proc] <= 1'b1;
         end
@@ -170,17 +184,20 @@ module irb_host_dec
       if (i_harq_go_valid) begin
         go_seen_r <= 1'b1;
       end
+      if (start_passed) begin
+        passed_r <= 1'b1;
+      end
 
       // Core start at dispatch, go after the samples, abort after a failed sample stage
       if (i_disp) begin
         start_valid_r <= 1'b1;
-      end else if (start_take || start_cancel) begin
+      end else if (start_take || start_cancel || start_passed) begin
         start_valid_r <= 1'b0;
       end
       started_r <= (started_r || start_take) && !go_issue && !abort_issue;
-      if (i_harq_go_valid) begin
+      if (go_kept) begin
         go_pend_r <= 1'b1;
-      end else if (go_issue) begin
+      end else if (go_issue || start_passed) begin
         go_pend_r <= 1'b0;
       end
       core_go_r <= go_issue;
@@ -218,6 +235,15 @@ module irb_host_dec
       {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
   assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
 
+  // Deadline reached, registered from the dispatch on
+  always_ff @(posedge i_clk) begin
+    if (i_disp) begin
+      due_r <= ts_due_next(i_disp_desc.deadline, i_now);
+    end else begin
+      due_r <= ts_due_next(harq_desc_r.deadline, i_now);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_disp) begin
       harq_idx_r <= i_disp_idx;
@@ -243,8 +269,10 @@ module irb_host_dec
 
   assign o_harq_done = i_harq_done_valid;
   assign o_harq_done_go = go_seen_r || i_harq_go_valid;
+  assign o_harq_done_passed = passed_r || start_passed;
   assign o_harq_idx = harq_idx_r;
-  assign o_go = i_harq_go_valid;
+  assign o_passed = start_passed;
+  assign o_go = go_kept;
   assign o_core_stat = i_core_stat_valid;
   assign o_core_idx = core_fifo_r[core_rd_r];
   assign o_out_done = i_out_done_valid;
@@ -265,7 +293,7 @@ module irb_host_dec
   assign o_harq_harq_combine = harq_desc_r.harq_combine;
   assign o_harq_harq_base = harq_base_r;
 
-  assign o_core_start_valid = start_valid_r;
+  assign o_core_start_valid = start_valid_r && !start_passed;
   assign o_core_start_slot = harq_desc_r.slot;
   assign o_core_start_par = harq_par_r;
   assign o_core_start_max_iter = harq_desc_r.max_iter;
@@ -287,15 +315,27 @@ module irb_host_dec
       o_harq_src_addr
   ));
 
-  // A start is withdrawn only for a job that has failed in its sample stage
+  // A start is withdrawn only for a job that has failed in its sample stage or reached its deadline
   a_start_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_core_start_valid && !i_core_start_ready && !start_cancel |=> o_core_start_valid && $stable(
+      o_core_start_valid && !i_core_start_ready && !start_cancel |=>
+      (o_core_start_valid || start_passed) && $stable(
       o_core_start_deadline
   ));
 
+  // A job is dispatched only before its deadline, and the start it offers ends before a go can follow
+  logic disp_due;
+  assign disp_due = ts_due_next(i_disp_desc.deadline, i_now - 1'b1);
+
+  a_dispatch_before_deadline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_disp && !i_disp_desc.src_stream |-> !disp_due);
+
+  a_passed_no_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r |-> !go_pend_r && !started_r && !core_go_r);
+
   a_fail_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample_fail |-> start_valid_r || started_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample_fail |-> start_valid_r || started_r || passed_r);
 
   a_go_or_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(go_issue && abort_issue));
@@ -323,6 +363,9 @@ module irb_host_dec
 
   a_go_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_harq_go_valid |-> !go_pend_r && !go_seen_r);
+
+  a_passed_from_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_passed |-> !o_harq_src_stream);
 
   a_fifo_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -102,17 +102,18 @@ package irb_host_pkg;
 
   // Record error codes
   typedef enum logic [7:0] {
-    ERR_NONE           = 8'h00,
-    ERR_READ           = 8'h01,
-    ERR_WRITE          = 8'h02,
-    ERR_JOB_TYPE       = 8'h03,
-    ERR_LOAD_DOORBELL  = 8'h04,
-    ERR_SLOT_INVALID   = 8'h05,
-    ERR_FIELD          = 8'h06,
-    ERR_LENGTH         = 8'h07,
-    ERR_TABLE          = 8'h08,
-    ERR_STREAM_LENGTH  = 8'h09,
-    ERR_MISSING_PACKET = 8'h0A
+    ERR_NONE            = 8'h00,
+    ERR_READ            = 8'h01,
+    ERR_WRITE           = 8'h02,
+    ERR_JOB_TYPE        = 8'h03,
+    ERR_LOAD_DOORBELL   = 8'h04,
+    ERR_SLOT_INVALID    = 8'h05,
+    ERR_FIELD           = 8'h06,
+    ERR_LENGTH          = 8'h07,
+    ERR_TABLE           = 8'h08,
+    ERR_STREAM_LENGTH   = 8'h09,
+    ERR_MISSING_PACKET  = 8'h0A,
+    ERR_DEADLINE_PASSED = 8'h0B
   } job_err_e;
 
   localparam logic [7:0] DETAIL_READ_DESC = 8'd1;
@@ -122,6 +123,8 @@ package irb_host_pkg;
   localparam logic [7:0] DETAIL_LOAD_OTHER_SLOT = 8'd3;
   localparam logic [7:0] DETAIL_MISSING_LATER = 8'd1;
   localparam logic [7:0] DETAIL_MISSING_DEADLINE = 8'd2;
+  localparam logic [7:0] DETAIL_PASSED_WAITING = 8'd1;
+  localparam logic [7:0] DETAIL_PASSED_LOADED = 8'd2;
 
   // ERR register bits
   typedef enum int unsigned {
@@ -201,6 +204,14 @@ package irb_host_pkg;
     ts_t diff;
     diff = a - b;
     return (diff != '0) && !diff[TS_W-1];
+  endfunction
+
+  // Deadline d is not later than the cycle after now, so a flag registered from it holds in the cycle the
+  // deadline is reached. d - now - 1 is d + ~now, which keeps the compare to one adder.
+  function automatic logic ts_due_next(ts_t d, ts_t now);
+    ts_t diff;
+    diff = d + ~now;
+    return (d != '0) && ((diff == '0) || diff[TS_W-1]);
   endfunction
 
 endpackage

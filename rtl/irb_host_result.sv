@@ -17,6 +17,7 @@ module irb_host_result
     input logic     [     7:0] i_fill_detail,
     input logic     [JOBS-1:0] i_missing,
     input logic     [JOBS-1:0] i_missing_later,
+    input logic     [JOBS-1:0] i_passed,
     input logic                i_slot_err,
     input job_idx_t            i_slot_err_idx,
     input slot_t               i_slot_err_slot,
@@ -40,6 +41,8 @@ module irb_host_result
     input logic                    i_harq_done,
     input job_idx_t                i_harq_idx,
     input logic                    i_harq_go,
+    input logic                    i_harq_passed,
+    input logic                    i_loaded_passed,
     input logic     [         7:0] i_harq_error,
     input logic     [         7:0] i_harq_detail,
     input logic                    i_core_stat,
@@ -89,6 +92,13 @@ module irb_host_result
         res_r[i].stop_ts <= i_now;
         res_r[i].end_ts <= i_now;
       end
+      if (i_passed[i]) begin
+        res_r[i].error <= ERR_DEADLINE_PASSED;
+        res_r[i].detail <= DETAIL_PASSED_WAITING;
+        res_r[i].start_ts <= i_now;
+        res_r[i].stop_ts <= i_now;
+        res_r[i].end_ts <= i_now;
+      end
     end
 
     if (i_slot_err) begin
@@ -116,10 +126,21 @@ module irb_host_result
       res_r[i_enc_idx].end_ts <= i_enc_end_ts;
     end
 
-    if (i_harq_done) begin
+    // A job whose deadline passed while it waited for the core keeps that end, unless its sample stage fails
+    if (i_loaded_passed) begin
+      if (res_r[i_harq_idx].error == ERR_NONE) begin
+        res_r[i_harq_idx].error  <= ERR_DEADLINE_PASSED;
+        res_r[i_harq_idx].detail <= DETAIL_PASSED_LOADED;
+      end
+      res_r[i_harq_idx].start_ts <= i_now;
+      res_r[i_harq_idx].stop_ts  <= i_now;
+      res_r[i_harq_idx].end_ts   <= i_now;
+    end
+
+    if (i_harq_done && (!i_harq_passed || (i_harq_error != ERR_NONE))) begin
       res_r[i_harq_idx].error  <= i_harq_error;
       res_r[i_harq_idx].detail <= i_harq_detail;
-      if (!i_harq_go) begin
+      if (!i_harq_go && !i_harq_passed) begin
         res_r[i_harq_idx].start_ts <= i_now;
         res_r[i_harq_idx].stop_ts  <= i_now;
         res_r[i_harq_idx].end_ts   <= i_now;

@@ -194,10 +194,12 @@ module irb_host_ring
   logic [JOBS-1:0] ent_packet_r;
   logic [JOBS-1:0] ent_harq_r;
   logic [JOBS-1:0] ent_go_r;
+  logic [JOBS-1:0] ent_late_r;
   logic [JOBS-1:0] ent_core_r;
   logic [JOBS-1:0] ent_out_r;
   logic [JOBS-1:0] ent_blocked_r;
   logic [JOBS-1:0] ent_expired_r;
+  logic [JOBS-1:0] ent_due_r;
   load_id_t [JOBS-1:0] ent_load_id_r;
   desc_t [JOBS-1:0] ent_desc_r;
   ring_idx_t [JOBS-1:0] ent_index_r;
@@ -324,6 +326,8 @@ module irb_host_ring
   logic [JOBS-1:0] ent_is_stream;
   logic [JOBS-1:0] ent_deadline;
   logic [JOBS-1:0] ent_expired;
+  logic [JOBS-1:0] ent_waiting;
+  logic [JOBS-1:0] ent_passed;
   logic [JOBS-1:0][JOBS-1:0] ent_older;
   job_idx_t [JOBS-1:0] ent_age;
 
@@ -331,7 +335,7 @@ module irb_host_ring
     for (int i = 0; i < JOBS; i++) begin
       ent_age[i] = job_idx_t'(i) - head_ptr_r;
       ent_done[i] = ent_done_r[i] || ((ent_desc_r[i].job_type == JOB_DECODE) && ent_harq_r[i] &&
-          (!ent_go_r[i] || (ent_core_r[i] && ent_out_r[i])));
+          (!ent_go_r[i] || ent_late_r[i] || (ent_core_r[i] && ent_out_r[i])));
       ent_is_stream[i] = URGENT && ent_desc_r[i].src_stream;
       o_queued[i] = ent_valid_r[i] && ent_filled_r[i] && !ent_done[i] && ent_is_stream[i] &&
           !ent_packet_r[i];
@@ -342,6 +346,11 @@ module irb_host_ring
       ent_deadline[i] = ent_valid_r[i] && ent_filled_r[i] && ent_is_stream[i] &&
           (ent_desc_r[i].deadline != '0) && ts_later(i_now, ent_desc_r[i].deadline);
       ent_expired[i] = ent_expired_r[i] && ent_valid_r[i] && !ent_done[i] && !ent_sent_r[i];
+
+      // Any other decode job ends in the cycle its deadline is reached, if it has not been dispatched by then
+      ent_waiting[i] = ent_valid_r[i] && ent_checked_r[i] && !ent_done[i] && !ent_disp_r[i] &&
+          (ent_desc_r[i].job_type == JOB_DECODE) && !ent_is_stream[i];
+      ent_passed[i] = ent_waiting[i] && ent_due_r[i];
     end
     for (int i = 0; i < JOBS; i++) begin
       for (int j = 0; j < JOBS; j++) begin
@@ -394,6 +403,9 @@ module irb_host_ring
       ent_expired_r <= ent_deadline;
     end
     ent_blocked_r <= ent_blocked;
+    for (int i = 0; i < JOBS; i++) begin
+      ent_due_r[i] <= ts_due_next(ent_desc_r[i].deadline, i_now);
+    end
   end
 
   always_comb begin
@@ -435,7 +447,8 @@ module irb_host_ring
         end
       end
       ent_ready[i] = ent_pending[i] && ent_checked_r[i] && !ent_blocked_r[i] && !ent_expired[i] &&
-          !ent_harq_behind[i] && (!ent_is_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
+          !ent_passed[i] && !ent_harq_behind[i] &&
+          (!ent_is_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
     end
     cand_found = 1'b0;
     cand_idx   = head_ptr_r;
@@ -475,7 +488,7 @@ module irb_host_ring
   logic [HARQ_PROCS-1:0] lock;
 
   assign cand_slot_bad = (cand_desc_r.job_type != JOB_LOAD) && !i_slot_valid[cand_desc_r.slot];
-  assign cand_live = cand_valid_r && !i_fatal && !ent_expired[cand_idx_r];
+  assign cand_live = cand_valid_r && !i_fatal && !ent_expired[cand_idx_r] && !ent_passed[cand_idx_r];
   assign lock = o_lock | i_other_lock;
 
   always_comb begin
@@ -551,6 +564,8 @@ module irb_host_ring
 
   logic harq_done;
   logic harq_done_go;
+  logic harq_done_passed;
+  logic loaded_passed;
   job_idx_t harq_idx;
   logic harq_go;
   logic core_stat;
@@ -561,6 +576,7 @@ module irb_host_ring
   irb_host_dec u_dec (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
+      .i_now                (i_now),
       .i_disp               (disp_harq),
       .i_disp_idx           (cand_idx_r),
       .i_disp_desc          (cand_desc_r),
@@ -572,7 +588,9 @@ module irb_host_ring
       .o_ctx_busy           (o_ctx_busy),
       .o_harq_done          (harq_done),
       .o_harq_done_go       (harq_done_go),
+      .o_harq_done_passed   (harq_done_passed),
       .o_harq_idx           (harq_idx),
+      .o_passed             (loaded_passed),
       .o_go                 (harq_go),
       .o_core_stat          (core_stat),
       .o_core_idx           (core_head),
@@ -656,6 +674,7 @@ module irb_host_ring
       ent_packet_r <= '0;
       ent_harq_r <= '0;
       ent_go_r <= '0;
+      ent_late_r <= '0;
       ent_core_r <= '0;
       ent_out_r <= '0;
       ent_announced_r <= '0;
@@ -677,6 +696,7 @@ module irb_host_ring
         ent_packet_r[alloc_ptr_r] <= 1'b0;
         ent_harq_r[alloc_ptr_r] <= 1'b0;
         ent_go_r[alloc_ptr_r] <= 1'b0;
+        ent_late_r[alloc_ptr_r] <= 1'b0;
         ent_core_r[alloc_ptr_r] <= 1'b0;
         ent_out_r[alloc_ptr_r] <= 1'b0;
         ent_announced_r[alloc_ptr_r] <= !URGENT && i_pl_fetch_hit;
@@ -711,6 +731,9 @@ module irb_host_ring
       if (harq_go) begin
         ent_go_r[harq_idx] <= 1'b1;
       end
+      if (loaded_passed) begin
+        ent_late_r[harq_idx] <= 1'b1;
+      end
       if (core_stat) begin
         ent_core_r[core_head] <= 1'b1;
       end
@@ -723,7 +746,7 @@ module irb_host_ring
         ent_packet_r[i_match_idx] <= 1'b1;
       end
       for (int i = 0; i < JOBS; i++) begin
-        if (ent_missing[i]) begin
+        if (ent_missing[i] || ent_passed[i]) begin
           ent_done_r[i] <= 1'b1;
         end
       end
@@ -763,6 +786,7 @@ module irb_host_ring
       .i_fill_detail      (fill_detail),
       .i_missing          (ent_missing),
       .i_missing_later    (i_missing),
+      .i_passed           (ent_passed),
       .i_slot_err         (disp_slot_err),
       .i_slot_err_idx     (cand_idx_r),
       .i_slot_err_slot    (cand_desc_r.slot),
@@ -782,6 +806,8 @@ module irb_host_ring
       .i_harq_done        (harq_done),
       .i_harq_idx         (harq_idx),
       .i_harq_go          (harq_done_go),
+      .i_harq_passed      (harq_done_passed),
+      .i_loaded_passed    (loaded_passed),
       .i_harq_error       (i_harq_done_error),
       .i_harq_detail      (i_harq_done_detail),
       .i_core_stat        (core_stat),

@@ -284,17 +284,18 @@ struct irb_cpl {
 _Static_assert(sizeof(struct irb_cpl) == IRB_CPL_BYTES, "completion record is 32 bytes");
 
 /* Error codes */
-#define IRB_ERROR_NONE           0x00u
-#define IRB_ERROR_READ           0x01u
-#define IRB_ERROR_WRITE          0x02u
-#define IRB_ERROR_JOB_TYPE       0x03u
-#define IRB_ERROR_LOAD_DOORBELL  0x04u
-#define IRB_ERROR_SLOT_INVALID   0x05u
-#define IRB_ERROR_FIELD          0x06u
-#define IRB_ERROR_LENGTH         0x07u
-#define IRB_ERROR_TABLE          0x08u
-#define IRB_ERROR_STREAM_LENGTH  0x09u
-#define IRB_ERROR_MISSING_PACKET 0x0Au
+#define IRB_ERROR_NONE            0x00u
+#define IRB_ERROR_READ            0x01u
+#define IRB_ERROR_WRITE           0x02u
+#define IRB_ERROR_JOB_TYPE        0x03u
+#define IRB_ERROR_LOAD_DOORBELL   0x04u
+#define IRB_ERROR_SLOT_INVALID    0x05u
+#define IRB_ERROR_FIELD           0x06u
+#define IRB_ERROR_LENGTH          0x07u
+#define IRB_ERROR_TABLE           0x08u
+#define IRB_ERROR_STREAM_LENGTH   0x09u
+#define IRB_ERROR_MISSING_PACKET  0x0Au
+#define IRB_ERROR_DEADLINE_PASSED 0x0Bu
 
 /* READ details */
 #define IRB_READ_DESCRIPTOR  1u
@@ -332,6 +333,10 @@ _Static_assert(sizeof(struct irb_cpl) == IRB_CPL_BYTES, "completion record is 32
 /* MISSING_PACKET details */
 #define IRB_MISSING_SKIPPED  1u
 #define IRB_MISSING_DEADLINE 2u
+
+/* DEADLINE_PASSED details */
+#define IRB_PASSED_WAITING 1u
+#define IRB_PASSED_LOADED  2u
 
 /* TABLE sub-codes */
 #define IRB_TABLE_MAGIC      0x01u
