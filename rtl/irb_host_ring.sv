@@ -197,7 +197,6 @@ module irb_host_ring
   logic [JOBS-1:0] ent_late_r;
   logic [JOBS-1:0] ent_core_r;
   logic [JOBS-1:0] ent_out_r;
-  logic [JOBS-1:0] ent_blocked_r;
   logic [JOBS-1:0] ent_expired_r;
   logic [JOBS-1:0] ent_due_r;
   load_id_t [JOBS-1:0] ent_load_id_r;
@@ -210,9 +209,9 @@ module irb_host_ring
   logic [JOB_CNT_W-1:0] ent_cnt_r;
 
   // Dispatch
-  logic cand_valid_r;
-  job_idx_t cand_idx_r;
-  desc_t cand_desc_r;
+  logic cand_valid;
+  job_idx_t cand_idx;
+  desc_t cand_desc;
 
   // Load and encode engines
   logic load_busy;
@@ -328,12 +327,9 @@ module irb_host_ring
   logic [JOBS-1:0] ent_expired;
   logic [JOBS-1:0] ent_waiting;
   logic [JOBS-1:0] ent_passed;
-  logic [JOBS-1:0][JOBS-1:0] ent_older;
-  job_idx_t [JOBS-1:0] ent_age;
 
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
-      ent_age[i] = job_idx_t'(i) - head_ptr_r;
       ent_done[i] = ent_done_r[i] || ((ent_desc_r[i].job_type == JOB_DECODE) && ent_harq_r[i] &&
           (!ent_go_r[i] || ent_late_r[i] || (ent_core_r[i] && ent_out_r[i])));
       ent_is_stream[i] = URGENT && ent_desc_r[i].src_stream;
@@ -352,48 +348,6 @@ module irb_host_ring
           (ent_desc_r[i].job_type == JOB_DECODE) && !ent_is_stream[i];
       ent_passed[i] = ent_waiting[i] && ent_due_r[i];
     end
-    for (int i = 0; i < JOBS; i++) begin
-      for (int j = 0; j < JOBS; j++) begin
-        ent_older[i][j] = ent_valid_r[j] && (ent_age[j] < ent_age[i]);
-      end
-    end
-  end
-
-  // Load rules, registered. A load waits for every job of its bank numbered below it in either ring, and a table
-  // job for every pending load of its bank numbered below it. A stale value can only hold an entry one cycle
-  // longer, because new jobs and loads always carry larger numbers than those already waiting.
-  logic [JOBS-1:0] ent_blocked;
-
-  always_comb begin
-    for (int i = 0; i < JOBS; i++) begin
-      ent_blocked[i] = 1'b0;
-      if (ent_desc_r[i].job_type == JOB_LOAD) begin
-        for (int j = 0; j < JOBS; j++) begin
-          if (ent_older[i][j] && !ent_done[j] &&
-              (!ent_filled_r[j] || (ent_desc_r[j].slot[BANK_BIT] == ent_desc_r[i].slot[BANK_BIT]))) begin
-            ent_blocked[i] = 1'b1;
-          end
-          if (i_other_live[j] && (!i_other_known[j] || (i_other_bank[j] == ent_desc_r[i].slot[BANK_BIT])) &&
-              seq_before(
-                  i_other_seq[j], ent_seq_r[i]
-              )) begin
-            ent_blocked[i] = 1'b1;
-          end
-        end
-        if (i_other_log_valid && seq_before(i_other_log_seq, ent_seq_r[i])) begin
-          ent_blocked[i] = 1'b1;
-        end
-      end else begin
-        for (int k = 0; k < LOADS_MAX; k++) begin
-          if (i_pl_valid[k] && !i_pl_done[k] && (i_pl_slot[k][BANK_BIT] == ent_desc_r[i].slot[BANK_BIT]) &&
-              seq_before(
-                  i_pl_seq[k], ent_seq_r[i]
-              )) begin
-            ent_blocked[i] = 1'b1;
-          end
-        end
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -402,7 +356,6 @@ module irb_host_ring
     end else begin
       ent_expired_r <= ent_deadline;
     end
-    ent_blocked_r <= ent_blocked;
     for (int i = 0; i < JOBS; i++) begin
       ent_due_r[i] <= ts_due_next(ent_desc_r[i].deadline, i_now);
     end
@@ -422,57 +375,39 @@ module irb_host_ring
   // ------------------------------------------------------------------
 
   logic disp_fire;
-  logic [JOBS-1:0] ent_pending;
-  logic [JOBS-1:0] ent_held;
-  logic [JOBS-1:0] ent_harq_behind;
-  logic [JOBS-1:0] ent_ready;
-  logic cand_found;
-  job_idx_t cand_idx;
 
-  // A job held by a pending load is passed by later jobs, except by one that names its HARQ process, so a
-  // retransmission still combines with the write-back of the job before it.
-  always_comb begin
-    for (int i = 0; i < JOBS; i++) begin
-      ent_pending[i] = ent_valid_r[i] && !ent_disp_r[i] && !ent_done[i] &&
-          !(disp_fire && (cand_idx_r == job_idx_t'(i)));
-      ent_held[i] = ent_pending[i] && ent_checked_r[i] && ent_blocked_r[i];
-    end
-    for (int i = 0; i < JOBS; i++) begin
-      ent_harq_behind[i] = 1'b0;
-      for (int j = 0; j < JOBS; j++) begin
-        if (ent_older[i][j] && ent_held[j] && (ent_desc_r[j].job_type == JOB_DECODE) &&
-            ent_desc_r[j].harq_en && ent_desc_r[i].harq_en &&
-            (ent_desc_r[j].harq_proc == ent_desc_r[i].harq_proc)) begin
-          ent_harq_behind[i] = 1'b1;
-        end
-      end
-      ent_ready[i] = ent_pending[i] && ent_checked_r[i] && !ent_blocked_r[i] && !ent_expired[i] &&
-          !ent_passed[i] && !ent_harq_behind[i] &&
-          (!ent_is_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
-    end
-    cand_found = 1'b0;
-    cand_idx   = head_ptr_r;
-    for (int k = JOBS - 1; k >= 0; k--) begin
-      if (URGENT ? (ent_pending[head_ptr_r+job_idx_t'(k)] && !ent_held[head_ptr_r+job_idx_t'(k)]) :
-                   ent_ready[head_ptr_r+job_idx_t'(k)]) begin
-        cand_found = ent_ready[head_ptr_r+job_idx_t'(k)];
-        cand_idx   = head_ptr_r + job_idx_t'(k);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= 1'b0;
-    end else begin
-      cand_valid_r <= cand_found;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cand_idx_r  <= cand_idx;
-    cand_desc_r <= ent_desc_r[cand_idx];
-  end
+  irb_host_pick #(
+      .URGENT(URGENT)
+  ) u_pick (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_head_ptr       (head_ptr_r),
+      .i_valid          (ent_valid_r),
+      .i_filled         (ent_filled_r),
+      .i_checked        (ent_checked_r),
+      .i_disp           (ent_disp_r),
+      .i_done           (ent_done),
+      .i_stream         (ent_is_stream),
+      .i_ending         (ent_expired | ent_passed),
+      .i_desc           (ent_desc_r),
+      .i_seq            (ent_seq_r),
+      .i_other_live     (i_other_live),
+      .i_other_known    (i_other_known),
+      .i_other_bank     (i_other_bank),
+      .i_other_seq      (i_other_seq),
+      .i_other_log_valid(i_other_log_valid),
+      .i_other_log_seq  (i_other_log_seq),
+      .i_pl_valid       (i_pl_valid),
+      .i_pl_done        (i_pl_done),
+      .i_pl_slot        (i_pl_slot),
+      .i_pl_seq         (i_pl_seq),
+      .i_owner_valid    (i_owner_valid),
+      .i_owner_idx      (i_owner_idx),
+      .i_disp_fire      (disp_fire),
+      .o_cand_valid     (cand_valid),
+      .o_cand_idx       (cand_idx),
+      .o_cand_desc      (cand_desc)
+  );
 
   // ------------------------------------------------------------------
   // Dispatch, stage 2: engine checks
@@ -487,8 +422,8 @@ module irb_host_ring
   logic harq_free;
   logic [HARQ_PROCS-1:0] lock;
 
-  assign cand_slot_bad = (cand_desc_r.job_type != JOB_LOAD) && !i_slot_valid[cand_desc_r.slot];
-  assign cand_live = cand_valid_r && !i_fatal && !ent_expired[cand_idx_r] && !ent_passed[cand_idx_r];
+  assign cand_slot_bad = (cand_desc.job_type != JOB_LOAD) && !i_slot_valid[cand_desc.slot];
+  assign cand_live = cand_valid && !i_fatal && !ent_expired[cand_idx] && !ent_passed[cand_idx];
   assign lock = o_lock | i_other_lock;
 
   always_comb begin
@@ -500,11 +435,11 @@ module irb_host_ring
       if (cand_slot_bad) begin
         disp_slot_err = 1'b1;
       end else begin
-        unique case (cand_desc_r.job_type)
+        unique case (cand_desc.job_type)
           JOB_LOAD: disp_load = !load_busy;
           JOB_ENCODE: disp_enc = !enc_busy;
           JOB_DECODE:
-          disp_harq = harq_free && !i_harq_hold && !(cand_desc_r.harq_en && lock[cand_desc_r.harq_proc]);
+          disp_harq = harq_free && !i_harq_hold && !(cand_desc.harq_en && lock[cand_desc.harq_proc]);
           default: ;
         endcase
       end
@@ -529,8 +464,8 @@ module irb_host_ring
       .i_rst_n         (i_rst_n),
       .i_disp_load     (disp_load),
       .i_disp_enc      (disp_enc),
-      .i_disp_idx      (cand_idx_r),
-      .i_disp_desc     (cand_desc_r),
+      .i_disp_idx      (cand_idx),
+      .i_disp_desc     (cand_desc),
       .i_slot_par      (i_slot_par),
       .o_load_busy     (load_busy),
       .o_load_idx      (load_idx),
@@ -578,8 +513,8 @@ module irb_host_ring
       .i_rst_n              (i_rst_n),
       .i_now                (i_now),
       .i_disp               (disp_harq),
-      .i_disp_idx           (cand_idx_r),
-      .i_disp_desc          (cand_desc_r),
+      .i_disp_idx           (cand_idx),
+      .i_disp_desc          (cand_desc),
       .i_harq_base          (i_harq_base),
       .i_slot_par           (i_slot_par),
       .i_slot_chan          (i_slot_chan),
@@ -711,13 +646,13 @@ module irb_host_ring
       end
 
       if (disp_fire) begin
-        ent_disp_r[cand_idx_r] <= 1'b1;
+        ent_disp_r[cand_idx] <= 1'b1;
       end
       if (disp_harq) begin
-        ent_sent_r[cand_idx_r] <= 1'b1;
+        ent_sent_r[cand_idx] <= 1'b1;
       end
       if (disp_slot_err) begin
-        ent_done_r[cand_idx_r] <= 1'b1;
+        ent_done_r[cand_idx] <= 1'b1;
       end
       if (load_done) begin
         ent_done_r[load_idx] <= 1'b1;
@@ -788,8 +723,8 @@ module irb_host_ring
       .i_missing_later    (i_missing),
       .i_passed           (ent_passed),
       .i_slot_err         (disp_slot_err),
-      .i_slot_err_idx     (cand_idx_r),
-      .i_slot_err_slot    (cand_desc_r.slot),
+      .i_slot_err_idx     (cand_idx),
+      .i_slot_err_slot    (cand_desc.slot),
       .i_load_done        (load_done),
       .i_load_idx         (load_idx),
       .i_load_error       (i_load_done_error),
@@ -871,7 +806,7 @@ module irb_host_ring
 
     a_stream_owner_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        disp_fire && cand_desc_r.src_stream |-> i_owner_valid && (i_owner_idx == cand_idx_r));
+        disp_fire && cand_desc.src_stream |-> i_owner_valid && (i_owner_idx == cand_idx));
   end
 `endif
 
