@@ -542,7 +542,7 @@ Code    Name             Cause and DETAIL
 0x0A    MISSING_PACKET   1 a later stream job's packet arrived first, 2 the deadline passed before the
                          packet's last beat
 0x0B    DEADLINE_PASSED  1 the deadline was reached while the decode job waited for its dispatch, 2 it was
-                         reached after its samples were read and before the decoder core took the job
+                         reached after the dispatch and before the decoder core's go for the job
 ======  ===============  =================================================================================
 
 A job with an AXI error ends after all of its outstanding transfers have returned, and the engine then moves to the next job.
@@ -595,13 +595,16 @@ Deadlines of waiting jobs
   A job is dispatched only in a cycle before its deadline, so a job whose deadline is reached in the cycle in which it would have been dispatched ends instead.
   A job whose descriptor arrives after its deadline ends in the second cycle after the block has taken the descriptor's last beat.
 
-  A decode job from memory is dispatched once the previous job of its context has its samples in, so it reads its samples while that job still decodes, and the decoder core takes it only when that job is done.
-  Until the core takes it, it is checked every cycle in the same way, and at its deadline it ends with DEADLINE_PASSED (DETAIL 2), its timestamps again at that cycle.
-  The core takes a job only in a cycle before its deadline, at the earliest in the cycle after the dispatch, so a job whose deadline falls in the cycle after its dispatch ends with DETAIL 2 although its context was free.
-  Such a job is not decoded and writes no output.
-  Its sample stage still runs to its end, so that every read returns, and a job with HARQ_EN writes its combined record back and keeps the HARQ lock until then, so a retransmission combines with it.
-  When that sample stage fails after the deadline, the record reports its error instead, with the same timestamps.
+  A dispatched decode job from memory is checked every cycle in the same way until the decoder core has its go, that is, while it reads its samples and stored HARQ record and while it waits for the core.
+  It waits for the core because it is dispatched once the previous job of its context has its samples in, and the core takes it only when that job is done.
+  At its deadline it ends with DEADLINE_PASSED (DETAIL 2), its timestamps again at that cycle, and it is not decoded and writes no output.
+  When the core has already taken the job, the job is withdrawn from the core as a job that fails in its sample stage is (microarchitecture specification, Scheduler, Urgent start path).
+  The core takes a job and gives it its go only in cycles before its deadline, so a job whose deadline falls in the cycle after its dispatch ends with DETAIL 2 although its context was free.
+  Its sample stage still runs to its end.
+  Its read requests already made and those still to come for its samples and stored record are made and taken, and a job with HARQ_EN writes its combined record back and keeps the HARQ lock until the last B response of that write-back, so a retransmission combines with these samples.
+  When the sample stage fails, before or after the deadline, the record reports that error instead, with the same timestamps.
   For example, bulk job B with deadline 5,000 is dispatched in cycle 3,100 behind bulk job A, which decodes until cycle 6,200. B reads its samples and ends in cycle 5,000 with DETAIL 2, and its record is written after A's.
+  A job whose go comes before its deadline is under the core's rules below.
 
   An urgent stream job ends with MISSING_PACKET instead as long as its last beat is not in (see Stream jobs).
   JOB_ERR_COUNT counts both DETAIL values, and CUT_COUNT counts neither.

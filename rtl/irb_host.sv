@@ -394,6 +394,7 @@ module irb_host
   logic [1:0][COL_W:0] start_info;
   chan_par_t [1:0][CHAN_PARS-1:0] start_chan_par;
   logic [1:0] core_go;
+  logic [1:0] passed_abort;
 
   logic [1:0] out_valid;
   logic [1:0] out_ready;
@@ -707,6 +708,7 @@ module irb_host
         .o_core_start_info       (start_info[r]),
         .o_core_start_chan_par   (start_chan_par[r]),
         .o_core_go_valid         (core_go[r]),
+        .o_core_abort            (passed_abort[r]),
         .i_core_stat_valid       (core_stat[r]),
         .i_core_stat_converged   (i_core_stat_converged),
         .i_core_stat_iter        (i_core_stat_iter),
@@ -810,19 +812,23 @@ module irb_host
   assign o_core_go_valid = |core_go;
   assign o_core_go_ctx = core_go[1] ? CTX_URGENT : CTX_BULK;
 
-  // Abort of a job that ended in irb_harq without a go after the core took its start. A start that is still
-  // offered then is withdrawn by the ring instead.
+  // Abort of a job that ended in irb_harq without a go, or reached its deadline before its go, after the core
+  // took its start. A start that is still offered then is withdrawn by the ring instead. Both rings can abort
+  // in one cycle at a deadline, so each abort waits in its own flag and the urgent one leaves first.
   logic [1:0] core_started_r;
   logic [1:0] harq_go_seen_r;
   logic [1:0] core_abort_r;
   logic [1:0] start_take;
   logic [1:0] sample_fail;
+  logic [1:0] abort_sent;
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       start_take[r]  = start_valid[r] && start_ready[r];
       sample_fail[r] = harq_done[r] && !harq_go_seen_r[r] && !harq_go[r];
     end
+    abort_sent[1] = core_abort_r[1];
+    abort_sent[0] = core_abort_r[0] && !core_abort_r[1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -832,10 +838,11 @@ module irb_host
       core_abort_r   <= '0;
     end else begin
       for (int r = 0; r < 2; r++) begin
-        core_abort_r[r] <= sample_fail[r] && (core_started_r[r] || start_take[r]);
+        core_abort_r[r] <= (core_abort_r[r] && !abort_sent[r]) || passed_abort[r] ||
+            (sample_fail[r] && (core_started_r[r] || start_take[r]));
         if (start_take[r]) begin
           core_started_r[r] <= !sample_fail[r];
-        end else if (core_go[r] || sample_fail[r]) begin
+        end else if (core_go[r] || sample_fail[r] || passed_abort[r]) begin
           core_started_r[r] <= 1'b0;
         end
         if (harq_go[r]) begin
@@ -847,8 +854,8 @@ module irb_host
     end
   end
 
-  assign o_core_abort_valid = |core_abort_r;
-  assign o_core_abort_ctx   = core_abort_r[1] ? CTX_URGENT : CTX_BULK;
+  assign o_core_abort_valid = |abort_sent;
+  assign o_core_abort_ctx   = abort_sent[1] ? CTX_URGENT : CTX_BULK;
 
   // A stream job whose deadline passes before its last beat is in ends in irb_harq. The ring's core start holds
   // the descriptor of the job in irb_harq from its dispatch on.
@@ -986,8 +993,8 @@ module irb_host
   a_one_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_go[0] && core_go[1]));
 
-  a_one_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(core_abort_r[0] && core_abort_r[1]));
+  a_abort_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (passed_abort & ~core_started_r) == '0);
 
   a_abort_not_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (core_abort_r & core_go) == '0);

@@ -4,8 +4,8 @@
 // irb_core on the same context at dispatch, so the core plans the job while its samples load, and give the core
 // its go once irb_harq reports the samples in. A job that fails in its sample stage never gets a go, and irb_host
 // aborts it in the core instead. Two small FIFOs keep the window index of every job that had its go, because the
-// core and the output writer report their results in go order. A job from memory whose deadline is reached while
-// its start still waits for the core ends there. Its go is dropped, and its sample stage runs to its end.
+// core and the output writer report their results in go order. A job from memory whose deadline is reached before
+// its go ends there. Its go is dropped, and its sample stage runs to its end.
 module irb_host_dec
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -33,6 +33,7 @@ module irb_host_dec
     output logic     o_harq_done_passed,
     output job_idx_t o_harq_idx,
     output logic     o_passed,
+    output logic     o_passed_abort,
     output logic     o_go,
     output logic     o_core_stat,
     output job_idx_t o_core_idx,
@@ -120,17 +121,18 @@ module irb_host_dec
 
   logic start_take;
   logic start_cancel;
-  logic start_passed;
+  logic job_passed;
   logic go_kept;
   logic sample_fail;
   logic go_issue;
   logic abort_issue;
 
-  // The core takes a start only in a cycle before the job's deadline. Stream jobs are left to irb_harq, which
-  // ends them at the deadline until their last beat is in, and the core soon after.
-  assign start_passed = start_valid_r && due_r && !harq_desc_r.src_stream;
-  assign start_take = start_valid_r && !start_passed && i_core_start_ready;
-  assign go_kept = i_harq_go_valid && !passed_r && !start_passed;
+  // The core takes a start and a go only in a cycle before the job's deadline. A job the core has started is
+  // aborted there like one that failed in its sample stage. Stream jobs are left to irb_harq, which ends them at
+  // the deadline until their last beat is in, and their go follows that beat.
+  assign job_passed = (start_valid_r || started_r) && due_r && !harq_desc_r.src_stream;
+  assign start_take = start_valid_r && !job_passed && i_core_start_ready;
+  assign go_kept = i_harq_go_valid && !passed_r && !job_passed;
 
   // A job that ends in irb_harq without a go failed in its sample stage. If the core has not yet taken its
   // start, we withdraw the start. Otherwise irb_host aborts the job in the core, from the same events.
@@ -138,7 +140,7 @@ module irb_host_dec
   assign start_cancel = sample_fail && start_valid_r && !start_take;
   assign abort_issue = sample_fail && (started_r || start_take);
 
-  assign go_issue = go_pend_r && (started_r || start_take) && !out_valid_r &&
+  assign go_issue = go_pend_r && (started_r || start_take) && !job_passed && !out_valid_r &&
       (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
 
   always_ff @(posedge i_clk) begin
@@ -184,20 +186,20 @@ module irb_host_dec
       if (i_harq_go_valid) begin
         go_seen_r <= 1'b1;
       end
-      if (start_passed) begin
+      if (job_passed) begin
         passed_r <= 1'b1;
       end
 
       // Core start at dispatch, go after the samples, abort after a failed sample stage
       if (i_disp) begin
         start_valid_r <= 1'b1;
-      end else if (start_take || start_cancel || start_passed) begin
+      end else if (start_take || start_cancel || job_passed) begin
         start_valid_r <= 1'b0;
       end
-      started_r <= (started_r || start_take) && !go_issue && !abort_issue;
+      started_r <= (started_r || start_take) && !go_issue && !abort_issue && !job_passed;
       if (go_kept) begin
         go_pend_r <= 1'b1;
-      end else if (go_issue || start_passed) begin
+      end else if (go_issue || job_passed) begin
         go_pend_r <= 1'b0;
       end
       core_go_r <= go_issue;
@@ -269,9 +271,10 @@ module irb_host_dec
 
   assign o_harq_done = i_harq_done_valid;
   assign o_harq_done_go = go_seen_r || i_harq_go_valid;
-  assign o_harq_done_passed = passed_r || start_passed;
+  assign o_harq_done_passed = passed_r || job_passed;
   assign o_harq_idx = harq_idx_r;
-  assign o_passed = start_passed;
+  assign o_passed = job_passed;
+  assign o_passed_abort = job_passed && started_r;
   assign o_go = go_kept;
   assign o_core_stat = i_core_stat_valid;
   assign o_core_idx = core_fifo_r[core_rd_r];
@@ -293,7 +296,7 @@ module irb_host_dec
   assign o_harq_harq_combine = harq_desc_r.harq_combine;
   assign o_harq_harq_base = harq_base_r;
 
-  assign o_core_start_valid = start_valid_r && !start_passed;
+  assign o_core_start_valid = start_valid_r && !job_passed;
   assign o_core_start_slot = harq_desc_r.slot;
   assign o_core_start_par = harq_par_r;
   assign o_core_start_max_iter = harq_desc_r.max_iter;
@@ -319,7 +322,7 @@ module irb_host_dec
   a_start_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_core_start_valid && !i_core_start_ready && !start_cancel |=>
-      (o_core_start_valid || start_passed) && $stable(
+      (o_core_start_valid || job_passed) && $stable(
       o_core_start_deadline
   ));
 
@@ -365,7 +368,7 @@ module irb_host_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_harq_go_valid |-> !go_pend_r && !go_seen_r);
 
   a_passed_from_memory :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_passed |-> !o_harq_src_stream);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_passed |-> !o_harq_src_stream);
 
   a_fifo_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
