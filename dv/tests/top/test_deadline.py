@@ -11,10 +11,10 @@ from irbmodel.params import NM
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_past_deadline",
          "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go")
 
-WAITING = ("a decode job that waits for its dispatch is not ended with DEADLINE_PASSED at its deadline "
-           "(interface specification, Deadlines of waiting jobs), which irb_host does not build yet")
-KNOWN = {"bulk_waits_past_deadline": WAITING, "urgent_waits_past_deadline": WAITING,
-         "deadline_at_dispatch": WAITING,
+WAITING = ("not yet run on the large build since irb_host ends waiting jobs with DEADLINE_PASSED; before that they "
+           "were cut 2,181 to 6,050 cycles after their deadline")
+KNOWN = {("large", "bulk_waits_past_deadline"): WAITING, ("large", "urgent_waits_past_deadline"): WAITING,
+         ("large", "deadline_at_dispatch"): WAITING,
          "deadline_in_sample_stage": (
              "a job dispatched to an idle context whose deadline passes while its samples load is cut only once they "
              "are in, after its deadline, instead of ending with DEADLINE_PASSED DETAIL 2 at the deadline"),
@@ -24,6 +24,11 @@ KNOWN = {"bulk_waits_past_deadline": WAITING, "urgent_waits_past_deadline": WAIT
              "deadlines after the go are cut in time")}
 
 PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
+
+# The dispatch comes up to a column sweep ahead of the first sample request, and the coarse sweep steps back
+# over that in SWEEP_STEP cycles before the boundary is found cycle by cycle
+SWEEP_BACK = 400
+SWEEP_STEP = 16
 
 READ_LATENCY = 8
 
@@ -293,39 +298,48 @@ async def deadline_at_dispatch(dut):
     table, slot = slots["c64_142"]
 
     # The dispatch is not seen at the ports, so we sweep the deadline over the cycles before the first sample
-    # read request of the job behind, which the calibration gives
+    # read request of the job behind, which the calibration gives, first coarsely and then cycle by cycle
     reference, posted = await behind_short_job(bench, table, slot, "calibration")
     request = bench.sample_request(reference)
     assert request is not None, "the calibration job read no samples"
     request_at = ts_diff(request, posted)
-    outcomes = []
+    outcomes = {}
     lines = ["deadline - first request  outcome  START_TS  STOP_TS  iterations  rows"]
-    for delta in range(-top_bench.DISPATCH_MARGIN - 4, 3):
+
+    async def try_deadline(delta):
         job, _ = await behind_short_job(bench, table, slot, f"deadline {delta:+d}", request_at + delta)
         record = job.record
         if record is None:
-            continue
+            return
         read = bench.sample_request(job) is not None
         if read:
             bench.expect(job, record.error == PASSED[0] or (record.cut, record.iterations) == (1, 0),
-                         f"dispatched within {-delta} cycles of its deadline but neither ended with DEADLINE_PASSED "
-                         f"nor cut before its first iteration: {record}")
-        outcomes.append((delta, not read))
+                         f"read its samples with its deadline {-delta} cycles after the first request but neither "
+                         f"ended with DEADLINE_PASSED nor was cut before its first iteration: {record}")
+        outcomes[delta] = not read
         name = regs.ERROR_NAMES.get(record.error, hex(record.error)) if record.error else "decoded"
         lines.append(f"{delta:+d}  {'read' if read else 'no read'}, {name}/{record.detail}  {record.start}  "
                      f"{record.stop}  {record.iterations}  {record.rows}")
+
+    for delta in range(-SWEEP_BACK, 3, SWEEP_STEP):
+        await try_deadline(delta)
+    first_read = min((delta for delta, ended in outcomes.items() if not ended), default=None)
+    if first_read is not None:
+        for delta in range(first_read - SWEEP_STEP + 1, first_read):
+            await try_deadline(delta)
     bench.log.info("\n%s", "\n".join(lines))
 
     # Deadlines up to the dispatch end the job before it reads, later ones let it read, and the sweep must cross
     # that boundary
-    kinds = [ended for _, ended in outcomes]
+    kinds = [outcomes[delta] for delta in sorted(outcomes)]
     if True not in kinds or False not in kinds:
-        bench.fail(f"the sweep did not cross the dispatch: (deadline - first request, ended unread) {outcomes}")
+        bench.fail(f"the sweep did not cross the dispatch: (deadline - first request, ended unread) "
+                   f"{sorted(outcomes.items())}")
     elif kinds != sorted(kinds, reverse=True):
-        bench.fail(f"outcomes are not ordered by the deadline: {outcomes}")
+        bench.fail(f"outcomes are not ordered by the deadline: {sorted(outcomes.items())}")
     else:
         bench.log.info("first deadline that lets the job read: %+d cycles from its first sample request",
-                       outcomes[kinds.index(False)][0])
+                       min(delta for delta, ended in outcomes.items() if not ended))
     bench.finish()
 
 

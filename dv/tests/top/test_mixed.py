@@ -7,13 +7,7 @@ from top_bench import ts_diff, ts_later, urgent_bench
 
 TESTS = ("random_mixed_run",)
 
-KNOWN = {
-    ("small", "random_mixed_run"): (
-        "bulk decodes with a deadline do not end with DEADLINE_PASSED while they wait (seed 1101): bulk decode 10 "
-        "requests its samples 5,841 cycles after its deadline and is cut 8,880 cycles after it, and bulk decode 2, "
-        "loaded behind the previous bulk decode, is cut 3,020 cycles after its deadline; every urgent job meets its "
-        "start target (48 to 50 cycles) and the bound"),
-}
+KNOWN = {}
 KNOWN[("large", "random_mixed_run")] = (
     "bulk decodes 6, 8 and 15 request their samples 1,980, 5,925 and 1,848 cycles after their deadlines and are "
     "cut 2,753, 6,050 and 2,341 cycles after them instead of ending with DEADLINE_PASSED (seed 1102), and urgent "

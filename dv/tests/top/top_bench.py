@@ -28,6 +28,11 @@ from irbmodel.encoder import encode  # noqa: E402
 from irbmodel.params import MBITS  # noqa: E402
 from irbmodel.ratematch import awgn_samples, pack_bits, rate_match  # noqa: E402
 
+# The model takes its DEADLINE_PASSED codes from the specification, and the register header must agree
+assert (regs.const("ERROR_DEADLINE_PASSED"), regs.const("PASSED_WAITING"), regs.const("PASSED_LOADED")) == (
+    job_model.DEADLINE_PASSED, job_model.DEADLINE_PASSED_WAITING, job_model.DEADLINE_PASSED_LOADED), \
+    "sw/irb_regs.h and the model disagree on DEADLINE_PASSED"
+
 BUILDS = ("small", "large")
 CLOCK_NS = 2
 BEAT = 16
@@ -41,10 +46,9 @@ GUARD = 48
 # The requirements' urgent start and output latency
 URGENT_LIMIT = 64
 
-# The specification fixes neither the cycle in which a fetched descriptor is held in its ring after its last
-# read beat nor the one in which a dispatched job requests its first sample read, so both get this margin
+# The specification does not fix the cycle in which a fetched descriptor is held in its ring after its last
+# read beat, so a job whose deadline had passed at its fetch may end this many cycles after that beat
 FETCH_MARGIN = 8
-DISPATCH_MARGIN = 16
 
 # Codes each build takes, by the build's limits
 BUILD_CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_large", "c256_106_large"]}
@@ -975,17 +979,15 @@ class Bench:
         return self.monitor.first_ar_cycle(addr, addr + length) if length else None
 
     def check_dispatch(self, job):
-        """A decode job that decoded was dispatched before its deadline, so it did not wait past it."""
+        """A decode job that decoded had its go before its deadline, so its samples were all read by then."""
         if job.packet is not None:
             return
-        request = self.sample_request(job)
-        if not self.expect(job, request is not None, "decoded with no read of its samples"):
+        last = self.monitor.last_read_cycle(job.words[4], job.words[4] + job.words[5])
+        if not self.expect(job, last is not None, "decoded with no read of its samples"):
             return
-        latest = (job.deadline + DISPATCH_MARGIN) % 2**32
-        self.expect(job, not ts_later(request, latest),
-                    f"first sample read requested in cycle {request}, {ts_diff(request, job.deadline)} cycles "
-                    f"after its deadline {job.deadline}, so it waited past the deadline and should have ended "
-                    "with DEADLINE_PASSED")
+        self.expect(job, not ts_later(last, job.deadline),
+                    f"read its samples until cycle {last}, {ts_diff(last, job.deadline)} cycles after its deadline "
+                    f"{job.deadline}, so its go came after the deadline and it should have ended with DEADLINE_PASSED")
 
     def resolve_deadline(self, job):
         """A decode job from memory with a deadline may end with DEADLINE_PASSED while it waits for its
@@ -1022,13 +1024,11 @@ class Bench:
                         and not ts_later(record.end, (fetched + FETCH_MARGIN) % 2**32),
                         f"timestamps {record.start}/{record.stop}/{record.end}, the deadline {job.deadline} had "
                         f"passed at its fetch in cycle {fetched}")
+        # A dispatched job's sample stage runs to its end after the record's cycle
         request = self.sample_request(job)
         if not loaded:
             self.expect(job, request is None, f"ended with DEADLINE_PASSED DETAIL 1 but requested its samples in "
                         f"cycle {request}")
-        elif request is not None:
-            self.expect(job, not ts_later(request, job.deadline), f"ended with DEADLINE_PASSED DETAIL 2 but requested "
-                        f"its samples in cycle {request}, after its deadline {job.deadline}")
         if job.dst is not None and not job.to_stream:
             written = self.monitor.first_write_cycle(job.dst[0], job.dst[0] + job.dst[1])
             self.expect(job, written is None, f"ended with DEADLINE_PASSED but wrote its output in cycle {written}")
