@@ -11,17 +11,16 @@ from irbmodel.params import NM
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_past_deadline",
          "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go")
 
-WAITING = ("not yet run on the large build since irb_host ends waiting jobs with DEADLINE_PASSED; before that they "
-           "were cut 2,181 to 6,050 cycles after their deadline")
-KNOWN = {("large", "bulk_waits_past_deadline"): WAITING, ("large", "urgent_waits_past_deadline"): WAITING,
-         ("large", "deadline_at_dispatch"): WAITING,
-         "deadline_in_sample_stage": (
-             "a job dispatched to an idle context whose deadline passes while its samples load is cut only once they "
-             "are in, after its deadline, instead of ending with DEADLINE_PASSED DETAIL 2 at the deadline"),
-         "deadline_at_go": (
-             "a short job whose deadline comes just before its go is cut at the go, 5 to 20 cycles after the deadline "
-             "on the small build and 3 to 15 on the large build, instead of ending with DEADLINE_PASSED DETAIL 2; "
-             "deadlines after the go are cut in time")}
+KNOWN = {
+    "deadline_in_sample_stage": (
+        "a job dispatched to an idle context whose deadline passes while its samples load is cut once they are in, "
+        "110 to 160 cycles after its deadline on both builds, instead of ending with DEADLINE_PASSED DETAIL 2 at the "
+        "deadline"),
+    "deadline_at_go": (
+        "a short job whose deadline comes just before its go is cut at the go, 5 to 20 cycles after the deadline on "
+        "the small build and 3 to 15 on the large build, instead of ending with DEADLINE_PASSED DETAIL 2; deadlines "
+        "after the go are cut in time"),
+}
 
 PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
 
