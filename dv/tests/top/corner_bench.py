@@ -136,23 +136,6 @@ def sample_job(bench, label, table, slot, samples, max_iter, S=0, Pn=0, rv=0, E=
     return job
 
 
-def sharp_samples(table, rng, weak_fraction, strong=92, noise=5, weak_sigma=40):
-    """A frame of very reliable symbols with a fraction of weak, noisy ones.
-
-    With |sample| near 92 (GF(64), p 8, dmax 32) every single flip clips to a possibility of zero, while the
-    hard decision keeps a possibility above 64, so the normalized channel list has one entry at VMAX and the
-    rest at the floor.
-    """
-    m = MBITS[table.q]
-    info = [int(x) for x in rng.integers(0, table.q, table.k)]
-    bits = np.array(rate_match(table, encode(table, info), 0, 0, 0, table.n))
-    sign = 2 * bits - 1
-    weak = np.repeat(rng.random(table.n) < weak_fraction, m)
-    noisy = sign * 32 + rng.normal(0, weak_sigma, len(bits))
-    values = np.where(weak, noisy, sign * strong + rng.normal(0, noise, len(bits)))
-    return [int(v) for v in np.clip(np.round(values), -128, 127)]
-
-
 def unsatisfiable_rows(table):
     """The table's rows with the first coefficient of the first row in the order changed, so that no codeword of
     the table satisfies that row and a decode of a clean frame never converges."""

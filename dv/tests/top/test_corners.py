@@ -8,21 +8,14 @@ from cocotbext.axi import AxiResp
 import irb_image
 import irb_regs as regs
 import top_bench
-from corner_bench import (CornerBench, ecn_rounds, sample_job, sharp_samples, strong_samples, trace_job,
-                          unsatisfiable_rows, variant)
+from corner_bench import (CornerBench, ecn_rounds, sample_job, strong_samples, trace_job, unsatisfiable_rows,
+                          variant)
 from irbmodel.params import NM, VMAX
 from top_bench import ts_later
 
-TESTS = ("reload_both_banks_queued", "one_entry_lists", "one_entry_lists_saturated", "punctured_all_equal",
-         "duplicates_in_decode", "fifth_load_refused")
+TESTS = ("reload_both_banks_queued", "one_entry_lists_saturated", "punctured_all_equal", "duplicates_in_decode",
+         "fifth_load_refused")
 URGENT_TESTS = ("urgent_behind_long_bulk_queue", "urgent_with_heavier_rows")
-# The stimulus of one_entry_lists no longer reaches one-entry lists since the channel floor sits
-# CHAN_FLOOR_OFFSET below the listed values, and one_entry_lists_saturated reaches them another way
-ONE_ENTRY = ("with the out-of-list offsets an extrinsic list's mean falls below its second entry, so the mu rule "
-             "leaves no one-entry list with this stimulus (0 of 3,452 lists in the model); the case needs a new "
-             "stimulus")
-URGENT_KNOWN = {(build, "one_entry_lists"): ONE_ENTRY for build in ("small", "large")}
-
 # Tables for bank 0 and bank 1, and the table each bank is reloaded with
 RELOADS = {
     "small": (("c64_142_small", "c64_w6_small"), ("c64_w6_small", "c64_142_small")),
@@ -86,42 +79,6 @@ async def reload_both_banks_queued(dut):
         started_after(bench, d6, load2, "a later job on the bank waits for the load")
         passed = ts_later(load0.record.stop, d4.record.start)
         bench.log.info("d4 on bank 1 %s the pending load of bank 0", "passed" if passed else "did not pass")
-    bench.finish()
-
-
-@cocotb.test()
-async def one_entry_lists(dut):
-    bench = CornerBench(dut, 802)
-    await bench.start()
-    await bench.configure()
-
-    # With c = 0 and dmax 32, a sharp symbol's single flips clip, so mu is above every entry but the first
-    base = table_of(top_bench.BUILD_CODES[bench.build][0])
-    table, words = variant(base, f"{base.name}_mu0", offset=0, dmax=32)
-    await bench.run_jobs([bench.load_job("load the c = 0 variant into slot 1", 1, words)])
-    jobs = []
-    for n, weak in enumerate((0.2, 0.3, 0.3, 0.4)):
-        bench.np_rng = top_bench.np.random.default_rng(810 + n)
-        samples = sharp_samples(table, bench.np_rng, weak)
-        jobs.append(sample_job(bench, f"sharp frame {n}, {weak:.0%} weak symbols", table, 1, samples, 10))
-
-    stats = Counter()
-
-    def visit(iteration, position, row, lanes, run):
-        for trunc, ext, *_ in lanes:
-            stats["lists"] += 1
-            if len(trunc) == 1 and len(ext) > 1:
-                stats["one"] += 1
-                stats["one after iteration 1"] += iteration > 1
-
-    for job in jobs:
-        result, _ = trace_job(bench, job, visit)
-        stats["iterations"] += result.iterations
-    bench.log.info("model: %s", dict(stats))
-    assert stats["one"] >= 20, "too few lists truncated to one entry"
-    assert stats["one after iteration 1"] > 0, "no one-entry list after the first iteration"
-    assert any(job.model.iterations > 1 for job in jobs), "every frame stops in its first iteration"
-    await bench.run_jobs(jobs, batch=len(jobs))
     bench.finish()
 
 
@@ -383,6 +340,6 @@ async def urgent_with_heavier_rows(dut):
     bench.finish()
 
 
-@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS + URGENT_TESTS, URGENT_KNOWN))
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS + URGENT_TESTS, {}))
 def test_corners(build, test):
     top_bench.run_top(build, "test_corners", test)
