@@ -9,10 +9,8 @@ TESTS = ("random_mixed_run",)
 
 KNOWN = {}
 KNOWN[("large", "random_mixed_run")] = (
-    "bulk decodes 6, 8 and 15 request their samples 1,980, 5,925 and 1,848 cycles after their deadlines and are "
-    "cut 2,753, 6,050 and 2,341 cycles after them instead of ending with DEADLINE_PASSED (seed 1102), and urgent "
-    "decodes 1, 10 and 12 issue their first row 168, 159 and 198 cycles after their samples are in, behind bulk "
-    "rows of another field (the row latency rule at a job switch is not built)")
+    "urgent decodes 1, 10 and 12 issue their first row 168, 159 and 198 cycles after their samples are in, behind "
+    "bulk rows of another field (the row latency rule at a job switch is not built); the deadline jobs pass")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
