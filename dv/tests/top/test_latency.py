@@ -148,16 +148,14 @@ def test_latency(build, test):
 
 
 URGENT_KNOWN = {
-    "small": ("urgent start latency from memory: the first row issues 142 cycles after the last sample read, against "
-              "64, because the core's sample port takes one symbol per cycle (stream jobs start 48 cycles after their "
-              "last beat, 51 when preempting)"),
     "large": ("urgent start latency from memory: the first row issues 147 (C64[142,71]), 290 (C64[378,197]) and 112 "
               "(C256[106,53]) cycles after the last sample read, against 64, because the core's sample port takes one "
               "symbol per cycle (stream jobs start 52, 52 and 60 cycles after their last beat, 53 when preempting)"),
 }
 
 
-@pytest.mark.parametrize("build", [pytest.param(build, marks=pytest.mark.known_issue(reason=URGENT_KNOWN[build]))
+@pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=URGENT_KNOWN[build])]
+                                                 if build in URGENT_KNOWN else [])
                                    for build in top_bench.BUILDS])
 def test_urgent_latency(build):
     top_bench.run_top(build, "test_latency", "urgent_latency")

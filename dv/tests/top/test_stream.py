@@ -13,12 +13,7 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
          "harq_read_error_mid_packet", "stale_packet_while_head_job_waits", "sample_error_after_core_start",
          "quiesce_with_unfetched_urgent_descriptor")
 
-KNOWN = {
-    ("small", "urgent_from_memory"): (
-        "urgent start latency from memory: the first row issues 142 cycles after the last sample read, against 64, "
-        "because the core's sample port takes one symbol per cycle, so the samples reach the core well after the "
-        "last read beat"),
-}
+KNOWN = {}
 KNOWN[("large", "urgent_from_memory")] = (
     "urgent start latency from memory: the first row issues 146 and 147 cycles after the last sample read, against 64, "
     "because the core's sample port takes one symbol per cycle")
