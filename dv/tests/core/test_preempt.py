@@ -28,7 +28,8 @@ STOP_SLACK = 24
 
 TS_MASK = 0xFFFFFFFF
 
-TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "switch_from_longer_rows", "suspended_deadline",
+TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "urgent_after_converged_urgent",
+         "switch_from_longer_rows", "suspended_deadline",
          "deadline_points", "status_held", "urgent_go_in_bulk_launch_window", "urgent_go_in_bulk_relaunch_window",
          "cut_with_own_rows_in_flight",
          "suspended_after_last_iteration", "gf256_urgent_behind_gf256_first_iteration", "abort_before_go")
@@ -411,7 +412,9 @@ class Measure:
 
     def start_latency(self, scenario, run, since=None, what="go"):
         """Cycles from go, or from a later event, to the job's first issue, failed past 64."""
-        origin = run.go if since is None else max(run.go, since)
+        self.latency_from(scenario, run, run.go if since is None else max(run.go, since), what)
+
+    def latency_from(self, scenario, run, origin, what):
         if run.first_issue is None:
             scenario.fail(f"{run.label}: no row issued")
             return
@@ -592,6 +595,69 @@ async def urgent_back_to_back(dut):
         measure.start_latency(scenario, run_second, since=stop, what="previous urgent stop")
     measure.write(bench.lay.build)
     scenario.check()
+
+
+@cocotb.test()
+async def urgent_after_converged_urgent(dut):
+    """The next urgent job gone right after the previous urgent job converged, alone and over a bulk job."""
+    bench = Bench(dut, 35)
+    plan = cases()
+    measure = Measure("urgent_after_converged_urgent")
+    await bench.reset()
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    scenarios = []
+    for n, over_bulk in enumerate((False, False, True)):
+        name = f"after converged {n}" + (", over bulk" if over_bulk else "")
+        first = frame("urgent", plan["urgent_fast"], 600 + n, f"urgent converging, {name}", 1)
+        second = frame("urgent", plan["urgent_fast"], 620 + n, f"urgent next, {name}", 1)
+        assert first.expected.converged, describe(first)
+        scenario = Scenario(bench, name)
+        limit = bench.limit_for(first) + bench.limit_for(second)
+
+        await scenario.prepare(first, 1)
+        if over_bulk:
+            bulk = frame("bulk", plan["bulk_to_max"], 640 + n, f"bulk under {name}", 0)
+            limit += bench.limit_for(bulk)
+            await scenario.prepare(bulk, 0)
+            scenario.go(bulk)
+            await bench.step()
+            await scenario.wait_issued(bulk, bulk.table.m // 2, limit)
+        scenario.go(first)
+        await bench.step()
+        await scenario.wait_issued(first, 2, limit)
+
+        # The next job's samples are in before the first one stops, and its start waits in the queue
+        bench.load(second, 1)
+        await bench.run_until(bench.loaded, 8 * second.table.n + 2000, f"{second.label} load")
+        bench.start(second, 1)
+        scenario.runs.append(Run(second, 1))
+
+        # Go in the first cycle after the converging write-back that the start allows
+        run_first = scenario.run_of(first)
+        lrow = l_row(first.table.q, first.table.dc_max)
+        kept = first.kept_rows
+
+        def stopped():
+            scenario.attribute()
+            return run_first.count >= kept and bench.cycle >= run_first.cycles[kept - 1] + lrow
+
+        await bench.run_until(lambda: stopped() and bench.is_started(second), limit, f"{second.label} start")
+        scenario.go(second)
+        await scenario.finish(limit)
+
+        run_second = scenario.run_of(second)
+        if len(run_first.issues) >= kept:
+            stop = run_first.wb_of(kept - 1)
+            taken = [c for c, job, _ in bench.started if job is second][0]
+            measure.lines.append(f"{scenario.name:28} start taken {taken - stop} and go {run_second.go - stop} "
+                                 f"cycles after the stop, {len(run_first.issues) - kept} rows discarded")
+            measure.latency_from(scenario, run_second, stop, "previous urgent stop")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
 
 
 @cocotb.test()
@@ -872,28 +938,33 @@ async def urgent_go_in_bulk_relaunch_window(dut):
     measure = Measure("urgent_go_in_bulk_relaunch_window")
     await bench.reset()
     scenarios = []
-    window = start_lat(frame("bulk", plan["bulk_short"], 0, "bulk", 0).table)
+    window = start_lat(frame("bulk_relaunch", plan["bulk_short"], 0, "bulk", 0).table)
 
-    # Relaunch: a first urgent job suspends the bulk job early in its first iteration, and the bulk job
-    # relaunches at its stop. The second urgent job loads while the first decodes and is started as soon as
-    # the core takes it. A probe finds the relaunch, START_LAT before the first bulk row after the stop.
+    # A first urgent job suspends the bulk job early in its first iteration and is cut by its deadline at
+    # its go, with no row issued, so context 1 is free again long before the bulk job relaunches. The
+    # second urgent job loads from that go, is started once the core takes it and goes at the relaunch
+    # plus k. Its samples must be in by the relaunch, so every job uses the build's code with the longest
+    # rows, whose L_row leaves time to load it, and the loads have no gaps.
+    bench.load_gap_rate = 0.0
     relaunch = None
     for k in [None] + list(range(window + 1)):
         name = "relaunch probe" if k is None else f"relaunch +{k}"
-        bulk = frame("bulk", plan["bulk_short"], 40 + (k or 0), f"bulk {name}", 0)
-        first = frame("urgent", plan["urgent_short"], 80 + (k or 0), f"first urgent, {name}", 1)
-        second = frame("urgent", plan["urgent_short"], 120 + (k or 0), f"second urgent at {name}", 1)
+        bulk = frame("bulk_relaunch", plan["bulk_short"], 40 + (k or 0), f"bulk {name}", 0)
+        first = frame("urgent_relaunch", plan["urgent_short"], 80 + (k or 0), f"first urgent cut at its go, {name}", 1)
+        second = frame("urgent_relaunch", plan["urgent_short"], 120 + (k or 0), f"second urgent at {name}", 1)
         scenario = Scenario(bench, name)
         limit = bench.limit_for(bulk) + 2 * bench.limit_for(second)
-        await scenario.ready(first, 1)
-        go_cycle = await scenario.ready(bulk, 0)
+
+        # The first job's deadline comes a little after its go, far too early for its first iteration
+        await scenario.ready(bulk, 0)
+        go_cycle = await scenario.ready(first, 1, deadline_of=lambda go: go + plan["relaunch_cut_after"],
+                                        expect_cut=True)
         await scenario.go_at(bulk, go_cycle)
         await bench.step()
         await scenario.wait_issued(bulk, plan["relaunch_rows"], limit)
         scenario.go(first)
         await bench.step()
         first_go = bench.cycle
-        await scenario.wait_issued(first, 1, limit)
         bench.load(second, 1)
         await bench.run_until(bench.loaded, 8 * second.table.n + 2000, f"{second.label} load")
         bench.start(second, 1)
@@ -903,8 +974,9 @@ async def urgent_go_in_bulk_relaunch_window(dut):
             await bench.run_until(lambda: scenario.issued(bulk) and resumed(), limit, f"{bulk.label} relaunch")
             relaunch = resumed()[0] - window - first_go
             await bench.run_until(lambda: bench.is_started(second), limit, f"{second.label} start")
-            cocotb.log.info("%s: bulk relaunch %d cycles after the first urgent go, second urgent started at %d",
-                            name, relaunch, bench.started[-1][0] - first_go)
+            cocotb.log.info("%s: bulk relaunch %d cycles after the first urgent go, second urgent loaded at %d "
+                            "and started at %d", name, relaunch, bench.cycle - first_go,
+                            bench.started[-1][0] - first_go)
             scenario.go(second)
         else:
             planned = first_go + relaunch + k
@@ -1123,10 +1195,14 @@ def build_core(build):
 # Cases that fail today, each listed in the README's known issues
 BACK_TO_BACK = "the next urgent job's first row issues 117 cycles after the previous urgent stop, limit 64"
 STATUS_HELD = "the next job of a context is not packed while the previous status of the context waits"
-RELAUNCH = ("the relaunch window cannot be reached: context 1 takes the second urgent start only about 97 "
-            "cycles after the bulk relaunch (after the first urgent job's done), so its go comes past START_LAT")
+RELAUNCH = ("not yet run on the large build since its stimulus was changed to reach the relaunch window "
+            "(a first urgent job cut by its deadline at its go)")
+AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles after the previous urgent job's converging "
+                   "write-back on the small build, limit 64, because context 1 takes its start only once the "
+                   "discarded rows behind the converging row have drained")
 KNOWN = {
-    ("small", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
+    ("small", "urgent_after_converged_urgent"): AFTER_CONVERGED,
+    ("large", "urgent_after_converged_urgent"): AFTER_CONVERGED,
     ("large", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
     ("large", "urgent_back_to_back"): BACK_TO_BACK,
     ("large", "status_held"): STATUS_HELD,
