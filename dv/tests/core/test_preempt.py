@@ -1193,8 +1193,6 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
-BACK_TO_BACK = "the next urgent job's first row issues 117 cycles after the previous urgent stop, limit 64"
-STATUS_HELD = "the next job of a context is not packed while the previous status of the context waits"
 RELAUNCH = ("not yet run on the large build since its stimulus was changed to reach the relaunch window "
             "(a first urgent job cut by its deadline at its go)")
 AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles after the previous urgent job's converging "
@@ -1204,13 +1202,12 @@ KNOWN = {
     ("small", "urgent_after_converged_urgent"): AFTER_CONVERGED,
     ("large", "urgent_after_converged_urgent"): AFTER_CONVERGED,
     ("large", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
-    ("large", "urgent_back_to_back"): BACK_TO_BACK,
-    ("large", "status_held"): STATUS_HELD,
     ("large", "gf256_urgent_behind_gf256_first_iteration"): ("the GF(256) urgent launch waits for the last GF(256) "
                                                              "bulk announcement, so its first row comes up to 75 "
                                                              "cycles after its go, limit 64"),
     ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
-                                           "of taking their L_row, so its first row comes past 64 cycles"),
+                                           "of taking their L_row, so its first row comes 161 to 162 cycles "
+                                           "after its go, limit 64"),
 }
 
 
