@@ -1193,15 +1193,12 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
-RELAUNCH = ("not yet run on the large build since its stimulus was changed to reach the relaunch window "
-            "(a first urgent job cut by its deadline at its go)")
-AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles after the previous urgent job's converging "
-                   "write-back on the small build, limit 64, because context 1 takes its start only once the "
-                   "discarded rows behind the converging row have drained")
+AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles (small build) and 143 to 153 cycles (large "
+                   "build) after the previous urgent job's converging write-back, limit 64, because context 1 "
+                   "takes its start only once the discarded rows behind the converging row have drained")
 KNOWN = {
     ("small", "urgent_after_converged_urgent"): AFTER_CONVERGED,
     ("large", "urgent_after_converged_urgent"): AFTER_CONVERGED,
-    ("large", "urgent_go_in_bulk_relaunch_window"): RELAUNCH,
     ("large", "gf256_urgent_behind_gf256_first_iteration"): ("the GF(256) urgent launch waits for the last GF(256) "
                                                              "bulk announcement, so its first row comes up to 75 "
                                                              "cycles after its go, limit 64"),
