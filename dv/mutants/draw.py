@@ -25,6 +25,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+from run import neighbours
+
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
@@ -32,13 +34,15 @@ UNIT_TESTS = ROOT / "dv" / "tests" / "unit"
 
 SEED = "irbid-ldpc mutants"
 ROWS = 30
-COLUMNS = ["id", "file", "line", "operator", "kind", "test", "old", "new", "waiver"]
+COLUMNS = ["id", "file", "line", "operator", "kind", "test", "old", "new", "waiver", "above", "below"]
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy",
     "# of the tree, never to the tree itself, to check that the named test catches it.",
     "# Drawn by dv/mutants/draw.py. Rows are only appended, and a row is removed only when its",
     "# mutant does not build or its line is gone. A waived survivor gives its reason in 'waiver'.",
     "# A test named with [small] or [large] runs on that build, any other on run.py's --build.",
+    "# 'above' and 'below' are the nearest lines of code around the row's line, so that run.py still",
+    "# finds a common statement after edits elsewhere in its file.",
 ]
 
 # Fixed operator list, in the order they are offered
@@ -427,6 +431,7 @@ def draw(count, draw_index, taken):
 
     rows = []
     for rel, number, raw, kind, found in picked:
+        above, below = neighbours((ROOT / rel).read_text().splitlines(), number - 1)
         ops = [op for op in OPERATORS if any(site[0] == op for site in found)]
         op = shuf(ops, f"draw {draw_index} {rel}:{number} operator")[0]
         choices = [site for site in found if site[0] == op]
@@ -442,6 +447,8 @@ def draw(count, draw_index, taken):
             "old": raw.strip(),
             "new": (raw[:start] + new + raw[end:]).strip(),
             "waiver": "",
+            "above": above,
+            "below": below,
         })
     return rows
 

@@ -68,13 +68,43 @@ def make_copy(dest):
             shutil.copy2(source, dest / name)
 
 
+def code_of(text):
+    return text.split("//", 1)[0].strip()
+
+
+def neighbours(lines, index):
+    """The nearest line of code above and below lines[index], comments and blank lines skipped."""
+    above = next((code_of(lines[i]) for i in range(index - 1, -1, -1) if code_of(lines[i])), "")
+    below = next((code_of(lines[i]) for i in range(index + 1, len(lines)) if code_of(lines[i])), "")
+    return above, below
+
+
 def locate(lines, row):
-    """Index of the row's line: its recorded line, or the one line with its old text after edits above it."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
+    """Index of the row's line, None when it is gone or cannot be told apart from another.
+
+    Of the lines that hold the row's old text we take the one whose neighbouring lines of code
+    match the row's 'above' and 'below' best, and the recorded line number only breaks a tie.
+    A common statement such as a reset branch thus survives edits elsewhere in its file. A row
+    without context keeps the older rule: its recorded line, or the one line with its old text.
+    """
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    recorded = int(row["line"]) - 1
+    context = (row.get("above") or "", row.get("below") or "")
+    if not any(context):
+        if recorded in matches:
+            return recorded
+        return matches[0] if len(matches) == 1 else None
+
+    def score(index):
+        return sum(seen == want for seen, want in zip(neighbours(lines, index), context) if want)
+
+    best = max((score(i) for i in matches), default=0)
+    if best == 0:
+        return matches[0] if len(matches) == 1 else None
+    tied = [i for i in matches if score(i) == best]
+    if len(tied) == 1:
+        return tied[0]
+    return recorded if recorded in tied else None
 
 
 def apply(dest, row):
