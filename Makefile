@@ -6,7 +6,8 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known regress accuracy mutants-all model unit core top lint elab codes mutants synth pnr clean $(TEST_GROUPS)
+.PHONY: all venv check test known regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal \
+	synth pnr clean $(TEST_GROUPS)
 
 all: check
 
@@ -73,11 +74,20 @@ codes: venv
 # Deliberate one-line RTL faults, each on its own copy of the tree, for the units in dv/mutants/eligible.txt.
 # CI runs the rows caught by unit tests; the rows caught by decoder-core and top-level tests each build
 # the whole core or top, which two cores cannot fit in CI's time, so they run with make mutants-all.
-mutants: venv
-	$(TIMED) $(PY) dv/mutants/run.py --eligible --scope unit --jobs $(JOBS)
+# The unit groups have just passed every row's test on this tree, so the runner skips its own baselines.
+mutants: unit-small unit-large
+	$(TIMED) $(PY) dv/mutants/run.py --eligible --scope unit --no-baselines --jobs $(JOBS)
 
 mutants-all: venv
 	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
+
+# Equivalence proofs of the waived mutant rows
+equiv: venv
+	$(TIMED) $(PY) dv/mutants/equiv/prove.py
+
+# SymbiYosys proofs of the job rings and the column interlock
+formal:
+	$(TIMED) dv/formal/run.sh
 
 lint: $(addprefix lint-,$(BUILDS))
 

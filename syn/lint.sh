@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on every top of each build
+# Verilator -Wall and slang on the lint tops of syn/tops.txt, for each build
 set -euo pipefail
 cd "$(dirname "$0")/.."
 builds=("$@")
@@ -7,9 +7,13 @@ builds=("$@")
 command -v verilator >/dev/null || { echo "lint: verilator not found" >&2; exit 1; }
 command -v slang >/dev/null || { echo "lint: slang not found" >&2; exit 1; }
 fail=0
+tops=0
 for build in "${builds[@]}"; do
-  while read -r top; do
+  while read -r top checks; do
     case "$top" in ''|'#'*) continue ;; esac
+    # A line without checks gets both
+    case " ${checks:-lint elab} " in *" lint "*) ;; *) continue ;; esac
+    tops=$((tops + 1))
     if ! verilator --lint-only --quiet -Wall syn/lint_waivers.vlt -f "rtl/irb_${build}.f" --top-module "$top"; then
       echo "lint: verilator failed on $top ($build)" >&2
       fail=1
@@ -20,5 +24,6 @@ for build in "${builds[@]}"; do
     fi
   done < syn/tops.txt
 done
+[ "$tops" -gt 0 ] || { echo "lint: syn/tops.txt names no lint top" >&2; exit 1; }
 [ "$fail" -eq 0 ] && echo "lint: clean on ${builds[*]}"
 exit "$fail"

@@ -2,7 +2,8 @@
 """Runs rows of the mutant table, each on its own copy of the tree.
 
 A row's copy gets its one-line change and then the row's test on one build. Each test also runs
-once on an unchanged copy first, because a kill means nothing when the test fails anyway. Results
+once on an unchanged copy first, because a kill means nothing when the test fails anyway, unless
+the caller has just run it on the unchanged tree (--no-baselines). Results
 go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
 build, has lost its line or runs out of wall-clock time, or when a baseline fails.
 """
@@ -21,7 +22,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
 ELIGIBLE = HERE / "eligible.txt"
-COPIED = ("rtl", "dv", "sw", "Makefile")
+COPIED = ("rtl", "dv", "sw", "Makefile", "pytest.ini")
 WAIVERS_MAX = 2
 
 
@@ -177,6 +178,9 @@ def main():
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds per run")
     parser.add_argument("--out", default="build/mutants", help="copies and results (default build/mutants)")
     parser.add_argument("--keep", action="store_true", help="keep the copies after their runs")
+    parser.add_argument("--no-baselines", action="store_true",
+                        help="skip the runs on unchanged copies, because the caller has just passed every "
+                             "selected row's test on this tree (make mutants runs after make unit)")
     parser.add_argument("--locate", action="store_true", help="only report where each selected row's line is")
     args = parser.parse_args()
 
@@ -212,7 +216,7 @@ def main():
 
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    tests = sorted({test_and_build(row["test"], args.build) for row in rows})
+    tests = [] if args.no_baselines else sorted({test_and_build(row["test"], args.build) for row in rows})
     print(f"mutants: {len(rows)} rows, {len(tests)} baselines, {args.jobs} at a time, {args.build} build "
           "unless a row names another", flush=True)
 
