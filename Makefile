@@ -26,8 +26,10 @@ venv: $(VENV)/.stamp
 # runs with make regress and not in CI, where two cores must finish well within the hour.
 TEST_GROUPS := top-large top-small core-small unit-large unit-small model
 
-# Each group prints its wall time when it ends, passed or not
-TIMED = @began=$$(date +%s); trap 'echo "$@: $$(( $$(date +%s) - began )) s"' EXIT;
+# Each group prints its wall time and its processes' user and system time when it ends, passed or not
+# (times runs in the shell itself, because in a subshell it would see none of the processes).
+TIMED = @began=$$(date +%s); mkdir -p build; \
+	trap 'times >build/.times-$@; echo "$@: $$(( $$(date +%s) - began )) s, user and system $$(tail -n 1 build/.times-$@)"' EXIT;
 
 test: $(TEST_GROUPS)
 
