@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 all: check
 
 # What CI runs. make -j starts the prerequisites in this order, so the longest go first.
-check: test mutants lint elab
+check: test mutants equiv lint elab
 
 $(VENV)/.stamp: dv/requirements.txt
 	$(PYTHON_BASE) -m venv $(VENV)
