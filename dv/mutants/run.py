@@ -2,7 +2,8 @@
 """Runs rows of the mutant table, each on its own copy of the tree.
 
 A row's copy gets its one-line change and then the row's test on one build. Each test also runs
-once on an unchanged copy first, because a kill means nothing when the test fails anyway. Results
+once on an unchanged copy first, because a kill means nothing when the test fails anyway, unless
+the caller has just run it on the unchanged tree (--no-baselines). Results
 go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
 build, has lost its line or runs out of wall-clock time, or when a baseline fails.
 """
@@ -21,7 +22,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
 ELIGIBLE = HERE / "eligible.txt"
-COPIED = ("rtl", "dv", "sw", "Makefile")
+COPIED = ("rtl", "dv", "sw", "Makefile", "pytest.ini")
 WAIVERS_MAX = 2
 
 
@@ -68,13 +69,43 @@ def make_copy(dest):
             shutil.copy2(source, dest / name)
 
 
+def code_of(text):
+    return text.split("//", 1)[0].strip()
+
+
+def neighbours(lines, index):
+    """The nearest line of code above and below lines[index], comments and blank lines skipped."""
+    above = next((code_of(lines[i]) for i in range(index - 1, -1, -1) if code_of(lines[i])), "")
+    below = next((code_of(lines[i]) for i in range(index + 1, len(lines)) if code_of(lines[i])), "")
+    return above, below
+
+
 def locate(lines, row):
-    """Index of the row's line: its recorded line, or the one line with its old text after edits above it."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index
+    """Index of the row's line, None when it is gone or cannot be told apart from another.
+
+    Of the lines that hold the row's old text we take the one whose neighbouring lines of code
+    match the row's 'above' and 'below' best, and the recorded line number only breaks a tie.
+    A common statement such as a reset branch thus survives edits elsewhere in its file. A row
+    without context keeps the older rule: its recorded line, or the one line with its old text.
+    """
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    recorded = int(row["line"]) - 1
+    context = (row.get("above") or "", row.get("below") or "")
+    if not any(context):
+        if recorded in matches:
+            return recorded
+        return matches[0] if len(matches) == 1 else None
+
+    def score(index):
+        return sum(seen == want for seen, want in zip(neighbours(lines, index), context) if want)
+
+    best = max((score(i) for i in matches), default=0)
+    if best == 0:
+        return matches[0] if len(matches) == 1 else None
+    tied = [i for i in matches if score(i) == best]
+    if len(tied) == 1:
+        return tied[0]
+    return recorded if recorded in tied else None
 
 
 def apply(dest, row):
@@ -147,6 +178,9 @@ def main():
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds per run")
     parser.add_argument("--out", default="build/mutants", help="copies and results (default build/mutants)")
     parser.add_argument("--keep", action="store_true", help="keep the copies after their runs")
+    parser.add_argument("--no-baselines", action="store_true",
+                        help="skip the runs on unchanged copies, because the caller has just passed every "
+                             "selected row's test on this tree (make mutants runs after make unit)")
     parser.add_argument("--locate", action="store_true", help="only report where each selected row's line is")
     args = parser.parse_args()
 
@@ -182,7 +216,7 @@ def main():
 
     out = (ROOT / args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
-    tests = sorted({test_and_build(row["test"], args.build) for row in rows})
+    tests = [] if args.no_baselines else sorted({test_and_build(row["test"], args.build) for row in rows})
     print(f"mutants: {len(rows)} rows, {len(tests)} baselines, {args.jobs} at a time, {args.build} build "
           "unless a row names another", flush=True)
 
