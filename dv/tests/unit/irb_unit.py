@@ -362,6 +362,28 @@ async def stream(dut, items, cycles, latency, drive, idle, check, reset=None):
 CXX_OPT = "-O1"
 BUILD_JOBS = 2
 
+# Coverage builds (IRB_COVERAGE=1) live under build/coverage/sim, apart from the normal models, and
+# each simulation writes its own data file into build/coverage/data for dv/coverage/report.py.
+COVERAGE_DIR = ROOT / "build" / "coverage"
+_coverage_runs = {}
+
+
+def coverage_on():
+    return os.environ.get("IRB_COVERAGE", "0") not in ("", "0")
+
+
+def _coverage_path(path):
+    path = Path(path).resolve()
+    sim = ROOT / "build" / "sim"
+    return COVERAGE_DIR / "sim" / path.relative_to(sim) if path.is_relative_to(sim) else path
+
+
+def _coverage_file(build_dir):
+    test = os.environ.get("PYTEST_CURRENT_TEST", "run").rsplit(" (", 1)[0]
+    name = re.sub(r"[^\w.-]+", "_", f"{Path(build_dir).name}.{test}").strip("_")
+    _coverage_runs[name] = _coverage_runs.get(name, 0) + 1
+    return COVERAGE_DIR / "data" / f"{name}.{_coverage_runs[name]}.dat"
+
 
 def verilator(public=(), ports_only=True):
     """A cocotb Verilator runner that shows the bench the top's ports and the (module, signal) pairs in public.
@@ -390,10 +412,30 @@ def verilator(public=(), ports_only=True):
                 at = verilate.index("--vpi") + 1
                 verilate[at:at] = [str(control)]
 
+            if coverage_on():
+                verilate[1:1] = ["--coverage-line", "--coverage-user"]
+
             make = make + [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
             if shutil.which("ccache"):
                 make.append("OBJCACHE=ccache")
             return [verilate, make]
+
+        def build(self, *args, build_dir="sim_build", **kwargs):
+            if coverage_on():
+                build_dir = _coverage_path(build_dir)
+            return super().build(*args, build_dir=build_dir, **kwargs)
+
+        def test(self, *args, build_dir=None, test_dir=None, results_xml=None, plusargs=(), **kwargs):
+            if coverage_on():
+                build_dir, test_dir, results_xml = (
+                    None if path is None else _coverage_path(path) for path in (build_dir, test_dir, results_xml))
+                data = _coverage_file(build_dir or self.build_dir)
+                data.parent.mkdir(parents=True, exist_ok=True)
+                data.unlink(missing_ok=True)
+                plusargs = [*plusargs, f"+verilator+coverage+file+{data}"]
+                results_xml = None if results_xml is None else str(results_xml)
+            return super().test(*args, build_dir=build_dir, test_dir=test_dir, results_xml=results_xml,
+                                plusargs=plusargs, **kwargs)
 
     return Verilator()
 

@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+"""Merges the Verilator coverage data of the testbench runs into a per-module summary."""
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TARGET = 90.0
+
+# The coverage kinds of a --coverage-line --coverage-user build, by the page prefix of a point
+KINDS = {"v_line": "line", "v_branch": "branch", "v_user": "user"}
+
+POINT = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def modules_in_scope(exclude_file):
+    """Modules of the shipped file lists, less the exclusions (module and reason per line)."""
+    excluded = {}
+    for number, line in enumerate(exclude_file.read_text().splitlines(), 1):
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise CoverageError(f"{exclude_file.name}:{number}: exclusion of {name} gives no reason")
+        excluded[name] = reason.strip()
+
+    declared = set()
+    for build in ("small", "large"):
+        for entry in (ROOT / "rtl" / f"irb_{build}.f").read_text().splitlines():
+            entry = entry.split("//")[0].strip()
+            if not entry or entry.startswith(("+", "-")):
+                continue
+            declared |= set(re.findall(r"^\s*module\s+(\w+)", (ROOT / entry).read_text(), re.MULTILINE))
+
+    unknown = sorted(set(excluded) - declared)
+    if unknown:
+        raise CoverageError(f"{exclude_file.name} names modules the file lists do not hold: {', '.join(unknown)}")
+    return sorted(declared - set(excluded)), excluded
+
+
+def run_tool(args):
+    tool = shutil.which("verilator_coverage")
+    if tool is None:
+        raise CoverageError("verilator_coverage is not on PATH")
+    done = subprocess.run([tool, *args], capture_output=True, text=True)
+    if done.returncode != 0:
+        raise CoverageError(f"verilator_coverage {' '.join(args[:2])} failed:\n{done.stderr.strip()}")
+
+
+def read_points(merged):
+    """Counts per point, a point being (kind, module, file, line, comment, span).
+
+    The point number is left out of the identity because it follows the elaboration, which
+    differs between the builds, while file, line and span name the same source in both.
+    """
+    lines = merged.read_text(errors="strict").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise CoverageError(f"{merged} does not start with a coverage header")
+
+    points = defaultdict(int)
+    for number, text in enumerate(lines[1:], 2):
+        match = POINT.match(text)
+        if not match:
+            raise CoverageError(f"{merged}:{number}: unparsed line {text[:80]!r}")
+        try:
+            keys = dict(field.split("\x02", 1) for field in match["keys"].split("\x01") if field)
+            prefix, module = keys["page"].split("/", 1)
+            # Parameterized copies (irb_chan_merge__Pd_D10) count as their source module
+            module = module.split("__", 1)[0]
+            kind = KINDS[prefix]
+            identity = (kind, module, keys["f"], int(keys["l"]), keys.get("o", ""), keys.get("S", ""))
+        except (KeyError, ValueError) as error:
+            raise CoverageError(f"{merged}:{number}: point without a known page, file or line ({error})")
+        points[identity] += int(match["count"])
+    if not points:
+        raise CoverageError(f"{merged} holds no coverage points")
+    return points
+
+
+def span_lines(span, line):
+    if not span:
+        return [line]
+    found = []
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        found += range(int(first), int(last or first) + 1)
+    return found
+
+
+def summarize(points):
+    """Per module: source lines, branch arms and cover points, each as (hit, total).
+
+    A source line counts as hit when every line, if or else point spanning it was hit. The arms of
+    a conditional operator and an implicit else count only as branch arms.
+    """
+    line_counts = defaultdict(list)
+    figures = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
+    for (kind, module, path, line, comment, span), count in points.items():
+        if kind == "branch" or kind == "user":
+            figures[module][kind][0] += count > 0
+            figures[module][kind][1] += 1
+        if kind == "line" or (kind == "branch" and span and not comment.startswith("cond")):
+            for number in span_lines(span, line):
+                line_counts[(module, path, number)].append(count)
+
+    for (module, _path, _number), counts in line_counts.items():
+        figures[module]["line"][0] += min(counts) > 0
+        figures[module]["line"][1] += 1
+    return figures
+
+
+def fraction(pair):
+    hit, total = pair
+    return f"{hit:>5} / {total:<5} {100.0 * hit / total:5.1f} %" if total else f"{'none':>21}  "
+
+
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+
+def write_summary(path, figures, in_scope, excluded, sources):
+    total = {kind: [sum(f[kind][0] for f in figures.values()), sum(f[kind][1] for f in figures.values())]
+             for kind in ("line", "branch", "user")}
+    rows = [f"Coverage of {len(sources)} simulation runs, merged by verilator_coverage",
+            f"Line and branch target {TARGET:.0f} %; a line counts as hit when every point spanning it was hit.",
+            "",
+            f"{'module':<22} {'lines':>23} {'branch arms':>23} {'cover points':>23}"]
+    for module in sorted(figures):
+        note = "  (excluded)" if module in excluded else ""
+        rows.append(f"{module:<22} {fraction(figures[module]['line']):>23} "
+                    f"{fraction(figures[module]['branch']):>23} {fraction(figures[module]['user']):>23}{note}")
+    rows.append(f"{'total':<22} {fraction(total['line']):>23} {fraction(total['branch']):>23} "
+                f"{fraction(total['user']):>23}")
+    if not total["user"][1]:
+        rows += ["", "The RTL declares no cover property, so there are no cover points to count."]
+
+    lowest = sorted((m for m in figures if m in in_scope), key=lambda m: percent(figures[m]["line"]))[:8]
+    rows += ["", "Lowest line coverage: " + ", ".join(f"{m} {percent(figures[m]['line']):.1f} %" for m in lowest)]
+    if excluded:
+        rows += ["", "Not in the scope:"]
+        rows += [f"  {module}: {reason}" for module, reason in sorted(excluded.items())]
+    rows += ["", "Runs:"] + [f"  {source.name}" for source in sources]
+    path.write_text("\n".join(rows) + "\n")
+    return total
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", type=Path, default=ROOT / "build" / "coverage" / "data",
+                        help="folder of the runs' coverage data files")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage",
+                        help="folder for merged.dat, summary.txt and annotated/")
+    parser.add_argument("--exclude", type=Path, default=Path(__file__).resolve().parent / "exclude.txt",
+                        help="modules left out of the scope, each with its reason")
+    args = parser.parse_args()
+
+    try:
+        sources = sorted(args.data.glob("*.dat"))
+        if not sources:
+            raise CoverageError(f"no coverage data files in {args.data}")
+        in_scope, excluded = modules_in_scope(args.exclude)
+
+        # verilator_coverage passes lines it cannot read into its output, so every input is read here first
+        for source in sources:
+            read_points(source)
+
+        merged = args.out / "merged.dat"
+        run_tool(["--write", str(merged), *map(str, sources)])
+        annotated = args.out / "annotated"
+        shutil.rmtree(annotated, ignore_errors=True)
+        run_tool(["--annotate", str(annotated), "--annotate-all", "--annotate-min", "1", str(merged)])
+
+        figures = summarize(read_points(merged))
+        missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
+        summary = args.out / "summary.txt"
+        total = write_summary(summary, figures, in_scope, excluded, sources)
+        print(summary.read_text(), end="")
+        if missing:
+            raise CoverageError(f"no line coverage data for modules in the scope: {', '.join(missing)}")
+    except (CoverageError, OSError, UnicodeDecodeError) as error:
+        print(f"coverage: {error}", file=sys.stderr)
+        return 2
+
+    short = [kind for kind in ("line", "branch") if percent(total[kind]) < TARGET]
+    if short:
+        print(f"coverage: {' and '.join(short)} coverage below the {TARGET:.0f} % target", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
