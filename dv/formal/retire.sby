@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS irb_cfg_formal_pkg.sv irb_pkg.sv irb_dma_pkg.sv irb_host_pkg.sv irb_host_retire.sv irb_fv_retire.sv --top irb_fv_retire
+prep -top irb_fv_retire
+
+[files]
+irb_cfg_formal_pkg.sv
+../../rtl/irb_pkg.sv
+../../rtl/irb_dma_pkg.sv
+../../rtl/irb_host_pkg.sv
+../../rtl/irb_host_retire.sv
+irb_fv_retire.sv
