@@ -602,7 +602,7 @@ Deadlines of waiting jobs
   The core takes a job and gives it its go only in cycles before its deadline, so a job whose deadline falls in the cycle after its dispatch ends with DETAIL 2 although its context was free.
   Its sample stage still runs to its end.
   Its read requests already made and those still to come for its samples and stored record are made and taken, and a job with HARQ_EN writes its combined record back and keeps the HARQ lock until the last B response of that write-back, so a retransmission combines with these samples.
-  When the sample stage fails, before or after the deadline, the record reports that error instead, with the same timestamps.
+  When its sample stage fails after the deadline, the record reports that error instead, with the same timestamps, and a failure before the deadline ends the job as usual.
   For example, bulk job B with deadline 5,000 is dispatched in cycle 3,100 behind bulk job A, which decodes until cycle 6,200. B reads its samples and ends in cycle 5,000 with DETAIL 2, and its record is written after A's.
   A job whose go comes before its deadline is under the core's rules below.
 
