@@ -9,16 +9,13 @@ TESTS = ("random_mixed_run",)
 
 KNOWN = {
     ("small", "random_mixed_run"): (
-        "bulk decodes with a deadline do not end with DEADLINE_PASSED while they wait (seed 1101): bulk decode 10 "
-        "requests its samples 5,841 cycles after its deadline and is cut 8,880 cycles after it, and bulk decode 2, "
-        "loaded behind the previous bulk decode, is cut 3,020 cycles after its deadline; every urgent job meets its "
-        "start target (48 to 50 cycles) and the bound"),
+        "urgent decode 15, from memory, preempts bulk decode 6 in its first iteration and issues its first row 65 "
+        "cycles after its last sample read beat, against 64 (seed 1101); every deadline job and every other urgent "
+        "job passes"),
 }
 KNOWN[("large", "random_mixed_run")] = (
-    "bulk decodes 6, 8 and 15 request their samples 1,980, 5,925 and 1,848 cycles after their deadlines and are "
-    "cut 2,753, 6,050 and 2,341 cycles after them instead of ending with DEADLINE_PASSED (seed 1102), and urgent "
-    "decodes 1, 10 and 12 issue their first row 168, 159 and 198 cycles after their samples are in, behind bulk "
-    "rows of another field (the row latency rule at a job switch is not built)")
+    "urgent decodes 1, 10 and 12 issue their first row 168, 159 and 198 cycles after their samples are in, behind "
+    "bulk rows of another field (the row latency rule at a job switch is not built); the deadline jobs pass")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
