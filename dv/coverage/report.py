@@ -21,17 +21,18 @@ class CoverageError(Exception):
     pass
 
 
-def modules_in_scope(exclude_file):
+def modules_in_scope(exclude_files):
     """Modules of the shipped file lists, less the exclusions (module and reason per line)."""
     excluded = {}
-    for number, line in enumerate(exclude_file.read_text().splitlines(), 1):
-        line = line.split("#")[0].strip()
-        if not line:
-            continue
-        name, _, reason = line.partition(" ")
-        if not reason.strip():
-            raise CoverageError(f"{exclude_file.name}:{number}: exclusion of {name} gives no reason")
-        excluded[name] = reason.strip()
+    for exclude_file in exclude_files:
+        for number, line in enumerate(exclude_file.read_text().splitlines(), 1):
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise CoverageError(f"{exclude_file.name}:{number}: exclusion of {name} gives no reason")
+            excluded[name] = reason.strip()
 
     declared = set()
     for build in ("small", "large"):
@@ -43,7 +44,7 @@ def modules_in_scope(exclude_file):
 
     unknown = sorted(set(excluded) - declared)
     if unknown:
-        raise CoverageError(f"{exclude_file.name} names modules the file lists do not hold: {', '.join(unknown)}")
+        raise CoverageError(f"the exclusions name modules the file lists do not hold: {', '.join(unknown)}")
     return sorted(declared - set(excluded)), excluded
 
 
@@ -131,7 +132,8 @@ def write_summary(path, figures, in_scope, excluded, sources):
     total = {kind: [sum(f[kind][0] for f in figures.values()), sum(f[kind][1] for f in figures.values())]
              for kind in ("line", "branch", "user")}
     rows = [f"Coverage of {len(sources)} simulation runs, merged by verilator_coverage",
-            f"Line and branch target {TARGET:.0f} %; a line counts as hit when every point spanning it was hit.",
+            f"Line and branch target {TARGET:.0f} %. Lines are those of procedural code, the only code that "
+            "Verilator gives line points, and a line counts as hit when every point spanning it was hit.",
             "",
             f"{'module':<22} {'lines':>23} {'branch arms':>23} {'cover points':>23}"]
     for module in sorted(figures):
@@ -159,9 +161,13 @@ def main():
                         help="folder of the runs' coverage data files")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage",
                         help="folder for merged.dat, summary.txt and annotated/")
-    parser.add_argument("--exclude", type=Path, default=Path(__file__).resolve().parent / "exclude.txt",
-                        help="modules left out of the scope, each with its reason")
+    parser.add_argument("--exclude", type=Path, action="append",
+                        help="file of modules left out of the scope, each with its reason (default exclude.txt)")
+    parser.add_argument("--without-top", action="store_true",
+                        help="the top-level tests did not run, so the modules only they reach leave the scope")
     args = parser.parse_args()
+    here = Path(__file__).resolve().parent
+    args.exclude = (args.exclude or [here / "exclude.txt"]) + ([here / "top_only.txt"] if args.without_top else [])
 
     try:
         sources = sorted(args.data.glob("*.dat"))
