@@ -57,33 +57,40 @@ def run_tool(args):
         raise CoverageError(f"verilator_coverage {' '.join(args[:2])} failed:\n{done.stderr.strip()}")
 
 
-def read_points(merged):
-    """Counts per point, a point being (kind, module, file, line, comment, span).
+def read_points(path):
+    """Counts per point, a point being (kind, module, file, line, comment, span, occurrence).
 
     The point number is left out of the identity because it follows the elaboration, which
-    differs between the builds, while file, line and span name the same source in both.
+    differs between the builds, while file, line and span name the same source in both. Two
+    points of one run that share all of these (two conditional operators on one line) are told
+    apart by their order of number within their parameterized copy.
     """
-    lines = merged.read_text(errors="strict").splitlines()
+    lines = path.read_text(errors="strict").splitlines()
     if not lines or not lines[0].startswith("# SystemC::Coverage"):
-        raise CoverageError(f"{merged} does not start with a coverage header")
+        raise CoverageError(f"{path} does not start with a coverage header")
 
-    points = defaultdict(int)
+    found = defaultdict(list)
     for number, text in enumerate(lines[1:], 2):
         match = POINT.match(text)
         if not match:
-            raise CoverageError(f"{merged}:{number}: unparsed line {text[:80]!r}")
+            raise CoverageError(f"{path}:{number}: unparsed line {text[:80]!r}")
         try:
             keys = dict(field.split("\x02", 1) for field in match["keys"].split("\x01") if field)
-            prefix, module = keys["page"].split("/", 1)
-            # Parameterized copies (irb_chan_merge__Pd_D10) count as their source module
-            module = module.split("__", 1)[0]
+            prefix, copy = keys["page"].split("/", 1)
             kind = KINDS[prefix]
-            identity = (kind, module, keys["f"], int(keys["l"]), keys.get("o", ""), keys.get("S", ""))
+            source = (keys["f"], int(keys["l"]), keys.get("o", ""), keys.get("S", ""))
+            found[(kind, copy, *source)].append((int(keys.get("n", 0)), int(match["count"])))
         except (KeyError, ValueError) as error:
-            raise CoverageError(f"{merged}:{number}: point without a known page, file or line ({error})")
-        points[identity] += int(match["count"])
+            raise CoverageError(f"{path}:{number}: point without a known page, file or line ({error})")
+
+    points = defaultdict(int)
+    for (kind, copy, *source), counts in found.items():
+        # Parameterized copies (irb_chan_merge__Pd_D10) count as their source module
+        module = copy.split("__", 1)[0]
+        for occurrence, (_number, count) in enumerate(sorted(counts)):
+            points[(kind, module, *source, occurrence)] += count
     if not points:
-        raise CoverageError(f"{merged} holds no coverage points")
+        raise CoverageError(f"{path} holds no coverage points")
     return points
 
 
@@ -105,7 +112,7 @@ def summarize(points):
     """
     line_counts = defaultdict(list)
     figures = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
-    for (kind, module, path, line, comment, span), count in points.items():
+    for (kind, module, path, line, comment, span, _occurrence), count in points.items():
         if kind == "branch" or kind == "user":
             figures[module][kind][0] += count > 0
             figures[module][kind][1] += 1
@@ -131,7 +138,7 @@ def percent(pair):
 def write_summary(path, figures, in_scope, excluded, sources):
     total = {kind: [sum(f[kind][0] for f in figures.values()), sum(f[kind][1] for f in figures.values())]
              for kind in ("line", "branch", "user")}
-    rows = [f"Coverage of {len(sources)} simulation runs, merged by verilator_coverage",
+    rows = [f"Coverage of {len(sources)} simulation runs",
             f"Line and branch target {TARGET:.0f} %. Lines are those of procedural code, the only code that "
             "Verilator gives line points, and a line counts as hit when every point spanning it was hit.",
             "",
@@ -175,9 +182,12 @@ def main():
             raise CoverageError(f"no coverage data files in {args.data}")
         in_scope, excluded = modules_in_scope(args.exclude)
 
-        # verilator_coverage passes lines it cannot read into its output, so every input is read here first
+        # Each run is read here, because the point numbers of one source line differ between builds, so
+        # the merged file holds them apart. verilator_coverage also passes lines it cannot read into its output.
+        points = defaultdict(int)
         for source in sources:
-            read_points(source)
+            for identity, count in read_points(source).items():
+                points[identity] += count
 
         merged = args.out / "merged.dat"
         run_tool(["--write", str(merged), *map(str, sources)])
@@ -185,7 +195,7 @@ def main():
         shutil.rmtree(annotated, ignore_errors=True)
         run_tool(["--annotate", str(annotated), "--annotate-all", "--annotate-min", "1", str(merged)])
 
-        figures = summarize(read_points(merged))
+        figures = summarize(points)
         missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
         summary = args.out / "summary.txt"
         total = write_summary(summary, figures, in_scope, excluded, sources)
