@@ -135,7 +135,28 @@ def percent(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
-def write_summary(path, figures, in_scope, excluded, sources):
+RETURN_ARM = re.compile(r"^\s*(?:\S+\s*:\s*|(?:end\s+)?(?:else\s+)?if\s*\(.*\)\s*)?return\b")
+
+
+def missed_returns(points):
+    """Missed if and case arms whose statement is a function's return, per module.
+
+    Verilator 5.052 never counts such an arm, even when it is taken, so a miss there says nothing.
+    """
+    sources = {}
+    missed = defaultdict(int)
+    for (kind, module, path, line, comment, span, _occurrence), count in points.items():
+        if count or kind == "user" or not span:
+            continue
+        if path not in sources:
+            sources[path] = Path(path).read_text().splitlines()
+        text = sources[path]
+        if all(0 < n <= len(text) and RETURN_ARM.match(text[n - 1]) for n in span_lines(span, line)):
+            missed[module] += 1
+    return missed
+
+
+def write_summary(path, figures, in_scope, excluded, sources, returns):
     total = {kind: [sum(f[kind][0] for f in figures.values()), sum(f[kind][1] for f in figures.values())]
              for kind in ("line", "branch", "user")}
     rows = [f"Coverage of {len(sources)} simulation runs",
@@ -151,6 +172,10 @@ def write_summary(path, figures, in_scope, excluded, sources):
                 f"{fraction(total['user']):>23}")
     if not total["user"][1]:
         rows += ["", "The RTL declares no cover property, so there are no cover points to count."]
+    if returns:
+        rows += ["", f"{sum(returns.values())} of the missed line and branch points are if or case arms that only return "
+                 "from a function, which Verilator 5.052 never counts, even when taken: "
+                 + ", ".join(f"{module} {count}" for module, count in sorted(returns.items()))]
 
     lowest = sorted((m for m in figures if m in in_scope), key=lambda m: percent(figures[m]["line"]))[:8]
     rows += ["", "Lowest line coverage: " + ", ".join(f"{m} {percent(figures[m]['line']):.1f} %" for m in lowest)]
@@ -198,7 +223,7 @@ def main():
         figures = summarize(points)
         missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
         summary = args.out / "summary.txt"
-        total = write_summary(summary, figures, in_scope, excluded, sources)
+        total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points))
         print(summary.read_text(), end="")
         if missing:
             raise CoverageError(f"no line coverage data for modules in the scope: {', '.join(missing)}")
