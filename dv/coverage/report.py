@@ -214,6 +214,7 @@ def main():
             for identity, count in read_points(source).items():
                 points[identity] += count
 
+        args.out.mkdir(parents=True, exist_ok=True)
         merged = args.out / "merged.dat"
         run_tool(["--write", str(merged), *map(str, sources)])
         annotated = args.out / "annotated"
