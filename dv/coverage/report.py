@@ -157,7 +157,8 @@ def missed_returns(points):
 
 
 def write_summary(path, figures, in_scope, excluded, sources, returns):
-    total = {kind: [sum(f[kind][0] for f in figures.values()), sum(f[kind][1] for f in figures.values())]
+    counted = [figures[m] for m in figures if m in in_scope]
+    total = {kind: [sum(f[kind][0] for f in counted), sum(f[kind][1] for f in counted)]
              for kind in ("line", "branch", "user")}
     rows = [f"Coverage of {len(sources)} simulation runs",
             f"Line and branch target {TARGET:.0f} %. Lines are those of procedural code, the only code that "
@@ -168,7 +169,7 @@ def write_summary(path, figures, in_scope, excluded, sources, returns):
         note = "  (excluded)" if module in excluded else ""
         rows.append(f"{module:<22} {fraction(figures[module]['line']):>23} "
                     f"{fraction(figures[module]['branch']):>23} {fraction(figures[module]['user']):>23}{note}")
-    rows.append(f"{'total':<22} {fraction(total['line']):>23} {fraction(total['branch']):>23} "
+    rows.append(f"{'total in scope':<22} {fraction(total['line']):>23} {fraction(total['branch']):>23} "
                 f"{fraction(total['user']):>23}")
     if not total["user"][1]:
         rows += ["", "The RTL declares no cover property, so there are no cover points to count."]
