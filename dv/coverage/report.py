@@ -233,11 +233,17 @@ def main():
         print(f"coverage: {error}", file=sys.stderr)
         return 2
 
-    short = [kind for kind in ("line", "branch") if percent(total[kind]) < TARGET]
-    if short:
-        print(f"coverage: {' and '.join(short)} coverage below the {TARGET:.0f} % target", file=sys.stderr)
-        return 1
-    return 0
+    short = [f"{kind} coverage below the {TARGET:.0f} % target" for kind in ("line", "branch")
+             if percent(total[kind]) < TARGET]
+    # The test plan's cover points must exist and every one must be hit
+    hit, points = total["user"]
+    if not points:
+        short.append("no cover points, because the RTL declares no cover property")
+    elif hit < points:
+        short.append(f"{points - hit} of {points} cover points not hit")
+    for problem in short:
+        print(f"coverage: {problem}", file=sys.stderr)
+    return 1 if short else 0
 
 
 if __name__ == "__main__":
