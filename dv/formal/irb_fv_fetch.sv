@@ -220,34 +220,6 @@ module irb_fv_fetch
   assign p_all_fetched    = !all_fetched || (unread == '0 && !req_valid);
 
 `ifdef FORMAL
-  // Doorbell log as seen from the fetch pointer: ends strictly further on, the last one at TAIL, and the
-  // watched doorbell in it with its number
-  logic log_ok;
-  logic watch_found;
-
-  always_comb begin
-    ring_idx_t span_prev;
-    ring_idx_t span;
-    logic [DB_LOG_W-1:0] slot;
-    log_ok = (u_fetch.log_cnt_r == '0) == (posted == '0);
-    log_ok &= u_fetch.log_cnt_r <= (DB_LOG_W + 1)'(DB_LOG_DEPTH);
-    log_ok &= u_fetch.log_wr_r == u_fetch.log_rd_r + DB_LOG_W'(u_fetch.log_cnt_r);
-    watch_found = 1'b0;
-    span_prev = '0;
-    for (int j = 0; j < DB_LOG_DEPTH; j++) begin
-      slot = u_fetch.log_rd_r + DB_LOG_W'(j);
-      span = (u_fetch.log_end_r[slot] - next_fire_r) & mask;
-      if (j < int'(u_fetch.log_cnt_r)) begin
-        log_ok &= span > span_prev && (u_fetch.log_end_r[slot] & ~mask) == '0;
-        if (j == int'(u_fetch.log_cnt_r) - 1) log_ok &= span == posted;
-        if (span == watch_ahead_r + watch_left_r && span_prev == watch_ahead_r &&
-            u_fetch.log_seq_r[slot] == watch_seq_r)
-          watch_found = 1'b1;
-      end
-      span_prev = span;
-    end
-  end
-
   // Helper invariants for the induction; the first one names the fetch pointer inside the unit
   always_comb begin
     if (check) begin
@@ -256,10 +228,6 @@ module irb_fv_fetch
       h_second : assert (!second_r || out_r != '0);
       h_unread : assert ({1'b0, unread} == {1'b0, in_flight} + {1'b0, posted});
       h_out : assert (out_r <= OUT_W'(OUT_MAX));
-`ifdef FV_SEQ_INDUCTION
-      h_log : assert (log_ok);
-      h_watch : assert (!watch_r || (watch_found && watch_left_r != '0));
-`endif
       h_range : assert (((tail_r | next_fire_r | next_fill_r) & ~mask) == '0);
     end
   end

@@ -1,0 +1,489 @@
+// Proof bench of the scheduler's column interlock
+//
+// The environment is a fixed, valid code table of up to M_MAX rows read with the table port's latency, row
+// pipelines that write every issued row back exactly L_row cycles after its issue, and a job source that
+// starts, gives the go to and aborts jobs on both contexts as irb_core does. A shadow of the rows in flight,
+// built from the issue and write-back ports alone, gives the busy columns of each context.
+module irb_fv_sched
+  import irb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input ts_t  i_now,
+
+    input logic             i_start_valid,
+    input ctx_t             i_start_ctx,
+    input slot_t            i_start_slot,
+    input iter_t            i_start_max_iter,
+    input pipe_t            i_start_offset,
+    input logic [1:0]       i_go_req,
+    input logic [1:0]       i_abort_req,
+    input logic [1:0]       i_done_hold,
+    input row_t [M_MAX-1:0] i_table,
+    input logic [ROW_W:0]   i_m
+);
+
+  localparam int unsigned CTX_N = 2;
+  localparam int unsigned URGENT = 1;
+  localparam int unsigned T_ROW = t_row_of(FIELD_GF64);
+  localparam int unsigned L_ROW = l_row_of(FIELD_GF64, DC_MAX);
+  localparam int unsigned DEPTH = 8;
+  localparam int unsigned DEPTH_W = $clog2(DEPTH);
+  localparam int unsigned CYC_W = 8;
+  localparam int unsigned SINCE_W = 7;
+  localparam int unsigned SINCE_MAX = 2 ** SINCE_W - 1;
+
+  typedef logic [DC_MAX-1:0][BANK_DEPTH-1:0] col_mask_t;
+  typedef logic [CYC_W-1:0] cyc_t;
+
+  typedef struct packed {
+    logic     valid;
+    ctx_t     ctx;
+    cyc_t     issued;
+    addr_t [DC_MAX-1:0] addr;
+  } flight_t;
+
+  function automatic col_mask_t mask_of_row(row_t row);
+    mask_of_row = '0;
+    for (int l = 0; l < DC_MAX; l++) begin
+      if (dc_t'(l) < row.dc) mask_of_row[row.edges[l].bank][row.edges[l].addr] = 1'b1;
+    end
+  endfunction
+
+  // A valid row of full weight has one column in every bank, so its columns are an address per bank
+  function automatic logic row_valid(row_t row);
+    row_valid = row.dc == dc_t'(DC_MAX);
+    for (int l = 0; l < DC_MAX; l++) begin
+      row_valid &= row.edges[l].bank < bank_t'(DC_MAX);
+      for (int j = 0; j < DC_MAX; j++) begin
+        if (j < l && row.edges[l].bank == row.edges[j].bank) row_valid = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic addr_t [DC_MAX-1:0] addrs_of_row(row_t row);
+    addrs_of_row = '0;
+    for (int l = 0; l < DC_MAX; l++) addrs_of_row[row.edges[l].bank] = row.edges[l].addr;
+  endfunction
+
+  function automatic row_t row_of_addrs(addr_t [DC_MAX-1:0] addrs);
+    row_of_addrs = '0;
+    row_of_addrs.dc = dc_t'(DC_MAX);
+    for (int b = 0; b < DC_MAX; b++) begin
+      row_of_addrs.edges[b].bank = bank_t'(b);
+      row_of_addrs.edges[b].addr = addrs[b];
+    end
+  endfunction
+
+  function automatic col_mask_t mask_of_addrs(addr_t [DC_MAX-1:0] addrs);
+    mask_of_addrs = '0;
+    for (int b = 0; b < DC_MAX; b++) mask_of_addrs[b][addrs[b]] = 1'b1;
+  endfunction
+
+  function automatic col_t [DC_MAX-1:0] cols_of_row(row_t row);
+    for (int l = 0; l < DC_MAX; l++) cols_of_row[l] = col_t'({row.edges[l].bank, row.edges[l].addr});
+  endfunction
+
+  // Reset in the first cycle
+  logic started = 1'b0;
+  logic check;
+
+  always_ff @(posedge i_clk) started <= 1'b1;
+  assign check = started && i_rst_n;
+
+  // Code table and row count, taken in the first cycle and then held
+  row_t [M_MAX-1:0] table_r;
+  logic [ROW_W:0]   m_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!started) begin
+      table_r <= i_table;
+      m_r     <= i_m;
+    end
+  end
+
+  // Scheduler
+  logic      [CTX_N-1:0]  start_ready;
+  code_par_t              start_par;
+  logic      [CTX_N-1:0]  go_r;
+  logic      [CTX_N-1:0]  abort;
+  logic                   tab_req;
+  slot_t                  tab_slot;
+  row_idx_t               tab_pos;
+  row_t                   tab_row;
+  col_t      [DC_MAX-1:0] tab_cols;
+  logic                   launch_valid;
+  ctx_t                   launch_ctx;
+  logic                   prep_valid;
+  pipe_t                  prep_pipe;
+  ctx_t                   prep_ctx;
+  row_t                   prep_row;
+  col_t      [DC_MAX-1:0] prep_cols;
+  row_idx_t               prep_pos;
+  logic                   flush_valid;
+  ctx_t                   flush_ctx;
+  logic                   iss_valid;
+  pipe_t                  iss_pipe;
+  ctx_t                   iss_ctx;
+  row_t                   iss_row;
+  col_t      [DC_MAX-1:0] iss_cols;
+  row_idx_t               iss_pos;
+  prow_t                  iss_slot;
+  iter_t                  iss_iter;
+  logic                   iss_first_iter;
+  logic      [DC_MAX-1:0] iss_first_touch;
+  logic      [ PIPES-1:0] wb_valid;
+  ctx_t      [ PIPES-1:0] wb_ctx;
+  row_t      [ PIPES-1:0] wb_row;
+  logic      [CTX_N-1:0]  stop;
+  logic                   done_valid;
+  ctx_t                   done_ctx;
+  iter_t                  done_iter;
+  logic                   done_converged;
+  logic                   done_deadline_cut;
+  logic      [      15:0] done_rows;
+  logic      [      15:0] done_discarded;
+  logic      [CTX_N-1:0]  busy;
+  logic                   plan_valid;
+  ctx_t                   plan_ctx;
+  iter_t                  plan_iter;
+  logic      [      15:0] plan_start;
+  logic      [      15:0] plan_last_wb;
+
+  always_comb begin
+    start_par        = '0;
+    start_par.field  = FIELD_GF64;
+    start_par.m      = m_r;
+    start_par.n      = (COL_W + 1)'(2 * m_r);
+    start_par.k      = (COL_W + 1)'(m_r);
+    start_par.dc_max = dc_t'(DC_MAX);
+    start_par.scale  = scale_t'(29);
+  end
+
+  irb_sched u_sched (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_now              (i_now),
+      .i_start_valid      (i_start_valid),
+      .o_start_ready      (start_ready),
+      .i_start_ctx        (i_start_ctx),
+      .i_start_slot       (i_start_slot),
+      .i_start_par        (start_par),
+      .i_start_max_iter   (i_start_max_iter),
+      .i_start_deadline   ('0),
+      .i_start_offset     (i_start_offset),
+      .i_go               (go_r),
+      .i_abort            (abort),
+      .o_tab_req          (tab_req),
+      .o_tab_slot         (tab_slot),
+      .o_tab_pos          (tab_pos),
+      .i_tab_row          (tab_row),
+      .i_tab_cols         (tab_cols),
+      .o_launch_valid     (launch_valid),
+      .o_launch_ctx       (launch_ctx),
+      .o_prep_valid       (prep_valid),
+      .o_prep_pipe        (prep_pipe),
+      .o_prep_ctx         (prep_ctx),
+      .o_prep_row         (prep_row),
+      .o_prep_cols        (prep_cols),
+      .o_prep_pos         (prep_pos),
+      .o_flush_valid      (flush_valid),
+      .o_flush_ctx        (flush_ctx),
+      .o_iss_valid        (iss_valid),
+      .o_iss_pipe         (iss_pipe),
+      .o_iss_ctx          (iss_ctx),
+      .o_iss_row          (iss_row),
+      .o_iss_cols         (iss_cols),
+      .o_iss_pos          (iss_pos),
+      .o_iss_slot         (iss_slot),
+      .o_iss_iter         (iss_iter),
+      .o_iss_first_iter   (iss_first_iter),
+      .o_iss_first_touch  (iss_first_touch),
+      .i_wb_valid         (wb_valid),
+      .i_wb_ctx           (wb_ctx),
+      .i_wb_row           (wb_row),
+      .i_conv_valid       (1'b0),
+      .i_conv_ctx         ('0),
+      .o_stop             (stop),
+      .i_done_hold        (i_done_hold),
+      .o_done_valid       (done_valid),
+      .o_done_ctx         (done_ctx),
+      .o_done_iter        (done_iter),
+      .o_done_converged   (done_converged),
+      .o_done_deadline_cut(done_deadline_cut),
+      .o_done_rows        (done_rows),
+      .o_done_discarded   (done_discarded),
+      .o_busy             (busy),
+      .o_plan_valid       (plan_valid),
+      .o_plan_ctx         (plan_ctx),
+      .o_plan_iter        (plan_iter),
+      .o_plan_start       (plan_start),
+      .o_plan_last_wb     (plan_last_wb)
+  );
+
+  // Table port, TAB_LAT = 2 cycles from request to row
+  row_idx_t tab_pos_d1_r;
+  row_idx_t tab_pos_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    tab_pos_d1_r <= tab_pos;
+    tab_pos_d2_r <= tab_pos_d1_r;
+  end
+
+  assign tab_row  = table_r[tab_pos_d2_r];
+  assign tab_cols = cols_of_row(table_r[tab_pos_d2_r]);
+
+  // Job source: the go is a level from the go until the next start of its context
+  logic start_fire;
+  assign start_fire = i_start_valid && start_ready[i_start_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      go_r <= '0;
+    end else begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (start_fire && i_start_ctx == ctx_t'(c)) go_r[c] <= i_go_req[c];
+        else if (i_go_req[c] && busy[c] && !abort[c]) go_r[c] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      abort[c] = i_abort_req[c] && busy[c] && !go_r[c] && !i_go_req[c] &&
+          !(start_fire && i_start_ctx == ctx_t'(c));
+    end
+  end
+
+  // Row pipelines: every issued row writes back exactly L_ROW cycles later on its pipeline
+  cyc_t cyc_r;
+  flight_t [PIPES-1:0][DEPTH-1:0] flight_r;
+  logic [PIPES-1:0][DEPTH_W-1:0] rd_r;
+  logic [PIPES-1:0][DEPTH_W-1:0] wr_r;
+  logic [PIPES-1:0][SINCE_W-1:0] since_r;
+  logic [PIPES-1:0] wb_now;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      wb_now[p] = flight_r[p][rd_r[p]].valid &&
+          cyc_t'(cyc_r - flight_r[p][rd_r[p]].issued) == cyc_t'(L_ROW);
+      wb_valid[p] = wb_now[p];
+      wb_ctx[p] = flight_r[p][rd_r[p]].ctx;
+      wb_row[p] = row_of_addrs(flight_r[p][rd_r[p]].addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cyc_r    <= '0;
+      flight_r <= '0;
+      rd_r     <= '0;
+      wr_r     <= '0;
+      since_r  <= '1;
+    end else begin
+      cyc_r <= cyc_r + 1'b1;
+      for (int p = 0; p < PIPES; p++) begin
+        if (wb_now[p]) begin
+          flight_r[p][rd_r[p]].valid <= 1'b0;
+          rd_r[p] <= rd_r[p] + 1'b1;
+        end
+        if (iss_valid && iss_pipe == pipe_t'(p)) begin
+          flight_r[p][wr_r[p]] <= '{valid: 1'b1, ctx: iss_ctx, issued: cyc_r, addr: addrs_of_row(iss_row)};
+          wr_r[p] <= wr_r[p] + 1'b1;
+          since_r[p] <= SINCE_W'(1);
+        end else if (since_r[p] != SINCE_W'(SINCE_MAX)) begin
+          since_r[p] <= since_r[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Shadow busy columns of each context: rows in flight, less those writing back in this cycle
+  col_mask_t [CTX_N-1:0] shadow_busy;
+  col_mask_t [CTX_N-1:0] shadow_held;
+
+  always_comb begin
+    shadow_busy = '0;
+    shadow_held = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      for (int s = 0; s < DEPTH; s++) begin
+        if (flight_r[p][s].valid) begin
+          shadow_held[flight_r[p][s].ctx] |= mask_of_addrs(flight_r[p][s].addr);
+          if (!(wb_now[p] && DEPTH_W'(s) == rd_r[p]))
+            shadow_busy[flight_r[p][s].ctx] |= mask_of_addrs(flight_r[p][s].addr);
+        end
+      end
+    end
+  end
+
+  // Valid rows: full weight, one column per bank
+  logic table_ok;
+
+  always_comb begin
+    table_ok = 1'b1;
+    for (int r = 0; r < M_MAX; r++) table_ok &= row_valid(table_r[r]);
+  end
+
+  // Environment
+  always_comb begin
+    assume (table_ok);
+    if (!started) assume (!i_rst_n);
+    assume (m_r >= (ROW_W + 1)'(1) && m_r <= (ROW_W + 1)'(M_MAX));
+    for (int r = 0; r < M_MAX; r++) begin
+      assume (table_r[r].dc == dc_t'(DC_MAX));
+      assume (table_r[r].row == row_idx_t'(r));
+      for (int l = 0; l < DC_MAX; l++) begin
+        assume (table_r[r].edges[l].bank < bank_t'(DC_MAX));
+        assume (table_r[r].edges[l].h == '0 && table_r[r].edges[l].hinv == '0);
+      end
+    end
+    if (i_start_valid) assume (i_start_max_iter != '0);
+  end
+
+  // Properties
+  logic p_hazard;
+  logic p_t_row;
+  logic p_wb_own;
+  logic p_room;
+
+  always_comb begin
+    p_hazard  = !iss_valid || (mask_of_row(iss_row) & shadow_busy[iss_ctx]) == '0;
+    p_t_row   = !iss_valid || since_r[iss_pipe] >= SINCE_W'(T_ROW);
+    p_wb_own  = !iss_valid || busy[iss_ctx];
+    p_room    = !iss_valid || !flight_r[iss_pipe][wr_r[iss_pipe]].valid;
+  end
+
+`ifdef FORMAL
+  // Helper invariants for the induction. They name the scheduler's busy bits, head row and T_row counters
+  // and state that the shadow's rows in flight are laid out as the pipelines hold them.
+  logic shadow_ok;
+  logic disjoint_ok;
+
+  always_comb begin
+    logic [DEPTH_W-1:0] count;
+    logic [DEPTH_W-1:0] slot;
+    logic [DEPTH_W-1:0] newer;
+    cyc_t age;
+    cyc_t age_newer;
+    shadow_ok = 1'b1;
+    for (int p = 0; p < PIPES; p++) begin
+      count = wr_r[p] - rd_r[p];
+      shadow_ok &= count <= DEPTH_W'((L_ROW + T_ROW - 1) / T_ROW + 1);
+      if (count == '0) shadow_ok &= since_r[p] > SINCE_W'(L_ROW);
+      for (int k = 0; k < DEPTH; k++) begin
+        slot = rd_r[p] + DEPTH_W'(k);
+        newer = slot + 1'b1;
+        age = cyc_t'(cyc_r - flight_r[p][slot].issued);
+        age_newer = cyc_t'(cyc_r - flight_r[p][newer].issued);
+        shadow_ok &= flight_r[p][slot].valid == (DEPTH_W'(k) < count);
+        if (DEPTH_W'(k) < count) begin
+          shadow_ok &= age <= cyc_t'(L_ROW);
+          if (DEPTH_W'(k + 1) < count) shadow_ok &= age >= age_newer + cyc_t'(T_ROW);
+          else shadow_ok &= SINCE_W'(age) == since_r[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    col_mask_t seen;
+    disjoint_ok = 1'b1;
+    for (int c = 0; c < CTX_N; c++) begin
+      seen = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        for (int s = 0; s < DEPTH; s++) begin
+          if (flight_r[p][s].valid && flight_r[p][s].ctx == ctx_t'(c)) begin
+            disjoint_ok &= (seen & mask_of_addrs(flight_r[p][s].addr)) == '0;
+            seen |= mask_of_addrs(flight_r[p][s].addr);
+          end
+        end
+      end
+    end
+  end
+
+  logic busy_ok;
+  logic job_ok;
+  logic active_ok;
+  logic head_ok;
+  logic wait_ok;
+
+  always_comb begin
+    busy_ok = 1'b1;
+    job_ok = 1'b1;
+    wait_ok = 1'b1;
+    for (int c = 0; c < CTX_N; c++) begin
+      busy_ok &= u_sched.busy_r[c] == shadow_held[c];
+      if (u_sched.present_r[c]) begin
+        job_ok &= u_sched.job_r[c].t_row == 8'(T_ROW) && u_sched.job_r[c].l_row == 8'(L_ROW);
+      end
+    end
+    active_ok = u_sched.state_r == 2'd0 ||
+        (u_sched.present_r[u_sched.act_r] && !u_sched.stopped_r[u_sched.act_r] && go_r[u_sched.act_r]);
+    for (int c = 0; c < CTX_N; c++) begin
+      int unsigned rows;
+      rows = 0;
+      for (int p = 0; p < PIPES; p++) begin
+        for (int s = 0; s < DEPTH; s++) begin
+          if (flight_r[p][s].valid && flight_r[p][s].ctx == ctx_t'(c)) rows++;
+        end
+      end
+      busy_ok &= u_sched.flight_r[c] == 8'(rows);
+      if (rows != 0) busy_ok &= u_sched.present_r[c] && go_r[c] && !u_sched.done_pend_r[c];
+      if (u_sched.done_pend_r[c]) busy_ok &= u_sched.stopped_r[c] && u_sched.present_r[c];
+    end
+    head_ok = !u_sched.head_valid_r || (u_sched.head_mask_r == mask_of_row(u_sched.head_r.row) &&
+                                        row_valid(u_sched.head_r.row));
+    head_ok &= u_sched.body_wr_r == 3'(u_sched.body_rd_r + 3'(u_sched.body_cnt_r));
+    head_ok &= u_sched.body_cnt_r <= 4'd8 && u_sched.pf_pending <= 5'd9;
+    for (int k = 0; k < 8; k++) begin
+      if (k < int'(u_sched.body_cnt_r)) head_ok &= row_valid(u_sched.body_q[3'(u_sched.body_rd_r + 3'(k))].row);
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (since_r[p] >= SINCE_W'(T_ROW)) wait_ok &= u_sched.pipe_wait_r[p] == '0;
+      else wait_ok &= SINCE_W'(u_sched.pipe_wait_r[p]) == SINCE_W'(T_ROW) - since_r[p];
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      h_shadow : assert (shadow_ok);
+      h_disjoint : assert (disjoint_ok);
+      h_busy : assert (busy_ok);
+      h_job : assert (job_ok);
+      h_active : assert (active_ok);
+      h_head : assert (head_ok);
+      h_wait : assert (wait_ok);
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      a_hazard : assert (p_hazard);
+      a_t_row : assert (p_t_row);
+      a_issue_own_job : assert (p_wb_own);
+      a_room : assert (p_room);
+    end
+  end
+`else
+  a_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iss_valid |-> (mask_of_row(iss_row) & shadow_busy[iss_ctx]) == '0);
+  a_t_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iss_valid |-> since_r[iss_pipe] >= SINCE_W'(T_ROW));
+  a_issue_own_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_valid |-> busy[iss_ctx]);
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iss_valid |-> !flight_r[iss_pipe][wr_r[iss_pipe]].valid);
+`endif
+
+  logic unused;
+  assign unused = ^{tab_req, tab_slot, launch_valid, launch_ctx, prep_valid, prep_pipe, prep_ctx, prep_row,
+                    prep_cols, prep_pos, flush_valid, flush_ctx, iss_cols, iss_pos, iss_slot, iss_iter,
+                    iss_first_iter, iss_first_touch,
+                    stop, done_valid, done_ctx, done_iter, done_converged, done_deadline_cut, done_rows,
+                    done_discarded, plan_valid, plan_ctx, plan_iter, plan_start, plan_last_wb, shadow_held,
+                    i_start_slot};
+
+endmodule
