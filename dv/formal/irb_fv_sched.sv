@@ -417,6 +417,9 @@ module irb_fv_sched
         job_ok &= u_sched.job_r[c].t_row == 8'(T_ROW) && u_sched.job_r[c].l_row == 8'(L_ROW);
       end
     end
+    for (int c = 0; c < CTX_N; c++) begin
+      if (u_sched.done_pend_r[c]) job_ok &= u_sched.stopped_r[c] && u_sched.present_r[c];
+    end
     active_ok = u_sched.state_r == 2'd0 ||
         (u_sched.present_r[u_sched.act_r] && !u_sched.stopped_r[u_sched.act_r] && go_r[u_sched.act_r]);
     for (int c = 0; c < CTX_N; c++) begin
@@ -446,22 +449,27 @@ module irb_fv_sched
 
   always_comb begin
     if (check) begin
+      h_job : assert (job_ok);
+      h_active : assert (active_ok);
+      h_wait : assert (wait_ok);
+`ifndef FV_SPACING
       h_shadow : assert (shadow_ok);
       h_disjoint : assert (disjoint_ok);
       h_busy : assert (busy_ok);
-      h_job : assert (job_ok);
-      h_active : assert (active_ok);
       h_head : assert (head_ok);
-      h_wait : assert (wait_ok);
+`endif
     end
   end
 
+  // The spacing proof (FV_SPACING) takes T_row alone, the full proof adds the interlock
   always_comb begin
     if (check) begin
-      a_hazard : assert (p_hazard);
       a_t_row : assert (p_t_row);
       a_issue_own_job : assert (p_wb_own);
+`ifndef FV_SPACING
+      a_hazard : assert (p_hazard);
       a_room : assert (p_room);
+`endif
     end
   end
 `else
