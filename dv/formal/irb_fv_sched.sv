@@ -423,11 +423,11 @@ module irb_fv_sched
     active_ok = u_sched.state_r == 2'd0 ||
         (u_sched.present_r[u_sched.act_r] && !u_sched.stopped_r[u_sched.act_r] && go_r[u_sched.act_r]);
     for (int c = 0; c < CTX_N; c++) begin
-      int unsigned rows;
-      rows = 0;
+      logic [4:0] rows;
+      rows = '0;
       for (int p = 0; p < PIPES; p++) begin
         for (int s = 0; s < DEPTH; s++) begin
-          if (flight_r[p][s].valid && flight_r[p][s].ctx == ctx_t'(c)) rows++;
+          if (flight_r[p][s].valid && flight_r[p][s].ctx == ctx_t'(c)) rows = rows + 1'b1;
         end
       end
       busy_ok &= u_sched.flight_r[c] == 8'(rows);
