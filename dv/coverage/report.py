@@ -21,17 +21,18 @@ class CoverageError(Exception):
     pass
 
 
-def modules_in_scope(exclude_file):
+def modules_in_scope(exclude_files):
     """Modules of the shipped file lists, less the exclusions (module and reason per line)."""
     excluded = {}
-    for number, line in enumerate(exclude_file.read_text().splitlines(), 1):
-        line = line.split("#")[0].strip()
-        if not line:
-            continue
-        name, _, reason = line.partition(" ")
-        if not reason.strip():
-            raise CoverageError(f"{exclude_file.name}:{number}: exclusion of {name} gives no reason")
-        excluded[name] = reason.strip()
+    for exclude_file in exclude_files:
+        for number, line in enumerate(exclude_file.read_text().splitlines(), 1):
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise CoverageError(f"{exclude_file.name}:{number}: exclusion of {name} gives no reason")
+            excluded[name] = reason.strip()
 
     declared = set()
     for build in ("small", "large"):
@@ -43,7 +44,7 @@ def modules_in_scope(exclude_file):
 
     unknown = sorted(set(excluded) - declared)
     if unknown:
-        raise CoverageError(f"{exclude_file.name} names modules the file lists do not hold: {', '.join(unknown)}")
+        raise CoverageError(f"the exclusions name modules the file lists do not hold: {', '.join(unknown)}")
     return sorted(declared - set(excluded)), excluded
 
 
@@ -56,33 +57,40 @@ def run_tool(args):
         raise CoverageError(f"verilator_coverage {' '.join(args[:2])} failed:\n{done.stderr.strip()}")
 
 
-def read_points(merged):
-    """Counts per point, a point being (kind, module, file, line, comment, span).
+def read_points(path):
+    """Counts per point, a point being (kind, module, file, line, comment, span, occurrence).
 
     The point number is left out of the identity because it follows the elaboration, which
-    differs between the builds, while file, line and span name the same source in both.
+    differs between the builds, while file, line and span name the same source in both. Two
+    points of one run that share all of these (two conditional operators on one line) are told
+    apart by their order of number within their parameterized copy.
     """
-    lines = merged.read_text(errors="strict").splitlines()
+    lines = path.read_text(errors="strict").splitlines()
     if not lines or not lines[0].startswith("# SystemC::Coverage"):
-        raise CoverageError(f"{merged} does not start with a coverage header")
+        raise CoverageError(f"{path} does not start with a coverage header")
 
-    points = defaultdict(int)
+    found = defaultdict(list)
     for number, text in enumerate(lines[1:], 2):
         match = POINT.match(text)
         if not match:
-            raise CoverageError(f"{merged}:{number}: unparsed line {text[:80]!r}")
+            raise CoverageError(f"{path}:{number}: unparsed line {text[:80]!r}")
         try:
             keys = dict(field.split("\x02", 1) for field in match["keys"].split("\x01") if field)
-            prefix, module = keys["page"].split("/", 1)
-            # Parameterized copies (irb_chan_merge__Pd_D10) count as their source module
-            module = module.split("__", 1)[0]
+            prefix, copy = keys["page"].split("/", 1)
             kind = KINDS[prefix]
-            identity = (kind, module, keys["f"], int(keys["l"]), keys.get("o", ""), keys.get("S", ""))
+            source = (keys["f"], int(keys["l"]), keys.get("o", ""), keys.get("S", ""))
+            found[(kind, copy, *source)].append((int(keys.get("n", 0)), int(match["count"])))
         except (KeyError, ValueError) as error:
-            raise CoverageError(f"{merged}:{number}: point without a known page, file or line ({error})")
-        points[identity] += int(match["count"])
+            raise CoverageError(f"{path}:{number}: point without a known page, file or line ({error})")
+
+    points = defaultdict(int)
+    for (kind, copy, *source), counts in found.items():
+        # Parameterized copies (irb_chan_merge__Pd_D10) count as their source module
+        module = copy.split("__", 1)[0]
+        for occurrence, (_number, count) in enumerate(sorted(counts)):
+            points[(kind, module, *source, occurrence)] += count
     if not points:
-        raise CoverageError(f"{merged} holds no coverage points")
+        raise CoverageError(f"{path} holds no coverage points")
     return points
 
 
@@ -104,7 +112,7 @@ def summarize(points):
     """
     line_counts = defaultdict(list)
     figures = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
-    for (kind, module, path, line, comment, span), count in points.items():
+    for (kind, module, path, line, comment, span, _occurrence), count in points.items():
         if kind == "branch" or kind == "user":
             figures[module][kind][0] += count > 0
             figures[module][kind][1] += 1
@@ -127,21 +135,48 @@ def percent(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
-def write_summary(path, figures, in_scope, excluded, sources):
-    total = {kind: [sum(f[kind][0] for f in figures.values()), sum(f[kind][1] for f in figures.values())]
+RETURN_ARM = re.compile(r"^\s*(?:\S+\s*:\s*|(?:end\s+)?(?:else\s+)?if\s*\(.*\)\s*)?return\b")
+
+
+def missed_returns(points):
+    """Missed if and case arms whose statement is a function's return, per module.
+
+    Verilator 5.052 never counts such an arm, even when it is taken, so a miss there says nothing.
+    """
+    sources = {}
+    missed = defaultdict(int)
+    for (kind, module, path, line, comment, span, _occurrence), count in points.items():
+        if count or kind == "user" or not span:
+            continue
+        if path not in sources:
+            sources[path] = Path(path).read_text().splitlines()
+        text = sources[path]
+        if all(0 < n <= len(text) and RETURN_ARM.match(text[n - 1]) for n in span_lines(span, line)):
+            missed[module] += 1
+    return missed
+
+
+def write_summary(path, figures, in_scope, excluded, sources, returns):
+    counted = [figures[m] for m in figures if m in in_scope]
+    total = {kind: [sum(f[kind][0] for f in counted), sum(f[kind][1] for f in counted)]
              for kind in ("line", "branch", "user")}
-    rows = [f"Coverage of {len(sources)} simulation runs, merged by verilator_coverage",
-            f"Line and branch target {TARGET:.0f} %; a line counts as hit when every point spanning it was hit.",
+    rows = [f"Coverage of {len(sources)} simulation runs",
+            f"Line and branch target {TARGET:.0f} %. Lines are those of procedural code, the only code that "
+            "Verilator gives line points, and a line counts as hit when every point spanning it was hit.",
             "",
             f"{'module':<22} {'lines':>23} {'branch arms':>23} {'cover points':>23}"]
     for module in sorted(figures):
         note = "  (excluded)" if module in excluded else ""
         rows.append(f"{module:<22} {fraction(figures[module]['line']):>23} "
                     f"{fraction(figures[module]['branch']):>23} {fraction(figures[module]['user']):>23}{note}")
-    rows.append(f"{'total':<22} {fraction(total['line']):>23} {fraction(total['branch']):>23} "
+    rows.append(f"{'total in scope':<22} {fraction(total['line']):>23} {fraction(total['branch']):>23} "
                 f"{fraction(total['user']):>23}")
     if not total["user"][1]:
         rows += ["", "The RTL declares no cover property, so there are no cover points to count."]
+    if returns:
+        rows += ["", f"{sum(returns.values())} of the missed line and branch points are if or case arms that only return "
+                 "from a function, which Verilator 5.052 never counts, even when taken: "
+                 + ", ".join(f"{module} {count}" for module, count in sorted(returns.items()))]
 
     lowest = sorted((m for m in figures if m in in_scope), key=lambda m: percent(figures[m]["line"]))[:8]
     rows += ["", "Lowest line coverage: " + ", ".join(f"{m} {percent(figures[m]['line']):.1f} %" for m in lowest)]
@@ -159,9 +194,13 @@ def main():
                         help="folder of the runs' coverage data files")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage",
                         help="folder for merged.dat, summary.txt and annotated/")
-    parser.add_argument("--exclude", type=Path, default=Path(__file__).resolve().parent / "exclude.txt",
-                        help="modules left out of the scope, each with its reason")
+    parser.add_argument("--exclude", type=Path, action="append",
+                        help="file of modules left out of the scope, each with its reason (default exclude.txt)")
+    parser.add_argument("--without-top", action="store_true",
+                        help="the top-level tests did not run, so the modules only they reach leave the scope")
     args = parser.parse_args()
+    here = Path(__file__).resolve().parent
+    args.exclude = (args.exclude or [here / "exclude.txt"]) + ([here / "top_only.txt"] if args.without_top else [])
 
     try:
         sources = sorted(args.data.glob("*.dat"))
@@ -169,20 +208,24 @@ def main():
             raise CoverageError(f"no coverage data files in {args.data}")
         in_scope, excluded = modules_in_scope(args.exclude)
 
-        # verilator_coverage passes lines it cannot read into its output, so every input is read here first
+        # Each run is read here, because the point numbers of one source line differ between builds, so
+        # the merged file holds them apart. verilator_coverage also passes lines it cannot read into its output.
+        points = defaultdict(int)
         for source in sources:
-            read_points(source)
+            for identity, count in read_points(source).items():
+                points[identity] += count
 
+        args.out.mkdir(parents=True, exist_ok=True)
         merged = args.out / "merged.dat"
         run_tool(["--write", str(merged), *map(str, sources)])
         annotated = args.out / "annotated"
         shutil.rmtree(annotated, ignore_errors=True)
         run_tool(["--annotate", str(annotated), "--annotate-all", "--annotate-min", "1", str(merged)])
 
-        figures = summarize(read_points(merged))
+        figures = summarize(points)
         missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
         summary = args.out / "summary.txt"
-        total = write_summary(summary, figures, in_scope, excluded, sources)
+        total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points))
         print(summary.read_text(), end="")
         if missing:
             raise CoverageError(f"no line coverage data for modules in the scope: {', '.join(missing)}")
@@ -190,11 +233,17 @@ def main():
         print(f"coverage: {error}", file=sys.stderr)
         return 2
 
-    short = [kind for kind in ("line", "branch") if percent(total[kind]) < TARGET]
-    if short:
-        print(f"coverage: {' and '.join(short)} coverage below the {TARGET:.0f} % target", file=sys.stderr)
-        return 1
-    return 0
+    short = [f"{kind} coverage below the {TARGET:.0f} % target" for kind in ("line", "branch")
+             if percent(total[kind]) < TARGET]
+    # The test plan's cover points must exist and every one must be hit
+    hit, points = total["user"]
+    if not points:
+        short.append("no cover points, because the RTL declares no cover property")
+    elif hit < points:
+        short.append(f"{points - hit} of {points} cover points not hit")
+    for problem in short:
+        print(f"coverage: {problem}", file=sys.stderr)
+    return 1 if short else 0
 
 
 if __name__ == "__main__":
