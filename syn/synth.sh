@@ -11,6 +11,14 @@ fail=0
 
 while read -r build top blackboxes; do
   case "$build" in ''|'#'*) continue ;; esac
+  # "flat" instead of a module list: no black boxes, but the flattened run with netlist timing
+  flat=0
+  if [ "$blackboxes" = flat ]; then
+    flat=1
+    blackboxes=""
+  elif [ -n "$blackboxes" ]; then
+    flat=1
+  fi
   export SYNTH_BLACKBOXES="$blackboxes"
   [[ " ${builds[*]} " == *" $build "* ]] || continue
   nick="${top}_${build}"
@@ -20,7 +28,7 @@ while read -r build top blackboxes; do
 
   # A level above other units: flattened with its units as black boxes, timed on the netlist, so the
   # paths that enter or leave a black box are not timed here but in the unit's own run
-  if [ -n "$blackboxes" ]; then
+  if [ "$flat" -eq 1 ]; then
     if ! SYNTH_HIERARCHICAL=0 syn/flow.sh "$top" "$build" "$results/1_2_yosys.v" </dev/null >"$work/flow.log" 2>&1; then
       echo "synth: flow failed on $nick, see $work/flow.log" >&2
       fail=1
@@ -30,7 +38,7 @@ while read -r build top blackboxes; do
     if PATH_COUNT=10 NETLIST="$work/netlist.v" DESIGN_NAME="$top" SDC_FILE="$root/syn/constraint.sdc" \
         PLATFORM_DIR="$FLOW_HOME/platforms/asap7" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1 &&
         grep -q "^worst setup paths" "$work/paths.log"; then
-      grep -c "Creating black box" "$work/paths.log" | sed "s/^/$nick: black boxes: /"
+      { grep -c "Creating black box" "$work/paths.log" || true; } | sed "s/^/$nick: black boxes: /"
       sed -n '/^worst setup paths/,/^Startpoint/p' "$work/paths.log" | sed '$d'
     else
       echo "synth: path report failed on $nick, see $work/paths.log" >&2
