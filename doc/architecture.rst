@@ -310,13 +310,17 @@ Channel list preparation
   A column's channel list is needed only at its first touch, but the generator (CHAN_LAT = n_m + 20) is too slow to start at issue.
   The scheduler therefore announces every row of a job's first iteration ahead of its issue (a *prepare* event, at most one per cycle, in row order).
   A launch in iteration 1 announces the next ``min(2P, rows left in iteration 1)`` rows, the row k places after the launch row ``(k div P) * T_row + (k mod P)`` cycles after the launch cycle.
-  Later rows are announced in the cycle in which the row 2P before them issues.
-  At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators, and the lists wait in a two-row queue per pipeline until the row is fetched.
-  A pipeline's generators start at most every T_row, so a start that comes sooner is held back, by up to ``2 T_row - START_LAT`` cycles in steady state, which still leaves the list ready at the fetch.
+  A later row becomes due for its announcement in the cycle in which the row 2P before it issues.
+  At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators five cycles later, and the lists wait in a two-row queue per pipeline until the row is fetched.
+  A pipeline's generators take a new row at most every T_row, and every prepare event starts them at once.
+  A due announcement therefore waits in the scheduler, one per pipeline, until its pipeline's generators are free, which is T_row after that pipeline's previous announcement, and it is made no earlier than the cycle after the issue that made it due.
+  Waiting announcements go out one per cycle, the one that became due first going first.
+  In steady state an announcement waits up to ``2 T_row - START_LAT`` cycles, which still leaves the list ready at the fetch.
   A launch's own announcements must start at once, so the launch waits until the generator of every pipeline it announces to in its first P announcements is free by then.
   The table read, the sample read and the generator take n_m + 27 cycles and the fetch needs the list 11 cycles after issue, which gives START_LAT.
 
   When the issuer leaves a context, the lists that context has announced for rows it has not issued are dropped.
+  Its announcements still waiting in the scheduler are dropped at the leave and never start a generator, so after a leave no generator is busy for longer than T_row - 1 cycles past its last announcement.
   The launch's timed announcements stop with the leave, including those of a launch that has not issued its first row yet.
   Each pipeline tags its announcements with their context, and ``FETCH_LAT`` cycles after the leave, which is never earlier than FETCH_LAT after the context's last issue, it drops that context's queued lists and marks its generator results still on the way as dropped.
   By then every issued row has taken its list, and the other context's first lists are still at least n_m + 27 cycles away.
@@ -357,7 +361,7 @@ Urgent start path
 
 Row latency at a job switch
   A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
-  When the two jobs differ in either, a launch waits until the other context has no row in flight and its generators have finished (``PREP_DRAIN`` = 96 cycles after its last announcement).
+  When the two jobs differ in either, a launch waits until the other context has no row in flight and its generators have finished (``PREP_DRAIN`` = 5 + CHAN_LAT of the build's widest field after its last announcement, 41 cycles on the small build and 49 on the large build).
   This keeps every stage in order, but it does not follow the rule in the interface specification (Row latency at a job switch), under which a job takes the larger L_row and starts without waiting for the drain.
   Until that rule is built, an urgent job whose field or largest row weight differs from that of a bulk job in flight starts up to the bulk job's L_row plus START_LAT after its go, which misses the 64-cycle target.
   The offset c and the scale s travel with each row, so jobs with different c or s share the pipelines freely.
@@ -406,7 +410,7 @@ Quantity             Value
 START_LAT            n_m + 16: 32 for GF(64), 40 for GF(256)
 Preemption point     no bulk row issues from the cycle after the urgent go
 Flush                FETCH_LAT = 12 cycles after the issuer leaves a context
-PREP_DRAIN           96 cycles after the last announcement
+PREP_DRAIN           41 (small) or 49 (large) cycles after the last announcement
 Planning             starts at the job's start, about M + 11 cycles
 Launch bound         ``M L_row`` for a new job's first iteration
 ===================  ================================================================

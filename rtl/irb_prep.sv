@@ -78,10 +78,9 @@ module irb_prep
     wait_ctx_r  <= {wait_ctx_r[SMP_LAT-2:0], req_ctx_r};
   end
 
-  // Constants of each lane's count, held per pipeline until its generators are free.
-  // The announce times let a pipeline's third row come fewer than T_row cycles after its second
-  // (2 T_row - START_LAT, so 4 cycles for GF(64) and 12 for GF(256)), and a generator takes a symbol
-  // only every T_row. We start it late by that much, and the list still reaches the fetch in time.
+  // Constants of each lane's count, held per pipeline until its generators are free. The scheduler
+  // announces a row only once its pipeline's generators are free again, so a start is never held, but
+  // the T_row spacing is kept here as well.
   logic         [PIPES-1:0]                 hold_valid_r;
   sym_samples_t [PIPES-1:0][    DC_MAX-1:0] hold_samples_r;
   chan_par_t    [PIPES-1:0][    DC_MAX-1:0] hold_par_r;
@@ -135,7 +134,8 @@ module irb_prep
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prep_valid |-> 32'(i_prep_pipe) < PIPES);
 
-  // A pipeline's next row never arrives while its previous one still waits
+  // A pipeline's next row never arrives while its previous one still waits, and no start waits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r & ~start) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_smp_rd_valid |-> !hold_valid_r[arrive_pipe] || start[arrive_pipe]);
 `endif

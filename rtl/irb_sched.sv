@@ -102,7 +102,10 @@ module irb_sched
   localparam int unsigned FLIGHT_W = 8;
   localparam int unsigned TROW_CNT_W = 5;
   localparam int unsigned GEN_W = 7;
-  localparam int unsigned PREP_DRAIN = 96;
+  localparam int unsigned PREP_START_LAT = 5;
+  localparam int unsigned PREP_DRAIN = PREP_START_LAT + chan_lat_of(
+      GF256_EN ? FIELD_GF256 : FIELD_GF64
+  );
   localparam int unsigned QUIET_W = $clog2(PREP_DRAIN + 1);
   localparam int unsigned FLUSH_W = $clog2(FETCH_LAT + 1);
   localparam int unsigned URGENT = 1;
@@ -144,6 +147,13 @@ module irb_sched
     row_idx_t pos;
     iter_t    iter;
   } req_meta_t;
+
+  // A row as its announcement carries it
+  typedef struct packed {
+    row_t              row;
+    col_t [DC_MAX-1:0] cols;
+    row_idx_t          pos;
+  } prep_t;
 
   // Job registers of a context
   typedef struct packed {
@@ -668,7 +678,7 @@ module irb_sched
   logic               launch_ok;
   logic               launch_prep;
   logic               run_prep;
-  entry_t             prep_entry;
+  prep_t              prep_entry;
   logic     [ROW_W:0] launch_rows;
   logic     [ROW_W:0] rows_left;
   ctx_t               other;
@@ -749,18 +759,73 @@ module irb_sched
   assign boundary_ok = plan_ready[act_r] && plan_iter_r[act_r] == head_r.iter && fits_r;
   assign issue = issue_basic && (!boundary || boundary_ok);
 
-  assign run_prep = issue && head_r.iter == iter_t'(1) && body_q[body_at(
-      body_rd_r, body_ptr_t'(PREP_AHEAD-1)
-  )].iter == iter_t'(1) && body_cnt_r >= body_cnt_t'(PREP_AHEAD);
+  entry_t run_entry;
+
+  assign run_entry = body_q[body_at(body_rd_r, body_ptr_t'(PREP_AHEAD-1))];
+  assign run_prep = issue && head_r.iter == iter_t'(1) && run_entry.iter == iter_t'(1) &&
+      body_cnt_r >= body_cnt_t'(PREP_AHEAD);
+
+  // Announcements of the run wait here, one per pipeline, until the pipeline's generators are free,
+  // and then go out oldest first. Holding them here rather than behind the generators lets a leave
+  // drop the ones that have not started, so they cannot delay the other context's launch.
+  logic  [PIPES-1:0]            pend_valid_r;
+  prep_t [PIPES-1:0]            pend_r;
+  logic  [PIPES-1:0][PIPES-1:0] pend_older_r;
+  logic  [PIPES-1:0]            pend_ready;
+  logic  [PIPES-1:0]            pend_pick;
+  logic                         run_announce;
+  prep_t                        pend_entry;
 
   always_comb begin
-    if (prep_idx_r == '0) prep_entry = head_r;
-    else prep_entry = body_q[body_at(body_rd_r, body_ptr_t'(prep_idx_r-1'b1))];
-    // Chosen by the state, so that the row leaves no path from the issue decision
-    if (state_r == ISS_RUN) prep_entry = body_q[body_at(body_rd_r, body_ptr_t'(PREP_AHEAD-1))];
+    for (int p = 0; p < PIPES; p++) pend_ready[p] = pend_valid_r[p] && gen_wait_r[p] == '0;
+    for (int p = 0; p < PIPES; p++) begin
+      pend_pick[p] = pend_ready[p];
+      for (int q = 0; q < PIPES; q++) begin
+        if (pend_ready[q] && pend_older_r[q][p]) pend_pick[p] = 1'b0;
+      end
+    end
+    run_announce = pend_ready != '0;
+    pend_entry   = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      if (pend_pick[p]) pend_entry = pend_entry | pend_r[p];
+    end
   end
 
-  assign o_prep_valid = launch_prep || run_prep;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || leave || state_r != ISS_RUN) begin
+      pend_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < PIPES; p++) begin
+        if (run_prep && head_pipe == pipe_t'(p)) pend_valid_r[p] <= 1'b1;
+        else if (pend_pick[p]) pend_valid_r[p] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run_prep) begin
+      pend_r[head_pipe] <= '{row: run_entry.row, cols: run_entry.cols, pos: run_entry.pos};
+      for (int q = 0; q < PIPES; q++) begin
+        pend_older_r[q][head_pipe] <= pend_valid_r[q] && !pend_pick[q] && pipe_t'(q) != head_pipe;
+        pend_older_r[head_pipe][q] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (state_r == ISS_RUN) prep_entry = pend_entry;
+    else if (prep_idx_r == '0)
+      prep_entry = '{row: head_r.row, cols: head_r.cols, pos: head_r.pos};
+    else begin
+      prep_entry = '{
+          row: body_q[body_at(body_rd_r, body_ptr_t'(prep_idx_r-1'b1))].row,
+          cols: body_q[body_at(body_rd_r, body_ptr_t'(prep_idx_r-1'b1))].cols,
+          pos: body_q[body_at(body_rd_r, body_ptr_t'(prep_idx_r-1'b1))].pos
+      };
+    end
+  end
+
+  assign o_prep_valid = launch_prep || run_announce;
   assign o_prep_pipe  = pipe_of(pipe_t'(prep_entry.pos), act_offset);
   assign o_prep_ctx   = act_r;
   assign o_prep_row   = prep_entry.row;
@@ -1079,7 +1144,7 @@ module irb_sched
   // against our own record
   logic unused_inputs;
   assign unused_inputs = ^{i_start_par.n, i_start_par.k, i_start_par.offset, i_start_par.scale,
-                           prep_entry.iter, prep_entry.slot, i_wb_row};
+                           run_entry.slot, i_wb_row};
 
   if (PIPES != (1 << PIPE_W)) begin : g_pipes_check
     $error("irb_sched: PIPES must be a power of two");
@@ -1099,6 +1164,12 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && head_r.iter == iter_t'(1) && 32'(head_r.pos) + PREP_AHEAD < 32'(act_job.m) |->
       run_prep);
+
+  // One waiting announcement per pipeline, and announcements start their generators at once
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_prep |-> !pend_valid_r[head_pipe] || pend_pick[head_pipe]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_prep_valid |-> gen_wait_r[o_prep_pipe] == '0);
 
   // Issue rule
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
