@@ -5,7 +5,7 @@ Before design work began, the plan was checked by working concrete cases through
 Each row below is a case that failed against the plan as first written, with the fix that the plan or the specification now carries.
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
-Rows 20 to 23 and 26 are applied, row 19 needed no change, row 24 is applied for a previous job that stopped at its iteration limit, and row 25 is open. What remains of them is listed among the README's known issues.
+Rows 20 to 23, 25 and 26 are applied, row 19 needed no change, and row 24 is applied for a previous job that stopped at its iteration limit. What remains of them is listed among the README's known issues.
 
 A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
 
@@ -141,8 +141,8 @@ A covering test is named with the make target that runs it. A test listed as a k
    * - 25
      - On the large build a GF(256) urgent job arrives while a GF(256) bulk job is in its first iteration. The last bulk announcement holds a generator for up to 38 cycles, and the urgent launch waits for it, so its first row can come about 75 cycles after the go.
      - medium
-     - Not decided. The miss is measured and listed in the README's known issues.
-     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` on the large build, a known issue: up to 75 cycles from the go, and 14 of 26 go points past 64
+     - Announcements made at a row's issue wait in the scheduler until their pipeline's generators are free, and a leave drops the waiting ones, so the left job's last announcements no longer hold a generator.
+     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` on the large build, 54 to 64 cycles from the go (``make regress``)
    * - 26
      - The urgent ring dispatches strictly in ring order, so an urgent job on bank 1 waits behind an urgent job on bank 0 that waits for a pending load, while the interface specification's example says it runs at once. The same rule for bulk jobs holds a job on the other bank until the held job's samples are in.
      - medium
