@@ -339,7 +339,10 @@ Urgent start path
   These figures are measured for every phase of a C64[142,71] bulk job by ``dv/tests/core/test_preempt.py`` (``make known`` while its cases are listed as known issues), and GF(256) urgent jobs are not measured yet.
   The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
   With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
-  On the small build a C64[142,71] stream job issues its first row 49 cycles after its last beat was accepted, and 50 cycles after it when it preempts a bulk job, and a job with samples in memory issues it 55 cycles after its last sample read beat (``dv/tests/top/test_latency.py::urgent_latency``, ``make known`` while it is marked as a known issue, which writes the figures to ``build/measure/top_urgent_small.txt``).
+  On the small build a C64[142,71] stream job issues its first row 49 cycles after its last beat was accepted, and 50 cycles after it when it preempts a bulk job, and a job with samples in memory issues it 55 cycles after its last sample read beat.
+  On the large build the GF(64) jobs issue it 53 cycles after the last beat and 59 or 60 cycles after the last sample read beat, and a C256[106,53] job 61 and 67 cycles after them, so a GF(256) job from memory misses the 64-cycle target by 3 cycles.
+  These figures come from ``dv/tests/top/test_latency.py::urgent_latency`` (``make known`` while it is marked as a known issue), which writes them to ``build/measure/top_urgent_<build>.txt``.
+  The read data reaches irb_harq a few cycles after its beat at the memory port, the engine's go follows its last beat by 6 or 7 cycles and the core's go by two more, and a GF(256) job's START_LAT is 8 cycles longer than a GF(64) job's.
 
   A job that fails in its sample stage after its start never gets its go.
   This happens on a read error on a sample or record beat, on STREAM_LENGTH and when a stream job's deadline passes before its last beat.
