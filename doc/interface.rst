@@ -125,9 +125,7 @@ Read data of different IDs can return in any order and can be interleaved beat b
 All writes use AWID 0, so their B responses return in order.
 The block always accepts read data, keeps each burst in its own buffer slot and hands the data of one ARID to its clients in AR order.
 
-The urgent sample engine requests a combining job's stored HARQ record as soon as the job is dispatched to it, and while the job waits until context 1 of the decoder core can take its columns, the record's data waits in the read buffer.
-Later ARID 4 reads, the urgent descriptor fetch among them, are then handed over only after that record, and the record keeps every slot it takes, so bulk reads can wait for a free slot as well.
-The urgent jobs ahead of it in context 1 bound the wait.
+A sample engine requests a combining job's stored HARQ record once the decoder core can take the job's columns, which is at dispatch unless both decision halves of its context still hold a job, so the record's data never waits in the read buffer for the core.
 
 Input stream
 ~~~~~~~~~~~~
