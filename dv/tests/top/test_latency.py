@@ -148,9 +148,8 @@ def test_latency(build, test):
 
 
 URGENT_KNOWN = {
-    "large": ("urgent start latency from memory: the first row issues 147 (C64[142,71]), 290 (C64[378,197]) and 112 "
-              "(C256[106,53]) cycles after the last sample read, against 64, because the core's sample port takes one "
-              "symbol per cycle (stream jobs start 52, 52 and 60 cycles after their last beat, 53 when preempting)"),
+    "large": ("urgent start latency from memory on C256[106,53]: the first row issues 67 cycles after the last sample "
+              "read, against 64 (C64[142,71] 60, C64[378,197] 59, stream jobs 53 to 61 cycles after their last beat)"),
 }
 
 

@@ -14,9 +14,6 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
          "quiesce_with_unfetched_urgent_descriptor")
 
 KNOWN = {}
-KNOWN[("large", "urgent_from_memory")] = (
-    "urgent start latency from memory: the first row issues 146 and 147 cycles after the last sample read, against 64, "
-    "because the core's sample port takes one symbol per cycle")
 
 
 def error(name, detail):
