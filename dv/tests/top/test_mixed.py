@@ -14,8 +14,9 @@ KNOWN = {
         "job passes"),
 }
 KNOWN[("large", "random_mixed_run")] = (
-    "urgent decodes 1, 10 and 12 issue their first row 168, 159 and 198 cycles after their samples are in, behind "
-    "bulk rows of another field (the row latency rule at a job switch is not built); the deadline jobs pass")
+    "urgent decodes 1 and 5 issue their first row 170 and 153 cycles after their samples are in, behind bulk rows of "
+    "another field (the row latency rule at a job switch is not built), urgent decode 11 (C256[106,53], from memory) "
+    "68 cycles after its last sample read, and the run has no bulk job with a deadline (seed 1102)")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
@@ -105,6 +106,8 @@ async def random_mixed_run(dut):
     cuts = sum(1 for job in jobs if job.record is not None and job.record.cut)
     await bench.expect_register("JOB_ERR_COUNT", errors)
     await bench.expect_register("CUT_COUNT", cuts)
+    if not any(job.deadline for job in jobs):
+        bench.fail("the run has no job with a deadline")
     kinds = {(job.kind, job.queue) for job in jobs}
     assert {("decode", "urgent"), ("decode", "bulk")} <= kinds, f"the run lacks a job kind: {kinds}"
     bench.finish()
