@@ -583,6 +583,26 @@ module irb_chan
   a_field_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> GF256_EN || i_field == FIELD_GF64);
+
+  // Every entry of the finished list and its floor at one value
+  logic list_all_equal;
+
+  always_comb begin
+    list_all_equal = (floor_val == last_vmax);
+    for (int i = 0; i < NM_MAX; i++) begin
+      if (i < nm_of(e4_tag_r.field) && list_r.entry[i].val != floor_val) list_all_equal = 1'b0;
+    end
+  end
+
+  c_punctured_all_equal_gf64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      e4_valid_r && last && e4_tag_r.punctured && e4_tag_r.field == FIELD_GF64 && list_all_equal);
+
+  if (GF256_EN) begin : g_gf256_covers
+    c_punctured_all_equal_gf256 :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        e4_valid_r && last && e4_tag_r.punctured && e4_tag_r.field == FIELD_GF256 && list_all_equal);
+  end
 `endif
 
 endmodule

@@ -609,6 +609,31 @@ module irb_ecn
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || int'(i_bank) < BANKS)
   else $error("irb_ecn: bank index out of range");
+
+  // Two bubbles of one step holding the same symbol
+  logic round_duplicate;
+
+  always_comb begin
+    round_duplicate = 1'b0;
+    for (int b = 0; b < BUBBLES; b++) begin
+      for (int other = b + 1; other < BUBBLES; other++) begin
+        if (cand_r[b].valid && cand_r[other].valid && cand_r[b].sym == cand_r[other].sym) begin
+          round_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_duplicate_in_round :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) running_r && round_duplicate);
+
+  // Duplicates dropped by the forwarded decision and by the flag vector
+  c_duplicate_forwarded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  stage2_r.run && stage2_r.pop && hit_previous && !hit_flags);
+
+  c_duplicate_flagged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage2_r.run && stage2_r.pop && hit_flags);
 `endif
 
 endmodule

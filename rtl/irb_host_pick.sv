@@ -169,6 +169,27 @@ module irb_host_pick
   a_cand_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cand_valid |-> i_valid[o_cand_idx] && i_filled[o_cand_idx] && !i_disp[o_cand_idx]);
+
+  // A pending load holding a table job of its bank while a table job of the other bank waits
+  logic reload_both_banks;
+
+  always_comb begin
+    reload_both_banks = 1'b0;
+    for (int k = 0; k < LOADS_MAX; k++) begin
+      for (int i = 0; i < JOBS; i++) begin
+        for (int j = 0; j < JOBS; j++) begin
+          if (i_pl_valid[k] && !i_pl_done[k] && held[i] && i_desc[i].job_type != JOB_LOAD &&
+              i_desc[i].slot[BANK_BIT] == i_pl_slot[k][BANK_BIT] && pending[j] && i_filled[j] &&
+              i_desc[j].job_type != JOB_LOAD && i_desc[j].slot[BANK_BIT] != i_pl_slot[k][BANK_BIT]) begin
+            reload_both_banks = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  c_reload_both_banks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reload_both_banks);
 `endif
 
 endmodule

@@ -447,6 +447,19 @@ module irb_vnu_front
 
   a_trunc_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_trunc.len <= o_ext.len);
+
+  // mu above every entry but the maximum
+  c_one_entry_gf64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    post_sr_r[TRUNC_STEP] && sort_field_r == FIELD_GF64 && sort_len_r > len_t'(1) &&
+    trunc_len_nxt == len_t'(1));
+
+  if (GF256_EN) begin : g_gf256_covers
+    c_one_entry_gf256 :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      post_sr_r[TRUNC_STEP] && sort_field_r == FIELD_GF256 && sort_len_r > len_t'(1) &&
+      trunc_len_nxt == len_t'(1));
+  end
 `endif
 
 endmodule
