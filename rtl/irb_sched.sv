@@ -1304,6 +1304,16 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> !(i_conv_valid && i_conv_ctx == act_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(plan_gnt));
+
+  // Deadline reached in the cycle an iteration would start
+  c_deadline_at_iteration_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_boundary_cut && $past(fits_r) && $past(act_r) == act_r);
+
+  for (genvar c = 0; c < CTX_N; c++) begin : g_deadline_covers
+    c_deadline_at_launch :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_wait_cut[c] && $past(launch_fits_r[c]));
+  end
 `endif
 
 endmodule
