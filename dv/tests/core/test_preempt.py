@@ -1199,9 +1199,6 @@ AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles (small bui
 KNOWN = {
     ("small", "urgent_after_converged_urgent"): AFTER_CONVERGED,
     ("large", "urgent_after_converged_urgent"): AFTER_CONVERGED,
-    ("large", "gf256_urgent_behind_gf256_first_iteration"): ("the GF(256) urgent launch waits for the last GF(256) "
-                                                             "bulk announcement, so its first row comes up to 75 "
-                                                             "cycles after its go, limit 64"),
     ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
                                            "of taking their L_row, so its first row comes 161 to 162 cycles "
                                            "after its go, limit 64"),
