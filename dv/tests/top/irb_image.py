@@ -33,10 +33,19 @@ LIMITS = {
 }
 
 # Fields as the microarchitecture specification fixes them, built here apart from the model
-FIELDS = {
-    64: galois.GF(2**6, irreducible_poly="x^6 + x^4 + x^3 + x + 1"),
-    256: galois.GF(2**8, irreducible_poly="x^8 + x^4 + x^3 + x^2 + 1"),
-}
+POLYS = {64: "x^6 + x^4 + x^3 + x + 1", 256: "x^8 + x^4 + x^3 + x^2 + 1"}
+
+
+class _Fields(dict):
+    """Builds a field on its first use, because galois takes seconds to build one and most tests need none."""
+
+    def __missing__(self, q):
+        field = galois.GF(q, irreducible_poly=POLYS[q])
+        self[q] = field
+        return field
+
+
+FIELDS = _Fields()
 VAL_BITS = {64: 9, 256: 10}
 
 
