@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal \
+.PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal \
 	synth pnr clean $(TEST_GROUPS)
 
 all: check
@@ -44,8 +44,12 @@ known: venv
 	  [ $$code -eq 0 ] || [ $$code -eq 5 ] || status=1; \
 	done; exit $$status
 
-# The groups that CI leaves out for time
-regress: core-large
+# The groups that CI leaves out for time: the large decoder-core group, and the large-build top-level
+# tests of logic that is the same in both builds (top_bench.REGRESS_ONLY), which CI runs on the small build
+regress: core-large top-regress
+
+top-regress: venv
+	$(TIMED) $(PY) -m pytest -q -m "regress and not known_issue" dv/tests/top
 
 unit: unit-small unit-large
 

@@ -320,7 +320,6 @@ async def reset_mid_traffic(dut):
     bench.finish()
 
 
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, {}))
 def test_faults(build, test):
     top_bench.run_top(build, "test_faults", test)

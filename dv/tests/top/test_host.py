@@ -194,7 +194,6 @@ async def input_stream_idle(dut):
     bench.finish()
 
 
-@pytest.mark.parametrize("test", TESTS)
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, {}))
 def test_host(build, test):
     top_bench.run_top(build, "test_host", test)

@@ -1336,6 +1336,20 @@ def run_top(build, module, test, seed=1):
     assert failed == 0, f"{module}::{test} failed on the {build} build"
 
 
+# Tests of the host, DMA and stream protocol, whose RTL and parameters are the same in both builds. CI
+# runs them on the small build, and make regress on the large build, to keep CI within the hour on two
+# cores. Resets in mid-traffic stay in CI on both builds.
+REGRESS_ONLY = {
+    ("large", test) for test in (
+        "register_rules", "irq_coalescing", "input_stream_idle",
+        "read_errors", "write_errors", "completion_write_error", "full_completion_ring",
+        "missing_packet", "wrong_tag_and_extra_packet", "short_and_long_packet", "harq_read_error_mid_packet",
+        "stale_packet_while_head_job_waits", "quiesce_with_unfetched_urgent_descriptor",
+        "load_doorbell_errors",
+    )
+}
+
+
 def test_params(tests, known, builds=BUILDS):
     """(build, test) parameters, the cases in `known` marked as known issues.
 
@@ -1348,6 +1362,8 @@ def test_params(tests, known, builds=BUILDS):
         for test in tests:
             reason = known.get((build, test), known.get(test))
             marks = [pytest.mark.known_issue(reason=reason)] if reason else []
+            if (build, test) in REGRESS_ONLY:
+                marks.append(pytest.mark.regress)
             params.append(pytest.param(build, test, marks=marks, id=f"{build}-{test}"))
     return params
 
