@@ -77,7 +77,10 @@ deadline_points                             deadlines one cycle before, at and a
 status_held                                 a context's status held while its next job runs
 urgent_go_in_bulk_launch_window             urgent go at every cycle from a bulk job's first launch to launch +
                                             START_LAT
-urgent_go_in_bulk_relaunch_window           the same after a relaunch
+urgent_go_in_bulk_relaunch_window           the same after a relaunch that follows an urgent job cut by its
+                                            deadline at its go
+urgent_after_converged_urgent               the next urgent job's go right after an urgent job converged, alone
+                                            and over a bulk job
 cut_with_own_rows_in_flight                 a suspended bulk job cut by its deadline while its own last rows are
                                             in flight
 suspended_after_last_iteration              a bulk job suspended in its last iteration, which must stop at max
@@ -105,12 +108,14 @@ test_preempt.py     urgent arrival in every phase of a bulk job, preemption near
                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
                     GF(256) rows of weight 8
 test_deadline.py    a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
-                    both contexts
+                    both contexts, bulk and urgent jobs whose deadline passes while they wait for their
+                    dispatch, deadlines swept over the dispatch, the sample stage and the go
 test_harq.py        a retransmission queued behind the job that writes its process, within one ring and across
                     the rings with slow B responses, an urgent combining job's start latency
 test_mixed.py       a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
                     every urgent job against the latency bound
-test_corners.py     a table reloaded with jobs for both banks queued, one-entry lists from the mu rule,
+test_corners.py     a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
+                    (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
                     all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
                     fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
 test_weights.py     codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
@@ -119,9 +124,50 @@ test_weights.py     codes of row weight 6, 7 and 8 decoded end to end, and L_row
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
+The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
 
-Cover points
-------------
+Coverage
+--------
 
-Line, branch and functional coverage are not collected yet.
-The cover points the tests aim at are the corner cases of the requirements: mu above every entry but the maximum, all-equal channel lists on punctured symbols, duplicate symbols in one bubble round, a deadline expiring just as an iteration would start, and a table reloaded while jobs for both banks are queued.
+With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders, and ``dv/coverage/report.py`` merges the runs into a table per module (``build/coverage/summary.txt``) with annotated sources.
+The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
+Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
+
+The cover properties are the corner cases of the requirements, each in the unit where the condition is visible:
+
+==============================================  ===================  ==========================================
+Corner                                          Unit                 Cover properties
+==============================================  ===================  ==========================================
+mu above every entry but the maximum            irb_vnu_front        ``c_one_entry_gf64``, ``c_one_entry_gf256``
+all-equal channel lists on punctured symbols    irb_chan             ``c_punctured_all_equal_gf64``, ``_gf256``
+duplicate symbols in one bubble round           irb_ecn              ``c_duplicate_in_round``,
+                                                                     ``c_duplicate_forwarded``,
+                                                                     ``c_duplicate_flagged``
+a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_both_banks`` (each ring)
+a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start``,
+                                                                     ``c_deadline_at_launch`` (each context)
+==============================================  ===================  ==========================================
+
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run.sh``: SymbiYosys with smtbmc and yices on a formal configuration package (GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4).
+The properties are stated at the ports, and helper invariants name internal registers.
+
+==============  ================  =========================================================================
+Proof           Unit              Property and result
+==============  ================  =========================================================================
+fetch           irb_host_fetch    HEAD and the fetch index stay below 2^SIZE, entries are requested in ring
+                                  order, once posted and once each, at BASE + 64 i, and responses advance
+                                  HEAD in order (SIZE 2 to 12, k-induction, depth 12)
+retire          irb_host_retire   no record starts while the completion ring is full, one record at a time
+                                  at CPL_BASE + 32 CPL_TAIL with its INDEX, QUEUE and SEQ, CPL_TAIL advances
+                                  only on a good B response, nothing after a fatal error (k-induction)
+sched_spacing   irb_sched         a pipeline takes a row no sooner than T_row after its previous row of
+                                  either context (k-induction)
+fetch_seq       irb_host_fetch    each fetched entry carries its doorbell's sequence number (bounded, 12
+                                  cycles from reset)
+sched           irb_sched         no row issues while one of its columns has a row of the same context in
+                                  flight (undecided, a known failure)
+==============  ================  =========================================================================
+
