@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal \
+.PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
 	synth pnr clean $(TEST_GROUPS)
 
 all: check
@@ -91,9 +91,33 @@ mutants-all: venv
 equiv: venv
 	$(TIMED) $(PY) dv/mutants/equiv/prove.py
 
-# SymbiYosys proofs of the job rings and the column interlock
+# SymbiYosys proofs of the job rings and the column interlock, outside CI while one is undecided;
+# formal-known runs the proofs listed in dv/formal/known.txt
 formal:
 	$(TIMED) dv/formal/run.sh
+
+formal-known:
+	$(TIMED) dv/formal/run.sh --known
+
+# Line, branch and cover-point coverage, outside CI. The unit tests of both builds and the small
+# decoder-core and top-level tests run on coverage models under build/coverage/sim, and
+# dv/coverage/report.py merges their data into build/coverage/summary.txt and build/coverage/annotated/.
+COVERAGE_GROUPS := unit-small unit-large core-small top-small
+
+coverage: $(addprefix coverage-,$(COVERAGE_GROUPS))
+	$(PY) dv/coverage/report.py
+
+coverage-clean:
+	rm -rf build/coverage/data
+
+coverage-unit-%: venv coverage-clean
+	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/unit -k "[$*]"
+
+coverage-core-%: venv coverage-clean
+	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/core -k "$*-"
+
+coverage-top-%: venv coverage-clean
+	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/top -k "$*-"
 
 lint: $(addprefix lint-,$(BUILDS))
 

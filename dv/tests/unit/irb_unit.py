@@ -413,7 +413,9 @@ def verilator(public=(), ports_only=True):
                 verilate[at:at] = [str(control)]
 
             if coverage_on():
-                verilate[1:1] = ["--coverage-line", "--coverage-user"]
+                # The line counters make Verilator see two banked nets of irb_harq as loops, a warning
+                # about simulation speed only
+                verilate[1:1] = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 
             make = make + [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
             if shutil.which("ccache"):

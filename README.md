@@ -43,14 +43,14 @@ Built and tested:
 * Layered mu-EMS decoding with bubble check nodes (four bubbles, exact duplicate removal, streaming forward-backward network), over two or four row pipelines with a column interlock, so the result equals sequential layered decoding in the table's row order. Row weights 3 to 6 (small) or 8 (large).
 * Channel lists by Algorithm 1 in integers with k-fold dmax for HARQ-combined samples, enumerated by flip patterns of the least reliable bits.
 * Argmax decisions, per-row syndrome with the run-counter stop rule, max iterations, deadline check before every iteration, final syndrome weight.
-* Two decoding contexts: urgent jobs (context 1) preempt the bulk job (context 0) at the next row, and the bulk job resumes at its next row with the result it has alone. The core is started when a job is dispatched to irb_harq, so each context's planner plans while the samples load, and a job that fails in its sample stage is aborted in the core. Started jobs, waiting or suspended, are checked against their deadline every cycle.
+* Two decoding contexts: urgent jobs (context 1) preempt the bulk job (context 0) at the next row, and the bulk job resumes at its next row with the result it has alone. The core is started when a job is dispatched to irb_harq, so each context's planner plans while the samples load, and a job that fails in its sample stage is aborted in the core. Started jobs, waiting or suspended, are checked against their deadline every cycle, and a decode job that is still waiting for its dispatch or its go when its deadline comes ends then with DEADLINE_PASSED.
 * Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition, with the rate-matching rules in one package shared with the HARQ unit.
-* De-rate-matching with saturating HARQ combining and process write-back, in one engine per context, so an urgent job never waits for a bulk transmission.
+* De-rate-matching with saturating HARQ combining and process write-back, in one engine per context, so an urgent job never waits for a bulk transmission. Each engine takes a memory or stream beat every cycle and writes up to three symbols per cycle into the core's sample buffer.
 * The bulk and urgent descriptor rings with doorbell sequence numbers, the load doorbell and pending-load rule across both rings, the HARQ process lock across both rings, in-order completion records per ring, the coalesced interrupt.
 * Stream jobs on the 64-bit input stream: a queue of four, tag matching on TID, MISSING_PACKET for skipped jobs, dropped and counted packets, short and long packets as job errors, and the held last beat.
 * A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes, a read slot kept for urgent reads and AXI errors turned into job errors. Urgent packets go first on the output stream.
 
-Not built yet (see Known issues): the row latency rule at a job switch (an urgent job behind rows of another field or row weight waits for them to drain), a sample path into the core faster than one symbol per cycle, and the fix of design review row 25.
+Not built yet (see Known issues): the row latency rule at a job switch (an urgent job behind rows of another field or row weight waits for them to drain), and rows of two urgent jobs in flight at once (the next urgent job after one that converged waits for the discarded rows).
 
 ## Build and test
 
@@ -60,19 +60,23 @@ The test command is
 make check
 ```
 
-which runs `make lint` (Verilator -Wall and slang on each build), `make elab` (Yosys elaboration of each top with no latch, loop, undriven or multiply driven net), `make test` and `make mutants`.
+which runs `make lint` (Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checker irb_trow_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants` and `make equiv`.
 `make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
-The decoder-core tests of the large build (`make core-large`) take about 40 minutes of one core, most of it the build, so they run with `make regress` and not in CI.
+Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, about 40 minutes of one core, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 14 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
 Tests that fail today are marked `known_issue`, listed below, left out of `make test` and run by `make known`.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
-CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its time.
+It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
+`make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
+CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
-It needs Verilator 5.052, slang, Yosys with read_slang, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
+It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
 The testbench models are built at -O1 with only the top's ports public (the decoder-core bench also reads three scheduler signals), which runs the top-level tests several times faster than cocotb's default of every signal public.
 
 Outside CI:
 
-* `make regress` runs the large decoder-core group, and `make known` the known issues.
+* `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the known issues.
+* `make formal` runs the SymbiYosys proofs of the rings and the scheduler (`dv/formal/run.sh`, see `doc/test_plan.rst`), and `make formal-known` the one that is undecided today.
+* `make coverage` builds the testbench models with Verilator's line and user coverage, runs the unit tests, the small decoder-core tests and the small top-level tests under it and writes a table per module to `build/coverage/summary.txt` (`dv/coverage/report.py`).
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out `irb_ecn`.
