@@ -37,7 +37,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - While urgent job U1 is in its first iteration, U2's packet is accepted into context 1's only sample buffer, and U1's first-touch lists are built from U2's samples.
      - high
      - The sample buffer is double-buffered in each context.
-     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and ``dv/tests/top/test_stream.py::second_packet_during_first_iteration``, both known issues for the second job's start latency
+     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` (``make core``, ``make regress``) and ``dv/tests/top/test_stream.py::second_packet_during_first_iteration`` (``make top``)
    * - 5
      - A suspended bulk job with a deadline 1,000 cycles ahead waits behind a 7,300-cycle urgent job and is found cut only when it resumes, 6,300 cycles late.
      - high
@@ -112,7 +112,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - Preemption between a bulk launch and its first issue. The bulk job relaunches at cycle 1000 and announces four rows, and the next urgent go comes at 1010, before any bulk row has issued. The lists are dropped only FETCH_LAT after the context's last issue, which came before the earlier suspension, so the bulk lists stay in the two-row queues and the urgent row 0 can take bulk row r's list.
      - high
      - The launch makes its timed announcements only while it is the issuer's state, so they stop when the issuer leaves, and the context's lists are dropped FETCH_LAT after the leave, which is never before FETCH_LAT after its last issue. No change was needed.
-     - ``dv/tests/core/test_preempt.py::urgent_go_in_bulk_launch_window``, go at every cycle of a first launch's window (``make core``). The relaunch window is a known issue of its test, ``::urgent_go_in_bulk_relaunch_window``, because context 1 takes its next start only after its previous job's done, so no urgent go can reach it at the core's ports
+     - ``dv/tests/core/test_preempt.py::urgent_go_in_bulk_launch_window``, go at every cycle of a first launch's window, and ``::urgent_go_in_bulk_relaunch_window``, the same after a relaunch that follows an urgent job cut by its deadline at its go, which frees context 1 with no row issued (``make core``)
    * - 20
      - A stream job waits for a free sample buffer half, and a stale packet with another tag arrives after a reset. Only the engine's step that takes samples raises TREADY, so the stale packet is either taken as the job's samples or blocks the job's own packet until its deadline.
      - high
@@ -137,7 +137,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - The second of two back-to-back urgent jobs starts only after the first job's done plus M + 11 cycles of planning, so its first row comes 117 cycles or more after the first job's stop, and for a stream job the held last beat adds to Q beyond the first job's stop, past the latency bound.
      - medium
      - A job that has not launched since its start may launch before its first plan when ``I_1 + M L_row`` is no later than its deadline, because M L_row bounds W_1 - I_1 from empty pipelines. After an urgent job that converged, the next one still waits up to L_row for the discarded rows to drain (not built).
-     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` (42 cycles after the previous stop on the small build, ``make core``) and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (``make top``). The converged case has no test
+     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` (42 cycles after the previous stop on the small build, ``make core``) and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (``make top``). The converged case is ``::urgent_after_converged_urgent``, a known issue at 135 (small) and 143 to 153 (large) cycles after the converging write-back
    * - 25
      - On the large build a GF(256) urgent job arrives while a GF(256) bulk job is in its first iteration. The last bulk announcement holds a generator for up to 38 cycles, and the urgent launch waits for it, so its first row can come about 75 cycles after the go.
      - medium

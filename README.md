@@ -98,17 +98,18 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
-| Urgent go to first row issue, decoder core | 41 to 46, 53 behind a bulk first iteration (GF(256) behind GF(256), large: up to 75) | | `make core` (`test_preempt.py`), `make regress` |
-| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core, small build | 42 | 64 | `make core` (`test_preempt.py::urgent_back_to_back`) |
-| Urgent first row after the last stream beat, small build, C64[142,71] | 48 (51 when preempting, 48 to 50 in the mixed run) | 64 | `make top` (`test_stream.py::stream_job`), `make known` (`test_latency.py::urgent_latency`) |
-| Urgent first row after the last sample read, memory source | 142 | 64 | `make known` (`test_stream.py::urgent_from_memory`) |
-| Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make known` (`test_latency.py::urgent_latency`) |
+| Urgent go to first row issue, decoder core | 41 to 46; behind a bulk first iteration 42 (small) and 46 (large); GF(256) behind a GF(256) first iteration 54 to 64 (large) | | `make core` (`test_preempt.py`), `make regress` |
+| Second of two back-to-back urgent jobs, first row after the previous urgent stop (iteration limit), decoder core | 42 (small), 46 (large) | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`) |
+| Urgent first row after the last stream beat | small 49 (50 when preempting); large 53, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
+| Urgent first row after the last sample read, memory source | small 55; large 60, 59 and 67 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_stream.py::urgent_from_memory`, `test_latency.py::urgent_latency`, small), `make known` (large) |
+| Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
+| Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make top` (`test_latency.py::urgent_latency`, small) |
 | END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +786 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +784 ps, **irb_sched -237 ps** | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +784 ps, **irb_sched -237 ps** | no negative slack | `make synth` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
@@ -130,26 +131,23 @@ The first 64 is the start target, C_1 the first iteration's cost (C unless longe
 Q is the time the last beat is held while context 1 decodes the previous urgent job, at most that job's decoding up to its stop.
 For the ten-iteration C64[142,71] frame on the small build with Q = 0 this is 64 + 10 x 720 + 110 + 64 = 7,438 cycles from the targets, and 64 + 10 x 648 + 104 + 64 = 6,712 with the measured C = C_1 = 648 and L_row = 104.
 `dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C and C_1, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
-Both are known issues today, `test_mixed.py` for the late deadline cut of a waiting bulk job and `urgent_latency` for the start of a memory-source job (142 cycles); every urgent job of the mixed run meets the bound.
+Both pass on the small build. On the large build both are known issues, `test_mixed.py` for urgent jobs behind bulk rows of another field (the row latency rule at a job switch) and `urgent_latency` for the start of a GF(256) job from memory (67 cycles).
 
 ## Known issues
 
-* Urgent start latency misses its 64-cycle target for urgent jobs whose samples come from memory: the first row issues 142 cycles after the last sample read on the small build (146 and 147 on the large build), because the sample path from irb_harq into the core takes one symbol per cycle and about three are needed. For the same reason GF(64) stream input is taken at 0.75 beats per cycle. Stream jobs meet the target (48 cycles after the last beat, 51 when preempting). Failing: `test_stream.py::urgent_from_memory` (both builds) and `test_latency.py::urgent_latency` (small; not yet run on the large build).
-* A bulk job that waits in the host behind another bulk job of context 0 is not checked against its deadline until the core starts it, so it can be cut thousands of cycles late (`test_mixed.py::random_mixed_run`, both builds: 3,020 and 2,946 cycles on the small build, 697 and 279 on the large). Checking it needs a pending start per context with its own planner, or a check in the host.
-* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core, and 159 to 198 cycles after the samples in the large build's mixed run (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, `test_mixed.py`, large). A GF(256) urgent job behind a GF(256) bulk job in its first iteration issues its first row up to 75 cycles after its go (`test_preempt.py::gf256_urgent_behind_gf256_first_iteration`, large, design review row 25).
-* On the large build, `dv/tests/top/test_preempt.py::switch_from_longer_rows` (a GF(64) urgent job behind GF(256) bulk rows of weight 8) stops on irb_pipe's assertion that the check-node output follows the early extrinsic read by two cycles. The cause has not been found. The pipelines' field and row weight change only at a launch, and a launch waits for the other context's rows to drain when they differ, so the suspect is a row that the drain condition does not count.
-* `test_preempt.py::urgent_every_phase` misses the phase it checks on the large build, because its go times are set for the small build, and `dv/tests/core/test_preempt.py::urgent_go_in_bulk_relaunch_window` cannot reach its window at the core's ports, because context 1 takes its next start only after its previous job's done (both builds).
-* The next urgent job after an urgent job that converged waits for the discarded rows to drain (up to L_row), so its first row can come past 64 cycles after the stop. After a job that stopped at its iteration limit it starts 42 cycles after the stop. The converged case has no test.
-* The large build's decoder-core group (`make core-large`, in `make regress`) is not in CI. It was last run whole before the out-of-list offsets and the abort were added. Since then only `abort_before_go`, `gf256_urgent_behind_gf256_first_iteration`, `urgent_back_to_back` and `first_iteration` were run on the large build, and `urgent_back_to_back`, `status_held` and `switch_from_longer_rows` are still marked as known issues there.
+* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, large, `make regress`), 84 cycles after its samples in `dv/tests/top/test_preempt.py::switch_from_longer_rows` (large), and 153 and 170 cycles in the large build's mixed run (`test_mixed.py::random_mixed_run`, large). The rule of the interface specification (Row latency at a job switch) needs every stage of a pipeline to carry rows of two fields or row weights at once, delayed behind the longer rows. The stage latencies depend on the field and the row weight (L_row 104 for GF(64) at weight 4 against 160 for GF(256) at weight 8), so even a switch that only waits until no stage meets an older row takes about 84 cycles, past the 64-cycle target.
+* The next urgent job after an urgent job that converged waits for the discarded rows behind the converging row to drain before the core takes its start, so its first row issues 135 cycles (small) and 143 to 153 cycles (large) after the converging write-back, against 64 (`dv/tests/core/test_preempt.py::urgent_after_converged_urgent`, `make known`). Meeting 64 cycles needs rows of two jobs of one context in flight at once, with the discard kept apart per job. After a job that stopped at its iteration limit the next one starts 42 (small) and 46 (large) cycles after the stop.
+* A GF(256) urgent job from memory issues its first row 67 cycles after its last sample read on the large build (C256[106,53], `test_latency.py::urgent_latency`, large), against 64. GF(64) jobs from memory take 55 (small) and 59 to 60 (large) cycles, and a GF(256) job's launch takes eight cycles more than a GF(64) job's (START_LAT).
+* A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but irb_harq runs its sample stage to the end: its remaining reads are still requested and a HARQ_EN job still writes its record back, holding the process lock until then (doc/interface.rst, Deadlines of waiting jobs). Stopping it needs an expire input for memory-source jobs in irb_harq_job.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
-* Timing: irb_sched (large build) misses 450 MHz before placement by 237 ps (`make synth`), on a path from its write-back row input through the column interlock to its prepare row output, which the unit's port constraint gives 40 % of the period. It needs a register stage on the prepare output, which moves the prepare event by a cycle and has to go into START_LAT and the planner. The whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint.
-* Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The check node's area after its level-copy change has not been measured with the flow. Layout is run unit by unit, and only irb_ecn has been laid out.
-* An urgent combining job's HARQ record waits in the read buffer while the job waits for context 1, so later ARID 4 reads wait behind it and bulk reads can wait for a free slot. A large record can hold every read slot for a whole urgent decode (doc/interface.rst, Memory port).
+* Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched and irb_harq are timed flattened on their netlists (`make synth`, `syn/synth_runs.txt`), because their hierarchical runs take 80 minutes to over two and a half hours here. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
+* Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (line, branch and cover points) and the SymbiYosys proofs of the rings and the interlock are not built.
-* Mutants: CI runs the 18 rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is waived (equivalent by reasoning, not proved). d3-01 (irb_harq_job) survives its unit test, which never offers the next job of a context while the previous one runs, and irb_harq is not in the eligible list. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
-* `test_corners.py::one_entry_lists` (both builds) no longer reaches a one-entry list: with the out-of-list offsets an extrinsic list's mean falls below its second entry, so the mu rule keeps more than one entry with its stimulus (0 of 3,452 lists in the model). One-entry lists are now tested only in the unit tests of the VNU front, and the GF(256) case is not tested. The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. COVERAGE_TEXT
+* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, FORMAL_PDR), so it runs only with `make formal-known`, and `make formal` is not part of `make check`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
+* Mutants: CI runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived because no test can kill it. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
+* The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
-* irb_host_ring.sv is 852 lines (580 of logic) and irb_enc.sv 623 lines (445 of logic). irb_enc still holds its own copy of the column map fetch of irb_harq_map, because that module does not show its queue head.
-* CI on two cores took 3,349 s (56 minutes) on cores that other work also used, which is under the hour but not well under it. The large top-level group alone takes half an hour of one core, and the large decoder-core group (2,284 s on two loaded cores) runs with `make regress`, outside CI.
+* irb_host_ring.sv is 815 lines (533 of logic), with the load rules and the first dispatch stage now in irb_host_pick.sv.
+* CI_TEXT
