@@ -341,14 +341,15 @@ Urgent start path
   The core's go follows two cycles after irb_harq's go for the job.
   With the go of an urgent job in cycle g, the issuer leaves the bulk job in g + 1, chooses context 1 in g + 2 and starts reading its rows in g + 3.
   The launch follows as soon as the 2P rows it announces are queued, and when the plan of iteration 1 is already there the first row issues about ``g + 2P + 5 + START_LAT``.
-  When the bulk job is in its first iteration, its last announcements can keep a generator busy for up to ``3 T_row - START_LAT`` cycles, and the launch waits for that (see Channel list preparation).
-  For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 53 and 51 cycles after it behind a bulk job in its first iteration.
-  These figures are measured for every phase of a C64[142,71] bulk job by ``dv/tests/core/test_preempt.py`` (``make known`` while its cases are listed as known issues), and GF(256) urgent jobs are not measured yet.
+  When the bulk job is in its first iteration, a generator can still be busy for at most T_row - 1 cycles after the left job's last announcement, and the launch waits for that (see Channel list preparation).
+  For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 42 and 46 cycles after it behind a bulk job in its first iteration.
+  A GF(256) urgent job behind a GF(256) bulk job in its first iteration issues it 54 to 64 cycles after its go on the large build.
+  These figures are measured for every phase of a C64[142,71] bulk job and every go cycle of a GF(256) first iteration by ``dv/tests/core/test_preempt.py`` (``make core``, ``make regress``).
   The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
   With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
   On the small build a C64[142,71] stream job issues its first row 49 cycles after its last beat was accepted, and 50 cycles after it when it preempts a bulk job, and a job with samples in memory issues it 55 cycles after its last sample read beat.
   On the large build the GF(64) jobs issue it 53 cycles after the last beat and 59 or 60 cycles after the last sample read beat, and a C256[106,53] job 61 and 67 cycles after them, so a GF(256) job from memory misses the 64-cycle target by 3 cycles.
-  These figures come from ``dv/tests/top/test_latency.py::urgent_latency`` (``make known`` while it is marked as a known issue), which writes them to ``build/measure/top_urgent_<build>.txt``.
+  These figures come from ``dv/tests/top/test_latency.py::urgent_latency`` (``make top`` on the small build, ``make known`` on the large build while it is marked as a known issue), which writes them to ``build/measure/top_urgent_<build>.txt``.
   The read data reaches irb_harq a few cycles after its beat at the memory port, the engine's go follows its last beat by 6 or 7 cycles and the core's go by two more, and a GF(256) job's START_LAT is 8 cycles longer than a GF(64) job's.
 
   A job that fails in its sample stage after its start never gets its go.
