@@ -11,16 +11,7 @@ from irbmodel.params import NM
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_past_deadline",
          "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go")
 
-KNOWN = {
-    "deadline_in_sample_stage": (
-        "a job dispatched to an idle context whose deadline passes while its samples load is cut once they are in, "
-        "110 to 160 cycles after its deadline on both builds, instead of ending with DEADLINE_PASSED DETAIL 2 at the "
-        "deadline"),
-    "deadline_at_go": (
-        "a short job whose deadline comes just before its go is cut at the go, 5 to 20 cycles after the deadline on "
-        "the small build and 3 to 15 on the large build, instead of ending with DEADLINE_PASSED DETAIL 2; deadlines "
-        "after the go are cut in time"),
-}
+KNOWN = {}
 
 PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
 

@@ -7,12 +7,7 @@ from top_bench import ts_diff, ts_later, urgent_bench
 
 TESTS = ("random_mixed_run",)
 
-KNOWN = {
-    ("small", "random_mixed_run"): (
-        "urgent decode 15, from memory, preempts bulk decode 6 in its first iteration and issues its first row 65 "
-        "cycles after its last sample read beat, against 64 (seed 1101); every deadline job and every other urgent "
-        "job passes"),
-}
+KNOWN = {}
 KNOWN[("large", "random_mixed_run")] = (
     "urgent decodes 1 and 5 issue their first row 170 and 153 cycles after their samples are in, behind bulk rows of "
     "another field (the row latency rule at a job switch is not built), urgent decode 11 (C256[106,53], from memory) "

@@ -11,8 +11,9 @@ TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during
 
 KNOWN = {
     ("large", "switch_from_longer_rows"): (
-        "a GF(64) urgent job behind GF(256) bulk rows of weight 8 makes irb_pipe's assertion that the check node "
-        "output follows the early extrinsic read by two cycles fire in pipeline 2 at 10,668 ns; cause not found"),
+        "a GF(64) urgent job behind GF(256) bulk rows of weight 8 issues its first row 92 cycles after its samples "
+        "are in, and its first iteration costs 1,072 cycles against the 1,228 of the switch rule, because the row "
+        "latency rule at a job switch is not built (the launch waits for the bulk rows to drain)"),
 }
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
