@@ -135,7 +135,7 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 
 ## Known issues
 
-* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, large, `make regress`), 92 cycles after its samples in `dv/tests/top/test_preempt.py::switch_from_longer_rows` (large), and 153 and 170 cycles in the large build's mixed run (`test_mixed.py::random_mixed_run`, large). The rule of the interface specification (Row latency at a job switch) needs every stage of a pipeline to carry rows of two fields or row weights at once, delayed behind the longer rows. The stage latencies depend on the field and the row weight (L_row 104 for GF(64) at weight 4 against 160 for GF(256) at weight 8), so even a switch that only waits until no stage meets an older row takes about 84 cycles, past the 64-cycle target.
+* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, large, `make regress`), 92 cycles after its samples in `dv/tests/top/test_preempt.py::switch_from_longer_rows` (large), and 153 and 170 cycles in the large build's mixed run (`test_mixed.py::random_mixed_run`, large). The rule of the interface specification (Row latency at a job switch) needs every stage of a pipeline to carry rows of two fields or row weights at once, delayed behind the longer rows. The stage latencies depend on the field and the row weight (L_row 104 for GF(64) at weight 4 against 160 for GF(256) at weight 8), so even a switch that only waits until no stage holds an older row would issue the new row about 84 cycles after the last older row (worked out from the stage latencies in `doc/architecture.rst`, Row timing, not built), past the 64-cycle target.
 * The next urgent job after an urgent job that converged waits for the discarded rows behind the converging row to drain before the core takes its start, so its first row issues 135 cycles (small) and 143 to 153 cycles (large) after the converging write-back, against 64 (`dv/tests/core/test_preempt.py::urgent_after_converged_urgent`, `make known`). Meeting 64 cycles needs rows of two jobs of one context in flight at once, with the discard kept apart per job. After a job that stopped at its iteration limit the next one starts 42 (small) and 46 (large) cycles after the stop.
 * A GF(256) urgent job from memory issues its first row 67 cycles after its last sample read on the large build (C256[106,53], `test_latency.py::urgent_latency`, large), against 64. GF(64) jobs from memory take 55 (small) and 59 to 60 (large) cycles, and a GF(256) job's launch takes eight cycles more than a GF(64) job's (START_LAT).
 * A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but irb_harq runs its sample stage to the end: its remaining reads are still requested and a HARQ_EN job still writes its record back, holding the process lock until then (doc/interface.rst, Deadlines of waiting jobs). Stopping it needs an expire input for memory-source jobs in irb_harq_job.
