@@ -149,5 +149,5 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
-* irb_host_ring.sv is 815 lines (533 of logic), with the load rules and the first dispatch stage now in irb_host_pick.sv.
+* Some files are past the house limit of about 600 lines of logic: irb_sched.sv (1,319 lines, about 200 of them assertions), irb_host.sv (1,009, mostly the wiring of its units), irb_host_ring.sv (815, with the load rules and the first dispatch stage now in irb_host_pick.sv) and irb_harq_job.sv (687). irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * CI_TEXT
