@@ -819,7 +819,8 @@ irb_prep            32,728   4,569      +1,148.0 ps  +24.6 ps    channel constan
 irb_harq            436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
 irb_code            157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
-irb_sched           150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
+irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
+irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_dec             403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
@@ -836,10 +837,12 @@ irb_pipe, small                              +1,021 ps    decision columns (outp
 
 In irb_dma 73 % of the area is its flip-flop buffers (``irb_ram_ff``), in irb_harq 92 % is the flip-flop arrays of its two engines (the running sums above all), and in irb_host 66 % is the two rings.
 
-irb_sched fails on a path from the write-back row input (``i_wb_row``) through the column interlock to the prepare row output (``o_prep_row``).
-It has no register between its ports, and the unit's constraint gives such a path only 40 % of the period, so it misses by 237 ps.
-In the core this path runs from irb_pipe's write-back register into irb_prep, which the core-level run does not time because both ends are black boxes.
-It needs a register stage on the prepare output, which moves the prepare event one cycle and has to be taken into START_LAT and the planner, and this has not been done.
+irb_sched used to fail on a path from the write-back row input (``i_wb_row``) through the column interlock to the prepare row output (``o_prep_row``), with no register between its ports, and the unit's constraint gives such a path only 40 % of the period (the ``before`` row, a hierarchical run).
+The scheduler now clears its busy bits from its own record of the rows in flight, formed one cycle ahead, because every row in flight has the same L_row and rows write back in issue order exactly L_row after their issue.
+The write-back ports only feed an assertion that checks the record, and the announcements made at an issue leave from registers.
+No event moved, so START_LAT, the issue rule and the planner are unchanged.
+The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched (and irb_harq), because the hierarchical run takes over two and a half hours here, against 20 minutes flattened, and it has no hold check.
+Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
 
 Before the level copies described below (the ring row), the check node's worst path started at a level's row descriptor, fanned out through the slot and row-weight selection of the ECN inputs and ended in the bubble candidate register of the last forward ECN.
 The level copies take the slot selection out of that path, and its worst path now ends at its list output, at +836 ps.

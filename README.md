@@ -109,7 +109,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +784 ps, **irb_sched -237 ps** | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +784 ps, irb_sched +85 ps (flattened, netlist timing) | no negative slack | `make synth` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
@@ -144,7 +144,7 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. COVERAGE_TEXT
-* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, FORMAL_PDR), so it runs only with `make formal-known`, and `make formal` is not part of `make check`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
+* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and abc pdr did not finish in 1,800 s), so it runs only with `make formal-known`, and `make formal` is not part of `make check`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
 * Mutants: CI runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived because no test can kill it. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
