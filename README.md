@@ -144,7 +144,7 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. COVERAGE_TEXT
-* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and abc pdr did not finish in 1,800 s), so it runs only with `make formal-known`, and `make formal` is not part of `make check`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
+* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and the same bench with the abc pdr engine did not finish in 1,800 s), so it runs only with `make formal-known`, and `make formal` is not part of `make check`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
 * Mutants: CI runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived because no test can kill it. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
