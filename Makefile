@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 all: check
 
 # What CI runs. make -j starts the prerequisites in this order, so the longest go first.
-check: test mutants equiv lint elab
+check: test mutants equiv formal lint elab
 
 $(VENV)/.stamp: dv/requirements.txt
 	$(PYTHON_BASE) -m venv $(VENV)
@@ -91,8 +91,8 @@ mutants-all: venv
 equiv: venv
 	$(TIMED) $(PY) dv/mutants/equiv/prove.py
 
-# SymbiYosys proofs of the job rings and the column interlock, outside CI while one is undecided;
-# formal-known runs the proofs listed in dv/formal/known.txt
+# SymbiYosys proofs of the job rings and the scheduler; formal-known runs the proofs listed in
+# dv/formal/known.txt, which are undecided today
 formal:
 	$(TIMED) dv/formal/run.sh
 

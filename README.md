@@ -60,13 +60,14 @@ The test command is
 make check
 ```
 
-which runs `make lint` (Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checker irb_trow_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants` and `make equiv`.
+which runs `make lint` (Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checker irb_trow_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
 `make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
 Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, about 40 minutes of one core, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 14 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
 Tests that fail today are marked `known_issue`, listed below, left out of `make test` and run by `make known`.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
+`make formal` runs the SymbiYosys proofs of the rings and the scheduler (`dv/formal/run.sh`, see `doc/test_plan.rst`), 90 s of one core.
 CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
@@ -75,7 +76,7 @@ The testbench models are built at -O1 with only the top's ports public (the deco
 Outside CI:
 
 * `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the known issues.
-* `make formal` runs the SymbiYosys proofs of the rings and the scheduler (`dv/formal/run.sh`, see `doc/test_plan.rst`), and `make formal-known` the one that is undecided today.
+* `make formal-known` runs the SymbiYosys proof that is undecided today (the scheduler's column interlock).
 * `make coverage` builds the testbench models with Verilator's line and user coverage, runs the unit tests, the small decoder-core tests and the small top-level tests under it and writes a table per module to `build/coverage/summary.txt` (`dv/coverage/report.py`).
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
@@ -145,7 +146,7 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. On the landed RTL it measured 98.0 % of procedural lines (4,523 of 4,614), 99.0 % of branch arms (1,826 of 1,844) and 10 of 10 cover points, in 26 minutes on four cores. Most of the missed points are in functions evaluated only at elaboration (irb_ram_array's macro choice, irb_cnu's bank count, irb_dma_wr's queue mask) or are function return arms that Verilator 5.052 never counts, and the rest are untested paths such as refused doorbell writes in irb_host_regs, the interrupt counters' saturation in irb_host_irq, skipping the packet of a job that died in irb_host_stream and the last half beat of an odd-length GF(64) code in irb_harq_wb.
-* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and the same bench with the abc pdr engine did not finish in 1,800 s), so it runs only with `make formal-known`, and `make formal` is not part of `make check`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
+* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and the same bench with the abc pdr engine did not finish in 1,800 s), so it runs only with `make formal-known`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
 * Mutants: CI runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived because no test can kill it. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
