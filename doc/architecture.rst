@@ -841,7 +841,7 @@ irb_sched used to fail on a path from the write-back row input (``i_wb_row``) th
 The scheduler now clears its busy bits from its own record of the rows in flight, formed one cycle ahead, because every row in flight has the same L_row and rows write back in issue order exactly L_row after their issue.
 The write-back ports only feed an assertion that checks the record, and the announcements made at an issue leave from registers.
 No event moved, so START_LAT, the issue rule and the planner are unchanged.
-The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched (and irb_harq), because the hierarchical run takes over two and a half hours here, against 20 minutes flattened, and it has no hold check.
+The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched, because the hierarchical run takes over two and a half hours here, against 20 minutes flattened, and it has no hold check.
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
 
 Before the level copies described below (the ring row), the check node's worst path started at a level's row descriptor, fanned out through the slot and row-weight selection of the ECN inputs and ended in the bubble candidate register of the last forward ECN.
