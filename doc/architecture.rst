@@ -803,6 +803,7 @@ Results
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
+The irb_harq row was run before its engines took three symbols a cycle (see irb_harq) and has not been run since.
 
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
