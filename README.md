@@ -120,7 +120,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from and the earlier run of the former out-of-list rule (0.81 and 1.32 dB).
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone of the landed tree with an empty HOME, pinned to six cores of the eight-core development machine (`taskset -c 2-7`) while other work ran, passed in 1,852 s. Its longest groups were top-large 1,831 s, top-small 1,004 s, elab-large 806 s, unit-large 641 s, core-small 594 s, unit-small 548 s and model 355 s, and the mutants took 164 s. Pinned to two cores (`taskset -c 0,1`, which other work also used) on the tree before the last test marks and documents, it took 3,349 s: top-large 1,788 s, top-small 868 s, elab-large 707 s, unit-large 521 s, mutants 445 s, core-small 395 s, model 374 s, unit-small 331 s, lint 189 s and 249 s, elab-small 164 s. That run failed only `test_corners.py::one_entry_lists` on both builds, which is now a known issue.
+CI time: `.ci/run` on a clean clone of the tree before the last documents, the coverage exclusion and the SymbiYosys proofs joining `make check` (90 s of one core, run on their own), with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, passed in 3,063 s. Its groups took, in wall time: top-large 1,979 s, top-small 1,200 s, elab-large 548 s, unit-large 454 s, core-small 428 s, mutants 367 s (18 killed, 1 waived), unit-small 329 s, model 287 s, lint 40 and 92 s, equiv 82 s and elab-small 78 s. The same run pinned to the other six cores, which the coverage run and a synthesis also used, passed in 2,065 s.
 
 ### Latency bound
 
@@ -152,4 +152,4 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
 * Some files are past the house limit of about 600 lines of logic: irb_sched.sv (1,319 lines, about 200 of them assertions), irb_host.sv (1,009, mostly the wiring of its units), irb_host_ring.sv (815, with the load rules and the first dispatch stage now in irb_host_pick.sv) and irb_harq_job.sv (687). irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
-* CI_TEXT
+* CI on two cores takes 3,063 s (51 minutes), under the hour but not well under it, and over the half hour aimed at. It is bound by the processors' total time, about 5,900 s, of which the two top-level groups take half (the large top-level group alone 33 minutes of one core, a third of it the testbench build). This session cut the Yosys elaboration to irb_top, reused the unit groups' baselines for the mutants, cached galois's tables, built the testbench's own fields on first use and moved 14 build-independent large-build top-level tests to `make regress` (from 3,349 s on the tree of the previous measurement, which had neither `make equiv` nor the new tests). The large decoder-core group (`make core-large`) and those 14 tests run outside CI.
