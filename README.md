@@ -152,4 +152,4 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
 * Some files are past the house limit of about 600 lines of logic: irb_sched.sv (1,319 lines, about 200 of them assertions), irb_host.sv (1,009, mostly the wiring of its units), irb_host_ring.sv (815, with the load rules and the first dispatch stage now in irb_host_pick.sv) and irb_harq_job.sv (687). irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
-* CI on two cores takes 3,063 s (51 minutes), under the hour but not well under it, and over the half hour aimed at. It is bound by the processors' total time, about 5,900 s, of which the two top-level groups take half (the large top-level group alone 33 minutes of one core). This session cut the Yosys elaboration to irb_top, reused the unit groups' baselines for the mutants, cached galois's tables, built the testbench's own fields on first use and moved 14 build-independent large-build top-level tests to `make regress` (from 3,349 s on the tree of the previous measurement, which had neither `make equiv` nor the new tests). The large decoder-core group (`make core-large`) and those 14 tests run outside CI.
+* CI on two cores takes 3,063 s (51 minutes), under the hour but not well under it, and over the half hour aimed at. It is bound by the processors' total time, about 5,900 s, of which the two top-level groups take half (the large top-level group alone 33 minutes of one core). It came down from 3,349 s (measured on an older tree without `make equiv` and the newer tests) by elaborating only irb_top with Yosys, reusing the unit groups' baselines for the mutants, caching galois's tables, building the testbench's own fields on first use and moving 14 build-independent large-build top-level tests to `make regress`. The large decoder-core group (`make core-large`) and those 14 tests run outside CI.
