@@ -8,6 +8,9 @@ module irb_harq_walk
   import irb_pkg::*;
   import irb_rm_pkg::pos_t;
   import irb_rm_pkg::rm_col_of;
+  import irb_rm_pkg::rm_ncb_of;
+  import irb_rm_pkg::rm_next_of;
+  import irb_rm_pkg::rm_start_of;
 #(
     parameter int unsigned ACC_BANK_W = 2
 ) (
@@ -31,10 +34,6 @@ module irb_harq_walk
 
   localparam int unsigned SPAN = 2 * SMP_LANES;
 
-  localparam int unsigned WIDE_W = $bits(pos_t) + 2;
-
-  typedef logic [WIDE_W-1:0] wide_t;
-
   typedef enum logic [1:0] {
     WALK_IDLE,
     WALK_START,
@@ -52,10 +51,6 @@ module irb_harq_walk
   pos_t pos_r;
   col_t [SMP_LANES-1:0] cols_r;
   logic [SMP_LANE_W-1:0] run_r;
-  wide_t rv_ncb;
-
-  // floor(rv * Ncb / 4) by shift and add
-  assign rv_ncb = (rv_r[1] ? wide_t'(ncb_r) << 1 : '0) + (rv_r[0] ? wide_t'(ncb_r) : '0);
 
   // Positions and columns ahead of the held position
   pos_t [SPAN-1:0] ahead;
@@ -64,7 +59,7 @@ module irb_harq_walk
   assign ahead[0] = pos_r;
 
   for (genvar j = 1; j < SPAN; j++) begin : g_ahead
-    assign ahead[j] = (ahead[j-1] == ncb_r - 1'b1) ? '0 : ahead[j-1] + 1'b1;
+    assign ahead[j] = rm_next_of(ahead[j-1], ncb_r);
   end
 
   always_comb begin
@@ -110,11 +105,11 @@ module irb_harq_walk
     if (i_init) begin
       info_r <= i_k - i_s;
       skip_r <= i_s;
-      ncb_r  <= i_k - i_s + i_m - i_pn;
+      ncb_r  <= rm_ncb_of(i_k, i_m, i_s, i_pn);
       rv_r   <= i_rv;
     end
     if (state_r == WALK_START) begin
-      pos_r <= pos_t'(rv_ncb >> 2);
+      pos_r <= rm_start_of(ncb_r, rv_r);
     end else begin
       pos_r <= ahead[i_step];
     end

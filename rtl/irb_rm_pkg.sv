@@ -41,6 +41,23 @@ package irb_rm_pkg;
     return fault;
   endfunction
 
+  // Circular-buffer length Ncb = K - S + M - Pn
+  function automatic pos_t rm_ncb_of(pos_t k, pos_t m, pos_t s, pos_t pn);
+    return k - s + m - pn;
+  endfunction
+
+  // Start of redundancy version rv, floor(rv Ncb / 4) by shift and add
+  function automatic pos_t rm_start_of(pos_t ncb, logic [1:0] rv);
+    logic [POS_W+1:0] rv_ncb;
+    rv_ncb = (rv[1] ? (POS_W + 2)'(ncb) << 1 : '0) + (rv[0] ? (POS_W + 2)'(ncb) : '0);
+    return pos_t'(rv_ncb >> 2);
+  endfunction
+
+  // Next circular-buffer position
+  function automatic pos_t rm_next_of(pos_t pos, pos_t ncb);
+    return (pos == ncb - 1'b1) ? '0 : pos + 1'b1;
+  endfunction
+
   // Column of circular-buffer position pos, info = K - S and skip = S
   function automatic col_t rm_col_of(pos_t pos, pos_t info, pos_t skip);
     return (pos < info) ? col_t'(pos) : col_t'(pos + skip);

@@ -5,6 +5,9 @@
 module irb_rm_seq
   import irb_pkg::*;
   import irb_rm_pkg::rm_col_of;
+  import irb_rm_pkg::rm_ncb_of;
+  import irb_rm_pkg::rm_next_of;
+  import irb_rm_pkg::rm_start_of;
 #(
     localparam int unsigned POS_W = COL_W + 1
 ) (
@@ -27,7 +30,6 @@ module irb_rm_seq
 );
 
   typedef logic [POS_W-1:0] pos_t;
-  typedef logic [POS_W+1:0] wide_t;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -46,10 +48,6 @@ module irb_rm_seq
   pos_t pos_nxt;
   col_t col_r;
   col_t col_nxt;
-  wide_t rv_ncb;
-
-  // floor(rv * Ncb / 4) by shift and add, rv being two bits
-  assign rv_ncb = (rv_r[1] ? wide_t'(ncb_r) << 1 : '0) + (rv_r[0] ? wide_t'(ncb_r) : '0);
 
   always_comb begin
     state_nxt = state_r;
@@ -57,11 +55,11 @@ module irb_rm_seq
     unique case (state_r)
       SEQ_IDLE: ;
       SEQ_START: begin
-        pos_nxt   = pos_t'(rv_ncb >> 2);
+        pos_nxt   = rm_start_of(ncb_r, rv_r);
         state_nxt = SEQ_RUN;
       end
       SEQ_RUN: begin
-        if (i_step) pos_nxt = (pos_r == ncb_r - 1'b1) ? '0 : pos_r + 1'b1;
+        if (i_step) pos_nxt = rm_next_of(pos_r, ncb_r);
       end
       default:  state_nxt = SEQ_IDLE;
     endcase
@@ -78,7 +76,7 @@ module irb_rm_seq
     if (i_init) begin
       info_r <= i_k - i_s;
       skip_r <= i_s;
-      ncb_r  <= i_k - i_s + i_m - i_pn;
+      ncb_r  <= rm_ncb_of(i_k, i_m, i_s, i_pn);
       rv_r   <= i_rv;
     end
     pos_r <= pos_nxt;
