@@ -130,17 +130,23 @@ elab-%:
 	$(TIMED) syn/elab.sh $*
 
 # ASAP7 at 450 MHz through the OpenROAD flow: synthesis and timing before placement of the runs in
-# syn/synth_runs.txt, and layout unit by unit (the decoder is far past 40,000 cells)
-PNR_UNITS ?= irb_ecn
+# syn/synth_runs.txt, and layout unit by unit (the decoder is far past what this flow lays out in an
+# hour). Each layout is timed at both corners on its extracted parasitics (syn/corners.tcl), and
+# syn/check_flow.py fails on negative slack, DRC or a missing or unparsed report.
+PNR_UNITS ?= irb_ecn irb_out irb_vnu_back irb_prep irb_vnu_front irb_chan
 
 synth:
 	syn/synth.sh $(BUILDS)
 
 pnr:
-	for unit in $(PNR_UNITS); do \
-	  syn/flow.sh $$unit large finish && \
-	  python3 syn/check_flow.py build/flow/$${unit}_large $${unit}_large finish || exit 1; \
-	done
+	status=0; for unit in $(PNR_UNITS); do \
+	  if syn/flow.sh $$unit large finish && \
+	    RUN_SCRIPT=$$PWD/syn/corners.tcl RUN_LOG_NAME_STEM=corners syn/flow.sh $$unit large run; then \
+	    python3 syn/check_flow.py build/flow/$${unit}_large $${unit}_large finish || status=1; \
+	  else \
+	    echo "pnr: flow failed on $$unit" >&2; status=1; \
+	  fi; \
+	done; exit $$status
 
 clean:
 	rm -rf build
