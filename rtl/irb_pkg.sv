@@ -120,8 +120,8 @@ package irb_pkg;
   typedef struct packed {
     bank_t bank;
     addr_t addr;
-    sym_t h;
-    sym_t hinv;
+    sym_t  h;
+    sym_t  hinv;
   } edge_t;
 
   typedef struct packed {
@@ -143,7 +143,7 @@ package irb_pkg;
 
   // Channel evaluation constants for one receive count
   typedef struct packed {
-    dist_t dmax;
+    dist_t  dmax;
     recip_t recip;
   } chan_par_t;
 
