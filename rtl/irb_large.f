@@ -6,9 +6,14 @@ rtl/models/fakeram7_2048x39.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_256x32.sv
 rtl/models/fakeram7_64x256.sv
+rtl/models/fakeregfile_128x64.sv
+rtl/models/fakeregfile_32x46.sv
+rtl/models/fakeregfile_64x64.sv
 rtl/irb_ram_array.sv
 rtl/irb_ram_macro_tile.sv
 rtl/irb_ram_sp.sv
+rtl/irb_ram_ff.sv
+rtl/irb_ram_1r1w.sv
 rtl/irb_trow_check.sv
 rtl/irb_chan_merge.sv
 rtl/irb_chan.sv
@@ -28,7 +33,6 @@ rtl/irb_post_store.sv
 rtl/irb_prep.sv
 rtl/irb_pipe.sv
 rtl/irb_core.sv
-rtl/irb_ram_ff.sv
 rtl/irb_dma_pkg.sv
 rtl/irb_host_pkg.sv
 rtl/irb_rm_pkg.sv
