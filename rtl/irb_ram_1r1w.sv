@@ -105,7 +105,7 @@ module irb_ram_1r1w #(
     localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [      PAD_W-1:0] wr_data_pad;
-    logic [      PAD_W-1:0] rd_data_pad [ROWS];
+    logic [      PAD_W-1:0] rd_data_pad  [ROWS];
     logic [TILE_ADDR_W-1:0] rd_tile_addr;
     logic [TILE_ADDR_W-1:0] wr_tile_addr;
     logic [      SEL_W-1:0] rd_row;
@@ -214,13 +214,15 @@ module irb_ram_1r1w #(
   else $error("irb_ram_1r1w: unknown write enable");
 
   a_rd_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_en |-> !$isunknown(i_rd_addr) && 32'(i_rd_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !$isunknown(
+      i_rd_addr
+  ) && 32'(i_rd_addr) < DEPTH)
   else $error("irb_ram_1r1w: read address %0d out of range", i_rd_addr);
 
   a_wr_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en |-> !$isunknown(i_wr_addr) && 32'(i_wr_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(
+      i_wr_addr
+  ) && 32'(i_wr_addr) < DEPTH)
   else $error("irb_ram_1r1w: write address %0d out of range", i_wr_addr);
 `endif
 

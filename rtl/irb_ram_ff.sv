@@ -16,8 +16,9 @@ module irb_ram_ff #(
   // A combinational read port cannot map onto a macro, and the flow refuses larger
   // inferred memories, so we keep the flip-flops and only bound each array's size.
   localparam int unsigned SECTION_BITS_MAX = 4096;
-  localparam int unsigned SECTION_DEPTH_MAX =
-      (WIDTH >= SECTION_BITS_MAX) ? 1 : 2 ** $clog2((SECTION_BITS_MAX / WIDTH) + 1) / 2;
+  localparam int unsigned SECTION_DEPTH_MAX = (WIDTH >= SECTION_BITS_MAX) ? 1 : 2 ** $clog2(
+      (SECTION_BITS_MAX / WIDTH) + 1
+  ) / 2;
   localparam int unsigned SECTION_DEPTH = (DEPTH <= SECTION_DEPTH_MAX) ? DEPTH : SECTION_DEPTH_MAX;
   localparam int unsigned SECTIONS = (DEPTH + SECTION_DEPTH - 1) / SECTION_DEPTH;
 
