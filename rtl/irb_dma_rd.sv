@@ -41,11 +41,8 @@ module irb_dma_rd
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned LIST_PTR_W = RD_SLOT_W + 1;
-  localparam int unsigned BUF_BANKS = 4;
-  localparam int unsigned BUF_BANK_SLOTS = RD_SLOTS / BUF_BANKS;
-  localparam int unsigned BUF_BANK_DEPTH = BUF_BANK_SLOTS * BURST_MAX;
-  localparam int unsigned BUF_BANK_ADDR_W = $clog2(BUF_BANK_DEPTH);
-  localparam int unsigned BUF_BANK_W = $clog2(BUF_BANKS);
+  localparam int unsigned BUF_DEPTH = RD_SLOTS * BURST_MAX;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam int unsigned AR_DEPTH = 2;
   localparam int unsigned AR_W = DMA_ID_W + DMA_ADDR_W + AXI_LEN_W;
   localparam int unsigned ID_IDX_W = $clog2(RD_IDS);
@@ -280,33 +277,11 @@ module irb_dma_rd
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Receive buffer, two slots per flip-flop bank
+  // Receive buffer, written from R2 and read at the drain pick
 
-  logic       [BUF_BANK_W-1:0] r2_bank;
-  logic       [BUF_BANK_W-1:0] d1_bank;
-  dma_data_t                   bank_rd_data[BUF_BANKS];
-
-  logic                        d1_valid_r;
-  drain_t                      d1_r;
-  slot_idx_t                   d1_slot_r;
-  burst_len_t                  d1_beat_r;
-
-  assign r2_bank = r2_slot_r[RD_SLOT_W-1-:BUF_BANK_W];
-  assign d1_bank = d1_slot_r[RD_SLOT_W-1-:BUF_BANK_W];
-
-  for (genvar b = 0; b < BUF_BANKS; b++) begin : g_buf
-    irb_ram_ff #(
-        .DEPTH(BUF_BANK_DEPTH),
-        .WIDTH(DMA_DATA_W)
-    ) u_bank (
-        .i_clk    (i_clk),
-        .i_wr_en  (r2_valid_r && r2_bank == BUF_BANK_W'(b)),
-        .i_wr_addr(BUF_BANK_ADDR_W'({r2_slot_r, r2_beat_r})),
-        .i_wr_data(r2_data_r),
-        .i_rd_addr(BUF_BANK_ADDR_W'({d1_slot_r, d1_beat_r})),
-        .o_rd_data(bank_rd_data[b])
-    );
-  end
+  logic                         d1_valid_r;
+  drain_t                       d1_r;
+  dma_data_t                    buf_rd_data;
 
   // ---------------------------------------------------------------------------------------------
   // Drain pick: one beat a cycle, urgent ID first, then round robin over the others
@@ -324,7 +299,6 @@ module irb_dma_rd
 
   logic                         d2_valid_r;
   drain_t                       d2_r;
-  dma_data_t                    d2_data_r;
 
   always_comb begin
     for (int p = 0; p < RD_PORTS; p++) begin
@@ -359,6 +333,22 @@ module irb_dma_rd
     dr_info     = slot_info_r[dr_slot[dr_id]];
     dr_slot_end = slot_drained_r[dr_slot[dr_id]] == dr_info.last_beat;
   end
+
+  // The read returns in D2. A beat is picked only after the cycle of its R2 write, so the
+  // read never meets the write of its own beat.
+  irb_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(DMA_DATA_W)
+  ) u_buf (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (dr_pick),
+      .i_rd_addr(BUF_ADDR_W'({dr_slot[dr_id], slot_drained_r[dr_slot[dr_id]]})),
+      .o_rd_data(buf_rd_data),
+      .i_wr_en  (r2_valid_r),
+      .i_wr_addr(BUF_ADDR_W'({r2_slot_r, r2_beat_r})),
+      .i_wr_data(r2_data_r)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Split, slot and list state
@@ -470,7 +460,7 @@ module irb_dma_rd
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Drain pipeline: D1 reads the buffer, D2 realigns into the client FIFO
+  // Drain pipeline: the buffer read runs through D1, D2 realigns into the client FIFO
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -506,11 +496,7 @@ module irb_dma_rd
           tag: dr_info.tag
       };
     end
-    d1_slot_r <= dr_slot[dr_id];
-    d1_beat_r <= slot_drained_r[dr_slot[dr_id]];
-
-    d2_r      <= d1_r;
-    d2_data_r <= bank_rd_data[d1_bank];
+    d2_r <= d1_r;
   end
 
   // Per-port realignment state, kept from the request's first beat
@@ -539,8 +525,8 @@ module irb_dma_rd
     emit_beat.bytes = emit_beat.last ? d2_bytes : DMA_CNT_W'(DMA_BYTES);
     emit_beat.err = d2_err;
     emit_beat.tag = d2_tag;
-    if (d2_ofs == '0) emit_beat.data = d2_data_r;
-    else emit_beat.data = byte_window(d2_data_r, hold_r[d2_r.port], d2_ofs);
+    if (d2_ofs == '0) emit_beat.data = buf_rd_data;
+    else emit_beat.data = byte_window(buf_rd_data, hold_r[d2_r.port], d2_ofs);
     emit_beat.data = keep_bytes(emit_beat.data, emit_beat.bytes);
   end
 
@@ -550,7 +536,7 @@ module irb_dma_rd
     end else if (d2_valid_r) begin
       req_err_r[d2_r.port] <= d2_err && !(emit && emit_beat.last);
     end
-    if (d2_valid_r && !d2_r.flush) hold_r[d2_r.port] <= d2_data_r;
+    if (d2_valid_r && !d2_r.flush) hold_r[d2_r.port] <= buf_rd_data;
     if (d2_valid_r && d2_r.first) begin
       req_ofs_r[d2_r.port]   <= d2_r.ofs;
       req_bytes_r[d2_r.port] <= d2_r.last_bytes;

@@ -37,8 +37,16 @@ module irb_dma_wr_queue
   localparam int unsigned BUF_PTR_W = $clog2(WR_BUF_DEPTH);
   localparam int unsigned BUF_COUNT_W = BUF_PTR_W + 1;
   localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned HEAD_DEPTH = 3;
+  localparam int unsigned HEAD_W = $clog2(HEAD_DEPTH);
 
   typedef logic [WR_PORT_W-1:0] port_idx_t;
+  typedef logic [HEAD_W-1:0] head_idx_t;
+
+  typedef struct packed {
+    dma_data_t data;
+    dma_strb_t strb;
+  } beat_t;
 
   typedef struct packed {
     beat_addr_t addr;
@@ -57,6 +65,10 @@ module irb_dma_wr_queue
       else window[8*b+:8] = low[8*pick[DMA_OFS_W-1:0]+:8];
     end
     return window;
+  endfunction
+
+  function automatic head_idx_t head_next(head_idx_t slot);
+    return (32'(slot) == HEAD_DEPTH - 1) ? '0 : slot + 1'b1;
   endfunction
 
   // Request in progress
@@ -79,9 +91,7 @@ module irb_dma_wr_queue
   logic        [               BURST_W:0] burst_beats;
   logic        [               BURST_W:0] burst_left;
 
-  // Beat buffer
-  logic        [           BUF_PTR_W-1:0] buf_wr_r;
-  logic        [           BUF_PTR_W-1:0] buf_rd_r;
+  // Beat buffer: every stored beat, in the RAM or in the head
   logic        [         BUF_COUNT_W-1:0] buf_count_r;
 
   logic                                   desc_full;
@@ -161,8 +171,6 @@ module irb_dma_wr_queue
       active_r     <= 1'b0;
       rr_r         <= '0;
       burst_open_r <= 1'b0;
-      buf_wr_r     <= '0;
-      buf_rd_r     <= '0;
       buf_count_r  <= '0;
     end else begin
       if (accept) begin
@@ -199,10 +207,8 @@ module irb_dma_wr_queue
           burst_left_r  <= burst_left - 1'b1;
         end
 
-        buf_wr_r <= buf_wr_r + 1'b1;
       end
 
-      if (i_beat_pop) buf_rd_r <= buf_rd_r + 1'b1;
       if (step && !i_beat_pop) buf_count_r <= buf_count_r + 1'b1;
       else if (!step && i_beat_pop) buf_count_r <= buf_count_r - 1'b1;
     end
@@ -213,29 +219,87 @@ module irb_dma_wr_queue
   // ---------------------------------------------------------------------------------------------
   // Stored beats and bursts
 
-  irb_ram_ff #(
+  // Stored beats wait in the RAM and move to a head of three registers, from which the write
+  // channel takes one a cycle. A beat goes straight to the head when the RAM holds nothing
+  // for it, so a burst can leave as soon as its last beat is stored, as with a flip-flop buffer.
+  // Three head entries cover the two cycles of a RAM read, so a backed-up queue still gives a
+  // beat every cycle.
+  logic      [  BUF_PTR_W-1:0] ram_wr_r;
+  logic      [  BUF_PTR_W-1:0] ram_rd_r;
+  logic      [BUF_COUNT_W-1:0] ram_count_r;
+  beat_t                       ram_rd_data;
+
+  beat_t                       head_beat_r   [HEAD_DEPTH];
+  logic      [ HEAD_DEPTH-1:0] head_valid_r;
+  head_idx_t                   head_rd_r;
+  head_idx_t                   head_alloc_r;
+  logic      [       HEAD_W:0] head_used_r;
+  logic      [            1:0] fetch_valid_r;
+  head_idx_t                   fetch_slot_r  [         2];
+
+  logic                        head_free;
+  logic                        bypass;
+  logic                        ram_write;
+  logic                        fetch;
+
+  assign head_free = 32'(head_used_r) < HEAD_DEPTH || i_beat_pop;
+  assign bypass = step && ram_count_r == '0 && head_free;
+  assign ram_write = step && !bypass;
+  assign fetch = ram_count_r != '0 && head_free;
+
+  irb_ram_1r1w #(
       .DEPTH(WR_BUF_DEPTH),
-      .WIDTH(DMA_DATA_W)
-  ) u_data (
+      .WIDTH($bits(beat_t))
+  ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (step),
-      .i_wr_addr(buf_wr_r),
-      .i_wr_data(step_data),
-      .i_rd_addr(buf_rd_r),
-      .o_rd_data(o_beat_data)
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (fetch),
+      .i_rd_addr(ram_rd_r),
+      .o_rd_data(ram_rd_data),
+      .i_wr_en  (ram_write),
+      .i_wr_addr(ram_wr_r),
+      .i_wr_data({step_data, step_strb})
   );
 
-  irb_ram_ff #(
-      .DEPTH(WR_BUF_DEPTH),
-      .WIDTH(DMA_BYTES)
-  ) u_strb (
-      .i_clk    (i_clk),
-      .i_wr_en  (step),
-      .i_wr_addr(buf_wr_r),
-      .i_wr_data(step_strb),
-      .i_rd_addr(buf_rd_r),
-      .o_rd_data(o_beat_strb)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_wr_r      <= '0;
+      ram_rd_r      <= '0;
+      ram_count_r   <= '0;
+      head_valid_r  <= '0;
+      head_rd_r     <= '0;
+      head_alloc_r  <= '0;
+      head_used_r   <= '0;
+      fetch_valid_r <= '0;
+    end else begin
+      if (ram_write) ram_wr_r <= ram_wr_r + 1'b1;
+      if (fetch) ram_rd_r <= ram_rd_r + 1'b1;
+      if (ram_write && !fetch) ram_count_r <= ram_count_r + 1'b1;
+      else if (!ram_write && fetch) ram_count_r <= ram_count_r - 1'b1;
+
+      // Head slots are taken in beat order, by a bypass or by a RAM read
+      if (bypass || fetch) head_alloc_r <= head_next(head_alloc_r);
+      if ((bypass || fetch) && !i_beat_pop) head_used_r <= head_used_r + 1'b1;
+      else if (!(bypass || fetch) && i_beat_pop) head_used_r <= head_used_r - 1'b1;
+
+      // A full head bypasses into the slot it empties in the same cycle, so the pop goes first.
+      fetch_valid_r <= {fetch_valid_r[0], fetch};
+      if (i_beat_pop) begin
+        head_valid_r[head_rd_r] <= 1'b0;
+        head_rd_r <= head_next(head_rd_r);
+      end
+      if (bypass) head_valid_r[head_alloc_r] <= 1'b1;
+      if (fetch_valid_r[1]) head_valid_r[fetch_slot_r[1]] <= 1'b1;
+    end
+
+    fetch_slot_r[0] <= head_alloc_r;
+    fetch_slot_r[1] <= fetch_slot_r[0];
+    if (bypass) head_beat_r[head_alloc_r] <= '{data: step_data, strb: step_strb};
+    if (fetch_valid_r[1]) head_beat_r[fetch_slot_r[1]] <= ram_rd_data;
+  end
+
+  assign o_beat_data = head_beat_r[head_rd_r].data;
+  assign o_beat_strb = head_beat_r[head_rd_r].strb;
 
   // Fields in burst_desc_t order
   assign desc_tail = {
@@ -283,6 +347,12 @@ module irb_dma_wr_queue
 
   a_beat_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> buf_count_r != '0);
+  a_beat_in_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> head_valid_r[head_rd_r])
+  else $error("irb_dma_wr_queue: beat taken before it reached the head");
+  a_beats_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(ram_count_r) + 32'(head_used_r) == 32'(buf_count_r));
   a_buf_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(buf_count_r) <= WR_BUF_DEPTH);
   a_take_valid :

@@ -26,6 +26,8 @@ BURST_MAX = 16
 PAGE = 4096
 RD_OPEN_MAX = 8
 RD_OPEN_BULK_MAX = 7
+RD_SLOTS = 8
+WR_BUF_DEPTH = 32
 WR_OPEN_MAX = 8
 SIZE_16B = 4
 BURST_INCR = 1
@@ -42,6 +44,11 @@ WR_AREA = (0x200000, 0x3E0000)
 TOP = 1 << 32
 
 RESET_CYCLES = 3
+
+# Cycles from a lone R beat to its client response, and from a write request's last client
+# word to its first W beat, with every buffer empty and every channel ready
+RD_EMPTY_CYCLES = 6
+WR_EMPTY_CYCLES = 3
 
 
 def beats_of(addr, length):
@@ -204,6 +211,7 @@ class Bench:
         self.stale_reads = False
         self.stale_beats = 0
         self.idle_low = 0
+        self.r_cycles = []
 
         # Write monitor
         self.aw_bursts = []
@@ -214,6 +222,7 @@ class Bench:
         self.b_queue = deque()
         self.wr_fault_b = 0
         self.w_starts = []
+        self.w_cycles = []
 
         # Event pulses and handshakes seen
         self.rd_err_pulses = 0
@@ -581,6 +590,7 @@ class Bench:
             self.r_interleaved += 1
         self.r_last_burst = burst
         burst["sent"] += 1
+        self.r_cycles.append(self.cycle)
         if burst.get("stale"):
             self.stale_beats += 1
             if last:
@@ -653,6 +663,7 @@ class Bench:
             return
         last = value(dut.m_axi_wlast)
         self.w_fifo.append((value(dut.m_axi_wdata), value(dut.m_axi_wstrb), last, self.cycle))
+        self.w_cycles.append(self.cycle)
         if last:
             self.w_open = False
         self.match_w()
@@ -1016,6 +1027,79 @@ async def longest_request(dut):
     await tb.settle()
     tb.finish()
     assert read.done is not None and write.done is not None
+
+
+@cocotb.test()
+async def buffers_at_empty_and_full(dut):
+    tb = await bench(dut, build_seed(67))
+    tb.noise = False
+    tb.set_pauses(0.0, 0.0, 0.0)
+    tb.arready_p = tb.rvalid_p = 1.0
+    tb.r_latency = (2, 2)
+    tb.rsp_ready_p = [1.0] * RD_PORTS
+    tb.wr_data_p = [1.0] * WR_PORTS
+
+    # Empty buffers: a lone beat crosses each buffer in its fixed number of cycles
+    for p in (1, 4):
+        req = tb.read(p, RD_WINDOW + p * RD_WINDOW_SIZE, BYTES)
+        await tb.run(200)
+        assert req.done - tb.r_cycles[-1] == RD_EMPTY_CYCLES, (
+            f"read port {p}: response {req.done - tb.r_cycles[-1]} cycles after its R beat")
+    for p in (0, 3):
+        for length in (BYTES, BURST_MAX * BYTES):
+            req = tb.write(p, tb.place(length, offset=0), length)
+            await tb.run(200)
+            first_w = next(c for c, r in tb.w_starts if r is req)
+            assert first_w - req.data_done == WR_EMPTY_CYCLES, (
+                f"write port {p}, {length} bytes: first W beat {first_w - req.data_done} cycles "
+                f"after the last client word")
+    await tb.settle()
+
+    # Full write queues: W held low, each queue takes WR_BUF_DEPTH beats, and the bulk one
+    # a beat more, which waits in the W register
+    tb.ram.w_channel.set_pause_generator(pause_generator(tb.rng, 1.0))
+    bulk = tb.write(3, tb.place(4 * WR_BUF_DEPTH * BYTES, offset=0), 4 * WR_BUF_DEPTH * BYTES)
+    await tb.run(100, until=lambda: len(bulk.word_cycles) > 0)
+    urgent = tb.write(0, tb.place(2 * WR_BUF_DEPTH * BYTES, offset=0), 2 * WR_BUF_DEPTH * BYTES)
+    for _ in range(300):
+        await tb.step()
+    assert len(bulk.word_cycles) == WR_BUF_DEPTH + 1, f"bulk queue took {len(bulk.word_cycles)} beats"
+    assert len(urgent.word_cycles) == WR_BUF_DEPTH, f"urgent queue took {len(urgent.word_cycles)} beats"
+
+    # Drained from full, W carries a beat in every cycle until both requests are out
+    tb.ram.w_channel.set_pause_generator(pause_generator(tb.rng, 0.0))
+    start = len(tb.w_cycles)
+    await tb.run(2000)
+    beats = tb.w_cycles[start:]
+    assert len(beats) == bulk.beats + urgent.beats
+    gaps = [b - a for a, b in zip(beats, beats[1:]) if b - a != 1]
+    assert not gaps, f"W idle between beats after a full queue: gaps {gaps}"
+    await tb.settle()
+
+    # Full read buffer: two clients hold their responses until every slot holds 16 beats
+    tb.rsp_ready_p[0] = tb.rsp_ready_p[4] = 0.0
+    held = [tb.read(0, RD_WINDOW, RD_SLOTS * BURST_MAX * BYTES)]
+    await tb.run(200, until=lambda: len(held[0].bursts) == RD_OPEN_BULK_MAX)
+    held.append(tb.read(4, RD_WINDOW + 4 * RD_WINDOW_SIZE, RD_SLOTS * BURST_MAX * BYTES))
+    for _ in range(300):
+        await tb.step()
+    assert [len(r.bursts) for r in held] == [RD_OPEN_BULK_MAX, 1]
+    assert tb.rd_open == 0 and len(tb.r_cycles) == 2 + RD_SLOTS * BURST_MAX, "R beats still due"
+
+    # Drained from full, the buffer hands over a beat in every cycle
+    tb.rsp_ready_p[0] = tb.rsp_ready_p[4] = 1.0
+    tb.frozen = True
+    handed = []
+    for _ in range(RD_SLOTS * BURST_MAX + 40):
+        await tb.step()
+        handed.append(value(dut.o_rd_rsp_valid) & value(dut.i_rd_rsp_ready) != 0)
+    first = handed.index(True)
+    run = handed[first:first + RD_SLOTS * BURST_MAX - 4]
+    assert all(run), f"buffer drained with idle cycles: {run.count(False)} in the first {len(run)}"
+    tb.frozen = False
+    await tb.run(4000)
+    await tb.settle()
+    tb.finish()
 
 
 @cocotb.test()
