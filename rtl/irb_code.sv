@@ -42,6 +42,7 @@ module irb_code
     output logic      [SLOTS-1:0]                o_slot_valid,
     output code_par_t [SLOTS-1:0]                o_slot_par,
     output chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] o_slot_chan,
+    output logic      [SLOTS-1:0][         15:0] o_slot_span,
 
     // Scheduler rows
     input  logic                  i_tab_req,
@@ -85,6 +86,7 @@ module irb_code
   logic                                  loading;
   slot_t                                 load_slot;
   logic                                  commit;
+  logic      [      15:0]                span;
   logic                                  par_wr;
   code_par_t                             par;
   logic                                  chan_wr;
@@ -123,6 +125,7 @@ module irb_code
   logic      [ SLOTS-1:0]                valid_r;
   code_par_t [ SLOTS-1:0]                par_r;
   chan_par_t [ SLOTS-1:0][CHAN_PARS-1:1] chan_r;
+  logic      [ SLOTS-1:0][         15:0] span_r;
 
   irb_code_load u_load (
       .i_clk           (i_clk),
@@ -141,6 +144,7 @@ module irb_code
       .o_done_start_ts (o_done_start_ts),
       .o_done_stop_ts  (o_done_stop_ts),
       .o_commit        (commit),
+      .o_span          (span),
       .o_rd_req_valid  (o_rd_req_valid),
       .i_rd_req_ready  (i_rd_req_ready),
       .o_rd_req        (o_rd_req),
@@ -266,10 +270,12 @@ module irb_code
   always_ff @(posedge i_clk) begin
     if (par_wr) par_r[load_slot] <= par;
     if (chan_wr) chan_r[load_slot][chan_count] <= chan_par;
+    if (commit) span_r[load_slot] <= span;
   end
 
   assign o_slot_valid = i_rst_n ? valid_r : '0;
   assign o_slot_par   = par_r;
+  assign o_slot_span  = span_r;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin

@@ -3,7 +3,8 @@
 // that passes makes us read the rest of the image. The body is parsed one word per cycle:
 // column words fill the slot's column map, and each edge word of a row record looks up its
 // column's bank and address, multiplies h by h^-1 and lands in a row accumulator that is
-// written to the slot's row memory when the record ends. The reciprocal divider runs beside it.
+// written to the slot's row memory when the record ends. The reciprocal divider and the
+// first-iteration span run beside it.
 module irb_code_load
   import irb_pkg::*;
   import irb_host_pkg::ERR_NONE;
@@ -25,14 +26,15 @@ module irb_code_load
     input  logic  [BYTES_W-1:0] i_load_len,
 
     // Load result
-    output logic        o_done_valid,
-    input  logic        i_done_ready,
-    output slot_t       o_done_slot,
-    output logic  [7:0] o_done_error,
-    output logic  [7:0] o_done_detail,
-    output ts_t         o_done_start_ts,
-    output ts_t         o_done_stop_ts,
-    output logic        o_commit,
+    output logic         o_done_valid,
+    input  logic         i_done_ready,
+    output slot_t        o_done_slot,
+    output logic  [ 7:0] o_done_error,
+    output logic  [ 7:0] o_done_detail,
+    output ts_t          o_done_start_ts,
+    output ts_t          o_done_stop_ts,
+    output logic         o_commit,
+    output logic  [15:0] o_span,
 
     // Image read requests and beats
     output logic         o_rd_req_valid,
@@ -95,7 +97,6 @@ module irb_code_load
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [15:0] half_t;
-  typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic [LANE_W-1:0] lane_t;
 
   typedef enum logic [3:0] {
@@ -136,18 +137,6 @@ module irb_code_load
     TAB_INVERSE    = 8'h19,
     TAB_LENGTH     = 8'h1A
   } sub_e;
-
-  // Edge pipeline stage: E1 has the column weight, E2 the column map and the product
-  typedef struct packed {
-    logic     first;
-    logic     last;
-    dc_t      lane;
-    col_t     col;
-    sym_t     h;
-    sym_t     hinv;
-    row_idx_t row;
-    dc_t      dc;
-  } edge_stage_t;
 
   state_e state_r;
   state_e state_nxt;
@@ -214,7 +203,6 @@ module irb_code_load
   col_t [DC_MAX-1:0] rec_cols_r;
   logic [SLOTS_USED-1:0] used_r;
   logic [M_MAX-1:0] seen_r;
-  weight_t weight_r[N_MAX];
 
   // Word fields
   bank_t word_bank;
@@ -245,21 +233,14 @@ module irb_code_load
   logic word_fail;
   sub_e word_sub;
 
-  // Edge pipeline
+  // Edge pipeline and span
   logic edge_push;
-  logic e1_valid_r;
-  edge_stage_t e1_r;
-  logic e2_valid_r;
-  edge_stage_t e2_r;
-  logic e3_valid_r;
-  sym_t product;
+  logic col_new;
   logic e1_fail;
   logic e2_inverse_bad;
   logic e2_bank_bad;
-  logic [BANKS-1:0] bank_mask_r;
-  row_t acc_row_r;
-  col_t [DC_MAX-1:0] acc_cols_r;
-  row_idx_t wr_pos_r;
+  logic edge_busy;
+  logic span_busy;
 
   // Divider
   logic div_start;
@@ -493,7 +474,7 @@ module irb_code_load
       end
       LD_DRAIN: if (stream_done_r) state_nxt = LD_FINISH;
       LD_FINISH: begin
-        if (!e1_valid_r && !e2_valid_r && !e3_valid_r && !div_busy) state_nxt = LD_DONE;
+        if (!edge_busy && !span_busy && !div_busy) state_nxt = LD_DONE;
       end
       LD_DONE: if (i_done_ready) state_nxt = LD_IDLE;
       default: state_nxt = LD_IDLE;
@@ -594,85 +575,48 @@ module irb_code_load
   assign o_colmap_rd = edge_push;
   assign o_colmap_rd_col = col_t'(word_col);
 
-  irb_gf_mul u_inverse_mul (
-      .i_clk  (i_clk),
-      .i_field(par.field),
-      .i_a    (sym_t'(word_h)),
-      .i_b    (sym_t'(word_hinv)),
-      .o_p    (product)
+  irb_code_edge u_edge (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (state_r == LD_BODY_REQ),
+      .i_field         (par.field),
+      .i_dv_max        (WEIGHT_W'(hdr_dv_max)),
+      .i_push          (edge_push),
+      .i_first         (lane_r == '0),
+      .i_last          (edge_last),
+      .i_lane          (lane_r),
+      .i_col           (col_t'(word_col)),
+      .i_h             (sym_t'(word_h)),
+      .i_hinv          (sym_t'(word_hinv)),
+      .i_row           (rec_row_r),
+      .i_dc            (rec_dc_r),
+      .i_colmap_bank   (i_colmap_bank),
+      .i_colmap_addr   (i_colmap_addr),
+      .o_col_new       (col_new),
+      .o_col_weight_bad(e1_fail),
+      .o_inverse_bad   (e2_inverse_bad),
+      .o_row_bank_bad  (e2_bank_bad),
+      .o_busy          (edge_busy),
+      .o_row_wr        (o_row_wr),
+      .o_row_wr_pos    (o_row_wr_pos),
+      .o_row_wr_row    (o_row_wr_row),
+      .o_row_wr_cols   (o_row_wr_cols)
   );
 
-  // Edge pipeline
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e1_valid_r <= 1'b0;
-      e2_valid_r <= 1'b0;
-      e3_valid_r <= 1'b0;
-    end else begin
-      e1_valid_r <= edge_push;
-      e2_valid_r <= e1_valid_r;
-      e3_valid_r <= e2_valid_r && e2_r.last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e1_r.first <= lane_r == '0;
-    e1_r.last  <= edge_last;
-    e1_r.lane  <= lane_r;
-    e1_r.col   <= col_t'(word_col);
-    e1_r.h     <= sym_t'(word_h);
-    e1_r.hinv  <= sym_t'(word_hinv);
-    e1_r.row   <= rec_row_r;
-    e1_r.dc    <= rec_dc_r;
-    e2_r       <= e1_r;
-  end
-
-  // Column weight, read and written in one cycle so back-to-back uses need no bypass
-  assign e1_fail = e1_valid_r && weight_r[e1_r.col] >= weight_t'(hdr_dv_max);
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == LD_BODY_REQ) begin
-      for (int j = 0; j < N_MAX; j++) weight_r[j] <= '0;
-    end else if (e1_valid_r && !e1_fail) begin
-      weight_r[e1_r.col] <= weight_r[e1_r.col] + 1'b1;
-    end
-  end
-
-  // Product and bank checks, then the row accumulator
-  assign e2_inverse_bad = e2_valid_r && product != sym_t'(1);
-  assign e2_bank_bad = e2_valid_r && !e2_r.first && bank_mask_r[i_colmap_bank];
-
-  always_ff @(posedge i_clk) begin
-    if (e2_valid_r) begin
-      if (e2_r.first) begin
-        bank_mask_r <= BANKS'(1) << i_colmap_bank;
-        acc_row_r <= '0;
-        acc_cols_r <= '0;
-        acc_row_r.row <= e2_r.row;
-        acc_row_r.dc <= e2_r.dc;
-      end else begin
-        bank_mask_r[i_colmap_bank] <= 1'b1;
-      end
-      acc_row_r.edges[lane_t'(e2_r.lane)] <= '{
-          bank: i_colmap_bank,
-          addr: i_colmap_addr,
-          h: e2_r.h,
-          hinv: e2_r.hinv
-      };
-      acc_cols_r[lane_t'(e2_r.lane)] <= e2_r.col;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == LD_BODY_REQ) wr_pos_r <= '0;
-    else if (e3_valid_r) wr_pos_r <= wr_pos_r + 1'b1;
-  end
-
-  assign o_row_wr = e3_valid_r;
-  assign o_row_wr_pos = wr_pos_r;
-  assign o_row_wr_row = acc_row_r;
-  assign o_row_wr_cols = acc_cols_r;
+  irb_code_span u_span (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (state_r == LD_BODY_REQ),
+      .i_field    (par.field),
+      .i_dc_max   (par.dc_max),
+      .i_edge     (edge_push),
+      .i_edge_col (col_t'(word_col)),
+      .i_edge_pos (row_idx_t'(rec_count_r)),
+      .i_edge_last(edge_last),
+      .i_col_new  (col_new),
+      .o_busy     (span_busy),
+      .o_span     (o_span)
+  );
 
   // Reciprocals
 
@@ -739,12 +683,9 @@ module irb_code_load
   a_lane_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_push |-> 32'(lane_r) < DC_MAX);
 
-  a_row_write_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_wr |-> 32'(wr_pos_r) < M_MAX);
-
   a_commit_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_commit |=> o_done_valid && o_done_error == ERR_NONE && 32'(wr_pos_r) == 32'(hdr_m));
+      o_commit |=> o_done_valid && o_done_error == ERR_NONE && 32'(o_row_wr_pos) == 32'(hdr_m));
 
   a_divider_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !div_busy);

@@ -70,6 +70,8 @@ rtl/irb_harq_load.sv
 rtl/irb_harq_job.sv
 rtl/irb_harq.sv
 rtl/irb_recip_div.sv
+rtl/irb_code_edge.sv
+rtl/irb_code_span.sv
 rtl/irb_code_load.sv
 rtl/irb_code.sv
 rtl/irb_code_arb.sv

@@ -128,6 +128,7 @@ module irb_top
   logic         [    SLOTS-1:0]                slot_valid;
   code_par_t    [    SLOTS-1:0]                slot_par;
   chan_par_t    [    SLOTS-1:0][CHAN_PARS-1:0] slot_chan;
+  logic         [    SLOTS-1:0][         15:0] slot_span;
   logic                                        load_valid;
   logic                                        load_ready;
   slot_t                                       load_slot;
@@ -560,6 +561,7 @@ module irb_top
       .o_slot_valid   (slot_valid),
       .o_slot_par     (slot_par),
       .o_slot_chan    (slot_chan),
+      .o_slot_span    (slot_span),
       .i_tab_req      (tab_req),
       .i_tab_slot     (tab_slot),
       .i_tab_pos      (tab_pos),
@@ -882,7 +884,8 @@ module irb_top
     core_busy,
     iss_pipe,
     iss_pos,
-    iss_iter
+    iss_iter,
+    slot_span
   };
 
 `ifndef SYNTHESIS

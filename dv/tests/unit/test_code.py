@@ -10,8 +10,11 @@ from irb_ports import Bench, Memory, ReadPort, Shapes, field
 from irbmodel.chan import chan_par
 from irbmodel.codes import IMAGE_MAGIC, load_table
 from irbmodel.gf import mul
+from irbmodel.params import T_ROW, l_row
+from irbmodel.planner import plan_rows
 
 CODES = irb_unit.ROOT / "dv" / "codes"
+SPAN_W = 16
 CODE_NAMES = ("c64_142_small", "c64_142_large", "c64_378_large", "c256_106_large")
 SLOTS = 4
 CHAN_PARS = 16
@@ -599,6 +602,9 @@ class CodeBench:
         want = sum(1 << s for s in self.valid)
         assert valid == want, f"o_slot_valid {valid:#x}, expected {want:#x}"
         for slot, table in self.valid.items():
+            span = bus.get("o_slot_span", slot, SPAN_W)
+            want_span = first_span(table, self.lay.pipes)
+            assert span == want_span, f"slot {slot} span {span}, planner {want_span}"
             par = bus.get("o_slot_par", slot, shapes.par_w)
             assert par == shapes.pack_par(table), (
                 f"slot {slot} code_par {shapes.unpack_par(par)}, expected {shapes.unpack_par(shapes.pack_par(table))}")
@@ -617,15 +623,28 @@ class CodeBench:
         assert all(done.values()), f"reads checked {done}"
 
 
+def first_span(table, pipes):
+    """W_1 - I_1 of the empty-pipeline plan from position 0, the largest over the offsets."""
+    cols = [row.cols for row in table.rows]
+    spans = []
+    for offset in range(pipes):
+        plan = plan_rows(cols, pipes, offset, 1, l_row(table.q, table.dc_max), T_ROW[table.q])
+        spans.append(plan.last_wb[0] - plan.first_issue[0])
+    return max(spans)
+
+
+def fits(lay, table):
+    return (table.q in lay.fields and table.n <= lay.n_max and table.m <= lay.m_max
+            and max(b for b, _ in table.columns) < lay.dc_max
+            and max(a for _, a in table.columns) < lay.bank_depth and table.dc_max <= lay.dc_max)
+
+
 def committed(lay):
     """The committed images and whether this build takes them."""
     out = []
     for name in CODE_NAMES:
         table = load_table(CODES / f"{name}.json")
-        fits = (table.q in lay.fields and table.n <= lay.n_max and table.m <= lay.m_max
-                and max(b for b, _ in table.columns) < lay.dc_max
-                and max(a for _, a in table.columns) < lay.bank_depth and table.dc_max <= lay.dc_max)
-        out.append((name, table, fits))
+        out.append((name, table, fits(lay, table)))
     return out
 
 
@@ -670,6 +689,23 @@ async def committed_images(dut):
         await cb.read_back(30)
     cb.check_slot_registers()
     cb.bench.finish()
+
+@cocotb.test()
+async def first_iteration_span(dut):
+    """Every code in dv/codes that the build takes, loaded into every slot in turn."""
+    cb = await code_bench(dut, 70)
+    names = sorted(path.stem for path in CODES.glob("*.json"))
+    taken = [name for name in names if fits(cb.lay, load_table(CODES / f"{name}.json"))]
+    assert len(taken) >= 3, f"the {cb.lay.build} build takes only {taken}"
+    cb.bench.dut._log.info("codes loaded: %s", ", ".join(taken))
+    spans = set()
+    for index, name in enumerate(taken * 2):
+        await cb.load(index % SLOTS, read_hex(CODES / f"{name}.hex"))
+        cb.check_slot_registers()
+        spans.add(first_span(cb.valid[index % SLOTS], cb.lay.pipes))
+    assert len(spans) >= 3, f"only the spans {sorted(spans)} were exercised"
+    cb.bench.finish()
+
 
 @cocotb.test()
 async def corrupted_images(dut):
