@@ -1,8 +1,9 @@
 // First-iteration span of a code table, computed while its rows load.
 // We run the issue rule over the rows in host order as they arrive, with empty pipelines and
-// the first row at cycle 0: a row issues one cycle after the row before it, T_row after the
-// row P places back (the previous row of its pipeline, whatever the offset) and L_row after the
-// last earlier row that shares a column. The span W_1 - I_1 is the last row's issue plus L_row.
+// the first row at cycle 0. A row issues at the latest of one cycle after the row before it,
+// T_row after the row P places back (the previous row of its pipeline, whatever the offset) and
+// L_row after the last earlier row that shares a column. The span W_1 - I_1 is the last row's
+// issue plus L_row.
 module irb_code_span
   import irb_pkg::*;
 #(

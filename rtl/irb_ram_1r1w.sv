@@ -2,7 +2,7 @@
 // Arrays whose tiling of ASAP7 register-file macros takes less area than flip-flops are
 // built from those macros, tiled in depth and width, and the rest from irb_ram_ff.
 // A read in the cycle of a write to the same address returns the old word, so a caller
-// that needs the new one forwards it itself. The read data holds until the next read returns.
+// that needs the new one forwards it itself.
 module irb_ram_1r1w #(
     parameter  int unsigned DEPTH  = 32,
     parameter  int unsigned WIDTH  = 32,
@@ -64,13 +64,6 @@ module irb_ram_1r1w #(
   localparam int unsigned KIND = best_macro();
   localparam bit USE_MACRO = tiles_of(KIND) * macro_area(KIND) < DEPTH * WIDTH * FF_BIT_AREA;
 
-  logic rd_en_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rd_en_r <= 1'b0;
-    else rd_en_r <= i_rd_en;
-  end
-
   if (!USE_MACRO) begin : g_ff
     logic [WIDTH-1:0] array_rd_data;
     logic [WIDTH-1:0] rd_data_r;
@@ -88,10 +81,10 @@ module irb_ram_1r1w #(
         .o_rd_data(array_rd_data)
     );
 
-    // Read before the write lands, like the macros
+    // Read before the write lands, like the macros, and hold until the next read returns
     always_ff @(posedge i_clk) begin
       if (i_rd_en) rd_data_r <= array_rd_data;
-      if (rd_en_r) rd_data_rr <= rd_data_r;
+      rd_data_rr <= rd_data_r;
     end
 
     assign o_rd_data = rd_data_rr;
@@ -113,6 +106,7 @@ module irb_ram_1r1w #(
     logic [      SEL_W-1:0] rd_row_r;
     logic [      PAD_W-1:0] rd_data_sel;
     logic [      WIDTH-1:0] rd_data_rr;
+    logic                   rd_en_r;
 
     assign wr_data_pad = PAD_W'(i_wr_data);
 
@@ -183,8 +177,10 @@ module irb_ram_1r1w #(
       end
     end
 
-    // Row select and output register
+    // Row select, and an output register that holds until the next read returns
     always_ff @(posedge i_clk) begin
+      if (!i_rst_n) rd_en_r <= 1'b0;
+      else rd_en_r <= i_rd_en;
       if (i_rd_en) rd_row_r <= rd_row;
     end
 

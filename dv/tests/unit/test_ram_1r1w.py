@@ -119,9 +119,8 @@ async def fill_read_and_overwrite(dut):
     assert bench.checked > 2 * depth + 2000
 
 
-@pytest.mark.parametrize("shape", sorted(SHAPES))
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
-def test_irb_ram_1r1w(build, shape):
-    depth, width = SHAPES[shape]
-    irb_unit.run("irb_ram_1r1w", build, "test_ram_1r1w", parameters={"DEPTH": depth, "WIDTH": width},
-                 variant=shape, extra_env={"RAM_DEPTH": str(depth), "RAM_WIDTH": str(width)})
+def test_irb_ram_1r1w(build):
+    for shape, (depth, width) in sorted(SHAPES.items()):
+        irb_unit.run("irb_ram_1r1w", build, "test_ram_1r1w", parameters={"DEPTH": depth, "WIDTH": width},
+                     variant=shape, extra_env={"RAM_DEPTH": str(depth), "RAM_WIDTH": str(width)})
