@@ -523,6 +523,38 @@ A read returns the newest data written to its address in the same cycle or earli
 An assertion fails when the write buffer overflows.
 Arrays over 4,096 bits map onto the ASAP7 fakeram macros, and smaller ones onto flip-flops.
 
+``irb_ram_1r1w`` takes one read and one write in every cycle, at any two addresses.
+A read returns its word in the second cycle after ``i_rd_en`` (``RD_LAT`` = 2), and ``o_rd_data`` then holds that word until the next read returns.
+A read in the same cycle as a write to its address returns the old word, and a read one cycle later returns the new one, so a caller that needs the word written in the read's own cycle forwards it itself.
+The wrapper is built from the platform's register-file macros when their tiling takes less area than flip-flops, counting a flip-flop bit at 0.5 um2 with its share of the write enables and the read multiplexer and every macro with its 2 um placement halo.
+It picks the macro whose tiling in depth and width is smallest, and smaller arrays are ``irb_ram_ff`` behind two read registers, which gives them the same latency and the same old-word rule.
+For example, 32 x 46 bits is one 32x46 macro, 128 x 128 bits two 128x64 macros side by side, 200 x 100 bits a 2 x 2 tiling of 128x64 macros and 8 x 16 bits flip-flops.
+Assertions check that the enables are never unknown after reset and that an enabled port has a known address below DEPTH.
+
+=======================  ======  ===========  ===============================
+Macro                    Words   Bits a word  Area with halo (um2)
+=======================  ======  ===========  ===============================
+fakeregfile_32x46        32      46           210
+fakeregfile_64x64        64      64           396
+fakeregfile_128x64       128     64           465
+=======================  ======  ===========  ===============================
+
+The macros have a read clock and a write clock, both tied to ``i_clk``, and a write mask, tied high.
+Their simulation models in ``rtl/models`` are our own, because the platform's Verilog model ORs the written word into the old one, and the synthesis flow takes the LEF and Liberty views listed in ``syn/config.mk`` instead of the models.
+
+irb_dma buffers
+~~~~~~~~~~~~~~~
+
+The read engine keeps its eight 16-beat slots in one ``irb_ram_1r1w`` of 128 x 128 bits (two 128x64 macros).
+R beats are written from the capture stage, and the drain reads the buffer in the cycle it picks a beat, so the word arrives for the realignment stage two cycles later, as it did from flip-flops.
+A beat is picked only from the cycle after its write, so the drain never meets the write of its own beat.
+
+Each write queue keeps its 32 beats of data and strobes in one ``irb_ram_1r1w`` of 32 x 144 bits (four 32x46 macros) and a head of three registers, from which the write channel takes a beat every cycle.
+A stored beat goes straight into the head when the RAM holds no older beat and the head has room, so a burst can start on W in the cycle after its last beat is stored, as before.
+Other beats wait in the RAM and are read into the head in order as soon as a head entry frees, and three entries cover the two cycles of the read, so W never waits for a beat of a burst it has started.
+The queue still counts every stored beat against its 32, so the RAM never overflows.
+``dv/tests/unit/test_dma.py::buffers_at_empty_and_full`` checks the empty figures (a lone R beat reaches its client 6 cycles after its R handshake, and a write's first W beat follows its last client word by 3 cycles) and the full ones (each write queue takes 32 beats with W held, a drained queue gives W a beat every cycle, and a full read buffer hands over a beat every cycle).
+
 Encoding
 --------
 
@@ -641,6 +673,22 @@ then        M row records in the host's row order
 
 A row record is one header word (``[15:0]`` natural row index, ``[19:16]`` row weight d_c) followed by d_c edge words (``[15:0]`` column, ``[23:16]`` h, ``[31:24]`` h^-1).
 The image is padded with zero words to a multiple of four words.
+
+First-iteration span
+~~~~~~~~~~~~~~~~~~~~
+
+While a table loads, irb_code runs the issue rule over its rows in host order with empty pipelines and the first row at cycle 0, and gives the result per slot on ``o_slot_span`` (16 bits, in cycles).
+The span is ``W_1 - I_1`` of that plan, the last row's issue cycle plus L_row.
+Row i issues at the latest of three cycles: one after row i - 1, T_row after row i - P, which is the previous row on its pipeline whatever the offset, and L_row after the latest earlier row that shares a column with it.
+With empty pipelines the offset changes no row's cycle, so the span is also the largest over the offsets 0 to P - 1.
+For example, C64[142,71] gives 734 cycles on the small build and 424 on the large build, against 7,384 cycles for the bound ``M L_row``.
+
+``irb_code_span`` follows the loader's edge words.
+A RAM of N_MAX entries holds the last row that touched each column, written as each edge passes, and the row's dependence is the latest of those rows over its edges, because issue cycles grow with the position.
+A second RAM of M_MAX entries holds each row's issue cycle, read once per row for its dependence.
+A row takes at least four words, so the cycle of one row is always written before the next row reads it.
+The loader reports its done only after the last row's span is in, and the slot's span is written at the same clock edge as its valid bit, so ``o_slot_span`` is valid whenever ``o_slot_valid`` is set and holds until the slot's next successful load.
+``dv/tests/unit/test_code.py`` compares it with ``irbmodel.planner.plan_rows`` for every code in ``dv/codes`` that the build takes.
 
 Decoding accuracy
 -----------------

@@ -43,9 +43,13 @@ irb_sched           Issue cycles equal to the planner for the three codes in the
                     orders, the interlock, row binding, first-touch bits, deadline at, before and after W_t,
                     convergence stop, zero-iteration jobs, reset in mid-job
 irb_dma             Every client port, unaligned buffers, 4 KB boundaries, outstanding-read limits, urgent-first
-                    writes, SLVERR and DECERR, idle indication, reset in mid-traffic
+                    writes, SLVERR and DECERR, idle indication, reset in mid-traffic, the RAM buffers at empty
+                    (exact latency) and at full (capacity, one beat a cycle on draining)
 irb_code            Loads of the committed images, every validation sub-code, read errors, reads of one slot
-                    while another loads, reset in mid-load
+                    while another loads, reset in mid-load, the first-iteration span of every code in
+                    ``dv/codes`` that the build takes against the planner
+irb_ram_1r1w        Flip-flop, single-macro and tiled shapes: fill and read back, reads meeting a write to
+                    their address, random traffic on both ports, the read word held through idle cycles
 irb_enc             Every code with shortening, puncturing, each redundancy version and repetition, codewords
                     checked by galois, error cases, reset in mid-job
 irb_harq            Jobs from memory and the stream, with and without combining and write-back, saturation,
