@@ -692,7 +692,7 @@ async def committed_images(dut):
 
 @cocotb.test()
 async def first_iteration_span(dut):
-    """Every code in dv/codes that the build takes, loaded into every slot in turn."""
+    """Every code in dv/codes that the build takes, then one of them in random row orders."""
     cb = await code_bench(dut, 70)
     names = sorted(path.stem for path in CODES.glob("*.json"))
     taken = [name for name in names if fits(cb.lay, load_table(CODES / f"{name}.json"))]
@@ -704,6 +704,20 @@ async def first_iteration_span(dut):
         cb.check_slot_registers()
         spans.add(first_span(cb.valid[index % SLOTS], cb.lay.pipes))
     assert len(spans) >= 3, f"only the spans {sorted(spans)} were exercised"
+
+    # The same rows in random orders, each record's edges shuffled too
+    base = load_table(CODES / f"c64_142_{cb.lay.build}.json")
+    for index in range(8):
+        draft = Draft.of(base)
+        cb.rng.shuffle(draft.rows)
+        for row in draft.rows:
+            edges = list(zip(row["cols"], row["h"], row["hinv"]))
+            cb.rng.shuffle(edges)
+            row["cols"], row["h"], row["hinv"] = (list(x) for x in zip(*edges))
+        await cb.load(index % SLOTS, draft.words())
+        cb.check_slot_registers()
+        spans.add(first_span(cb.valid[index % SLOTS], cb.lay.pipes))
+    assert len(spans) >= 8, f"only the spans {sorted(spans)} were exercised"
     cb.bench.finish()
 
 
