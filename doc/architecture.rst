@@ -532,7 +532,7 @@ For example, 32 x 46 bits is one 32x46 macro, 128 x 128 bits two 128x64 macros s
 Assertions check that the enables are never unknown after reset and that an enabled port has a known address below DEPTH.
 
 =======================  ======  ===========  ===============================
-Macro                    Words   Bits a word  Area with halo (um2)
+Macro                    Words   Width        Area with halo (um2)
 =======================  ======  ===========  ===============================
 fakeregfile_32x46        32      46           210
 fakeregfile_64x64        64      64           396
@@ -546,11 +546,11 @@ irb_dma buffers
 ~~~~~~~~~~~~~~~
 
 The read engine keeps its eight 16-beat slots in one ``irb_ram_1r1w`` of 128 x 128 bits (two 128x64 macros).
-R beats are written from the capture stage, and the drain reads the buffer in the cycle it picks a beat, so the word arrives for the realignment stage two cycles later, as it did from flip-flops.
+R beats are written from the capture stage, and the drain reads the buffer in the cycle it picks a beat, so the word arrives for the realignment stage two cycles later.
 A beat is picked only from the cycle after its write, so the drain never meets the write of its own beat.
 
 Each write queue keeps its 32 beats of data and strobes in one ``irb_ram_1r1w`` of 32 x 144 bits (four 32x46 macros) and a head of three registers, from which the write channel takes a beat every cycle.
-A stored beat goes straight into the head when the RAM holds no older beat and the head has room, so a burst can start on W in the cycle after its last beat is stored, as before.
+A stored beat goes straight into the head when the RAM holds no older beat and the head has room, so a burst can start on W in the cycle after its last beat is stored.
 Other beats wait in the RAM and are read into the head in order as soon as a head entry frees, and three entries cover the two cycles of the read, so W never waits for a beat of a burst it has started.
 The queue still counts every stored beat against its 32, so the RAM never overflows.
 ``dv/tests/unit/test_dma.py::buffers_at_empty_and_full`` checks the empty figures (a lone R beat reaches its client 6 cycles after its R handshake, and a write's first W beat follows its last client word by 3 cycles) and the full ones (each write queue takes 32 beats with W held, a drained queue gives W a beat every cycle, and a full read buffer hands over a beat every cycle).
@@ -688,7 +688,7 @@ A RAM of N_MAX entries holds the last row that touched each column, written as e
 A second RAM of M_MAX entries holds each row's issue cycle, read once per row for its dependence.
 A row takes at least four words, so the cycle of one row is always written before the next row reads it.
 The loader reports its done only after the last row's span is in, and the slot's span is written at the same clock edge as its valid bit, so ``o_slot_span`` is valid whenever ``o_slot_valid`` is set and holds until the slot's next successful load.
-``dv/tests/unit/test_code.py`` compares it with ``irbmodel.planner.plan_rows`` for every code in ``dv/codes`` that the build takes.
+``dv/tests/unit/test_code.py`` compares it with ``irbmodel.planner.plan_rows`` for every code in ``dv/codes`` that the build takes and for C64[142,71] in eight random row orders.
 
 Decoding accuracy
 -----------------

@@ -47,7 +47,7 @@ irb_dma             Every client port, unaligned buffers, 4 KB boundaries, outst
                     (exact latency) and at full (capacity, one beat a cycle on draining)
 irb_code            Loads of the committed images, every validation sub-code, read errors, reads of one slot
                     while another loads, reset in mid-load, the first-iteration span of every code in
-                    ``dv/codes`` that the build takes against the planner
+                    ``dv/codes`` that the build takes and of random row orders against the planner
 irb_ram_1r1w        Flip-flop, single-macro and tiled shapes: fill and read back, reads meeting a write to
                     their address, random traffic on both ports, the read word held through idle cycles
 irb_enc             Every code with shortening, puncturing, each redundancy version and repetition, codewords
