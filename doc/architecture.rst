@@ -550,7 +550,7 @@ R beats are written from the capture stage, and the drain reads the buffer in th
 A beat is picked only from the cycle after its write, so the drain never meets the write of its own beat.
 
 Each write queue keeps its 32 beats of data and strobes in one ``irb_ram_1r1w`` of 32 x 144 bits (four 32x46 macros) and a head of three registers, from which the write channel takes a beat every cycle.
-A stored beat goes straight into the head when the RAM holds no older beat and the head has room, so a burst can start on W in the cycle after its last beat is stored.
+A stored beat goes straight into the head when the RAM holds no older beat and the head has room, so a burst can be committed to the write channel in the cycle after its last beat is stored, with its first beat already in the head.
 Other beats wait in the RAM and are read into the head in order as soon as a head entry frees, and three entries cover the two cycles of the read, so W never waits for a beat of a burst it has started.
 The queue still counts every stored beat against its 32, so the RAM never overflows.
 ``dv/tests/unit/test_dma.py::buffers_at_empty_and_full`` checks the empty figures (a lone R beat reaches its client 6 cycles after its R handshake, and a write's first W beat follows its last client word by 3 cycles) and the full ones (each write queue takes 32 beats with W held, a drained queue gives W a beat every cycle, and a full read buffer hands over a beat every cycle).
