@@ -1,8 +1,8 @@
 // Per-column sample sums, receive counts and sample-buffer places of the job being de-rate-matched
-// The records sit in flip-flop banks with a combinational read, interleaved by the column's low bits,
-// so up to SMP_LANES columns in distinct banks read, add and write in one cycle and the next operation
-// already sees the result. Repeats of a column back to back therefore need no forwarding. A column's
-// place (bank and address in the core's sample buffer) is written with its starting record and kept.
+// The records sit in banked two-port RAMs, interleaved by the column's low bits, so the up to SMP_LANES
+// columns of one operation read, add and write in distinct banks. A read takes two cycles, so the sum is
+// formed two cycles after the operation and written back in that cycle, and a column that came up again
+// one or two operations earlier takes its record from the last two writes of its bank instead of the RAM.
 module irb_harq_acc
   import irb_pkg::*;
 #(
@@ -24,6 +24,10 @@ module irb_harq_acc
     input addr_t                                          i_op_addr,
     input logic  [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] i_op_samples,
 
+    // Operations not yet at the output
+    output logic [1:0] o_in_flight,
+
+    // Result, two cycles after the operation
     output logic                             o_valid,
     output logic  [SMP_LANES-1:0]            o_lanes,
     output col_t  [SMP_LANES-1:0]            o_col,
@@ -52,10 +56,23 @@ module irb_harq_acc
   typedef logic signed [SUM_W:0] wide_sum_t;
   typedef logic [ACC_BANK_W-1:0] acc_bank_t;
   typedef logic [ACC_AW-1:0] acc_addr_t;
+  typedef logic [SYM_W-1:0][SAMPLE_W-1:0] samples_t;
 
-  // Bank and address of each lane's column
+  typedef struct packed {
+    logic add;
+    logic write;
+    logic [SMP_LANES-1:0] lanes;
+    col_t [SMP_LANES-1:0] col;
+    logic [ACC_BANKS-1:0] used;
+    acc_addr_t [ACC_BANKS-1:0] addr;
+    samples_t [ACC_BANKS-1:0] samples;
+    acc_entry_t start;
+  } stage_t;
+
+  // Lanes to banks
   acc_bank_t [SMP_LANES-1:0] lane_bank;
   acc_addr_t [SMP_LANES-1:0] lane_addr;
+  stage_t                    op;
 
   always_comb begin
     for (int l = 0; l < SMP_LANES; l++) begin
@@ -63,110 +80,165 @@ module irb_harq_acc
     end
   end
 
-  acc_entry_t  [ACC_BANKS-1:0] bank_rd_data;
-  acc_entry_t  [ACC_BANKS-1:0] bank_wr_data;
-  acc_addr_t   [ACC_BANKS-1:0] bank_addr;
-  logic        [ACC_BANKS-1:0] bank_wr_en;
-  acc_entry_t  [SMP_LANES-1:0] old_entry;
-  acc_entry_t  [SMP_LANES-1:0] new_entry;
-  int unsigned                 mbits;
-
-  assign mbits = mbits_of(i_field);
-
-  // Saturating add per lane, m sums and the count
-  wide_sum_t [SMP_LANES-1:0][SYM_W-1:0] total;
-
   always_comb begin
-    for (int l = 0; l < SMP_LANES; l++) begin
-      old_entry[l] = bank_rd_data[lane_bank[l]];
-      for (int i = 0; i < SYM_W; i++) begin
-        total[l][i] = wide_sum_t'($signed(old_entry[l].rec.sums[i])) +
-            wide_sum_t'($signed(i_op_samples[l][i]));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < SMP_LANES; l++) begin
-      new_entry[l] = old_entry[l];
-      if (i_op_write) begin
-        new_entry[l].rec  = rec_t'(i_op_rec);
-        new_entry[l].bank = i_op_bank;
-        new_entry[l].addr = i_op_addr;
-      end else if (i_op_add) begin
-        for (int i = 0; i < SYM_W; i++) begin
-          if (i < mbits) begin
-            if (total[l][i] > wide_sum_t'(SUM_MAX)) new_entry[l].rec.sums[i] = sum_t'(SUM_MAX);
-            else if (total[l][i] < wide_sum_t'(SUM_MIN)) new_entry[l].rec.sums[i] = sum_t'(SUM_MIN);
-            else new_entry[l].rec.sums[i] = sum_t'(total[l][i]);
-          end
-        end
-        if (old_entry[l].rec.count != count_t'(COUNT_MAX)) begin
-          new_entry[l].rec.count = old_entry[l].rec.count + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Lane to bank. The lanes of one operation name distinct banks.
-  always_comb begin
-    bank_wr_en   = '0;
-    bank_wr_data = '0;
-    bank_addr    = '0;
+    op.add = i_op_add;
+    op.write = i_op_write;
+    op.lanes = i_op_lanes;
+    op.col = i_op_col;
+    op.used = '0;
+    op.addr = '0;
+    op.samples = '0;
     for (int l = 0; l < SMP_LANES; l++) begin
       if (i_op_lanes[l]) begin
-        bank_addr[lane_bank[l]] = lane_addr[l];
-        bank_wr_data[lane_bank[l]] = new_entry[l];
-        // No writes in reset, whose first edge still sees the power-up state
-        if (i_rst_n && i_op_valid && (i_op_add || i_op_write)) bank_wr_en[lane_bank[l]] = 1'b1;
+        op.used[lane_bank[l]] = 1'b1;
+        op.addr[lane_bank[l]] = lane_addr[l];
+        op.samples[lane_bank[l]] = i_op_samples[l];
       end
     end
+    op.start.rec  = rec_t'(i_op_rec);
+    op.start.bank = i_op_bank;
+    op.start.addr = i_op_addr;
   end
 
-  for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
-    irb_ram_ff #(
-        .DEPTH(ACC_DEPTH),
-        .WIDTH($bits(acc_entry_t))
-    ) u_bank (
-        .i_clk    (i_clk),
-        .i_wr_en  (bank_wr_en[b]),
-        .i_wr_addr(bank_addr[b]),
-        .i_wr_data(bank_wr_data[b]),
-        .i_rd_addr(bank_addr[b]),
-        .o_rd_data(bank_rd_data[b])
-    );
-  end
-
-  // Results
-  logic                       out_valid_r;
-  logic       [SMP_LANES-1:0] out_lanes_r;
-  col_t       [SMP_LANES-1:0] out_col_r;
-  acc_entry_t [SMP_LANES-1:0] out_entry_r;
+  // Operation stages, the second one meeting the read data
+  logic   s1_valid_r;
+  logic   s2_valid_r;
+  stage_t s1_r;
+  stage_t s2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_lanes_r <= '0;
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= i_op_valid;
-      out_lanes_r <= i_op_valid ? i_op_lanes : '0;
+      s1_valid_r <= i_op_valid;
+      s2_valid_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    out_col_r   <= i_op_col;
-    out_entry_r <= new_entry;
+    s1_r <= op;
+    s2_r <= s1_r;
   end
 
-  assign o_valid = out_valid_r;
-  assign o_lanes = out_lanes_r;
-  assign o_col   = out_col_r;
+  // Banks
+  logic       [ACC_BANKS-1:0] rd_en;
+  acc_entry_t [ACC_BANKS-1:0] rd_data;
+  logic       [ACC_BANKS-1:0] wr_en;
+  acc_entry_t [ACC_BANKS-1:0] wr_data;
+
+  for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
+    assign rd_en[b] = i_rst_n && i_op_valid && !i_op_write && op.used[b];
+
+    irb_ram_1r1w #(
+        .DEPTH(ACC_DEPTH),
+        .WIDTH($bits(acc_entry_t))
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (rd_en[b]),
+        .i_rd_addr(op.addr[b]),
+        .o_rd_data(rd_data[b]),
+        .i_wr_en  (wr_en[b]),
+        .i_wr_addr(s2_r.addr[b]),
+        .i_wr_data(wr_data[b])
+    );
+  end
+
+  // Last two writes of every bank
+  // The RAM returns the old word for a write in the read's own cycle or the one after, so a column
+  // written by either of the two operations ahead of this one takes the newer of those writes.
+  logic       [ACC_BANKS-1:0] near_valid_r;
+  acc_addr_t  [ACC_BANKS-1:0] near_addr_r;
+  acc_entry_t [ACC_BANKS-1:0] near_data_r;
+  logic       [ACC_BANKS-1:0] far_valid_r;
+  acc_addr_t  [ACC_BANKS-1:0] far_addr_r;
+  acc_entry_t [ACC_BANKS-1:0] far_data_r;
+  logic       [ACC_BANKS-1:0] near_hit;
+  logic       [ACC_BANKS-1:0] far_hit;
+  acc_entry_t [ACC_BANKS-1:0] old_entry;
+
+  always_comb begin
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      near_hit[b] = near_valid_r[b] && near_addr_r[b] == s2_r.addr[b];
+      far_hit[b]  = far_valid_r[b] && far_addr_r[b] == s2_r.addr[b];
+      if (near_hit[b]) old_entry[b] = near_data_r[b];
+      else if (far_hit[b]) old_entry[b] = far_data_r[b];
+      else old_entry[b] = rd_data[b];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_valid_r <= '0;
+      far_valid_r  <= '0;
+    end else begin
+      near_valid_r <= wr_en;
+      far_valid_r  <= near_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    near_addr_r <= s2_r.addr;
+    near_data_r <= wr_data;
+    far_addr_r  <= near_addr_r;
+    far_data_r  <= near_data_r;
+  end
+
+  // Saturating add per bank, m sums and the count
+  int unsigned mbits;
+
+  assign mbits = mbits_of(i_field);
+
+  wide_sum_t [ACC_BANKS-1:0][SYM_W-1:0] total;
+
+  always_comb begin
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      for (int i = 0; i < SYM_W; i++) begin
+        total[b][i] = wide_sum_t'($signed(old_entry[b].rec.sums[i])) +
+            wide_sum_t'($signed(s2_r.samples[b][i]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      wr_data[b] = old_entry[b];
+      if (s2_r.write) begin
+        wr_data[b] = s2_r.start;
+      end else if (s2_r.add) begin
+        for (int i = 0; i < SYM_W; i++) begin
+          if (i < mbits) begin
+            if (total[b][i] > wide_sum_t'(SUM_MAX)) wr_data[b].rec.sums[i] = sum_t'(SUM_MAX);
+            else if (total[b][i] < wide_sum_t'(SUM_MIN)) wr_data[b].rec.sums[i] = sum_t'(SUM_MIN);
+            else wr_data[b].rec.sums[i] = sum_t'(total[b][i]);
+          end
+        end
+        if (old_entry[b].rec.count != count_t'(COUNT_MAX)) begin
+          wr_data[b].rec.count = old_entry[b].rec.count + 1'b1;
+        end
+      end
+    end
+  end
+
+  // No writes in reset, whose first edge still sees the power-up state
+  for (genvar b = 0; b < ACC_BANKS; b++) begin : g_write
+    assign wr_en[b] = i_rst_n && s2_valid_r && (s2_r.add || s2_r.write) && s2_r.used[b];
+  end
+
+  // Results, banks back to lanes
+  assign o_in_flight = 2'(s1_valid_r) + 2'(s2_valid_r);
+  assign o_valid = s2_valid_r;
+  assign o_lanes = s2_valid_r ? s2_r.lanes : '0;
+  assign o_col = s2_r.col;
 
   always_comb begin
     for (int l = 0; l < SMP_LANES; l++) begin
-      o_rec[l]  = out_entry_r[l].rec;
-      o_bank[l] = out_entry_r[l].bank;
-      o_addr[l] = out_entry_r[l].addr;
+      acc_entry_t entry;
+      entry = wr_data[s2_r.col[l][ACC_BANK_W-1:0]];
+      o_rec[l] = entry.rec;
+      o_bank[l] = entry.bank;
+      o_addr[l] = entry.addr;
     end
   end
 
@@ -193,6 +265,25 @@ module irb_harq_acc
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_op_valid && i_op_lanes[l] |-> lane_bank[l] != lane_bank[e]);
     end
+  end
+
+  // A column added again one or two operations after its last add
+  c_repeat_next_gf64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.add && i_field == FIELD_GF64 && |(near_hit & s2_r.used));
+
+  c_repeat_second_gf64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.add && i_field == FIELD_GF64 && |(far_hit & ~near_hit & s2_r.used));
+
+  if (GF256_EN) begin : g_gf256_covers
+    c_repeat_next_gf256 :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r && s2_r.add && i_field == FIELD_GF256 && |(near_hit & s2_r.used));
+
+    c_repeat_second_gf256 :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_valid_r && s2_r.add && i_field == FIELD_GF256 && |(far_hit & ~near_hit & s2_r.used));
   end
 `endif
 

@@ -121,6 +121,7 @@ module irb_harq_job
     HQ_INIT,
     HQ_SAMPLES,
     HQ_SETTLE,
+    HQ_DRAIN,
     HQ_SKIP_STREAM,
     HQ_WB,
     HQ_WB_DONE,
@@ -193,13 +194,9 @@ module irb_harq_job
   logic [SMP_LANE_W-1:0] step;
   logic [SMP_LANE_W-1:0] left_cap;
   logic [SMP_LANES-1:0] add_lanes;
-  logic op_valid_r;
-  logic op_add_r;
-  logic op_write_r;
-  logic [SMP_LANES-1:0] op_lanes_r;
-  col_t [SMP_LANES-1:0] op_col_r;
-  harq_rec_t op_rec_r;
-  logic [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] op_samples_r;
+  logic op_valid;
+  logic [SMP_LANES-1:0] op_lanes;
+  col_t [SMP_LANES-1:0] op_col;
   logic [SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] symbol_samples;
   logic acc_valid;
   logic [SMP_LANES-1:0] acc_lanes;
@@ -316,6 +313,7 @@ module irb_harq_job
       rd_last_seen_r   <= 1'b0;
       rd_err_r         <= 1'b0;
     end else begin
+      if (state_r == HQ_CHECK) rd_last_seen_r <= 1'b1;
       if (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r) begin
         rd_req_pending_r <= 1'b1;
         rd_samples_r     <= 1'b0;
@@ -335,26 +333,24 @@ module irb_harq_job
     end
   end
 
-  // Column map of every column, in order, kept for the sample pass
-  irb_harq_map u_map (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (state_r == HQ_CHECK),
-      .i_run     (state_r == HQ_INIT),
-      .i_slot    (slot_r),
-      .i_n       (n_r),
-      .o_col_req (o_col_req),
-      .i_col_ack (i_col_ack),
-      .o_col_slot(o_col_slot),
-      .o_col_col (o_col_col),
-      .i_col_bank(i_col_bank),
-      .i_col_addr(i_col_addr),
-      .o_empty   (map_empty),
-      .i_pop     (init_op),
-      .i_pop_col (col_t'(init_idx_r)),
-      .i_rd_col  (op_col_r[0]),
-      .o_rd_bank (place_bank),
-      .o_rd_addr (place_addr)
+  // Column map of every column in order, each place written into its column's starting record
+  irb_col_fetch u_map (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (state_r == HQ_CHECK),
+      .i_run      (state_r == HQ_INIT),
+      .i_slot     (slot_r),
+      .i_n        (n_r),
+      .o_col_req  (o_col_req),
+      .i_col_ack  (i_col_ack),
+      .o_col_slot (o_col_slot),
+      .o_col_col  (o_col_col),
+      .i_col_bank (i_col_bank),
+      .i_col_addr (i_col_addr),
+      .o_empty    (map_empty),
+      .o_head_bank(place_bank),
+      .o_head_addr(place_addr),
+      .i_pop      (init_op)
   );
 
   // Stored records, two per beat for GF(64)
@@ -370,7 +366,6 @@ module irb_harq_job
   end
 
   // Accumulator operations, issued with room for their outputs
-  assign in_flight = 2'(op_valid_r) + 2'(acc_valid);
   assign op_credit = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
   assign wb_credit = 32'(wb_count) + 32'(in_flight) < WB_DEPTH;
 
@@ -403,24 +398,13 @@ module irb_harq_job
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) op_valid_r <= 1'b0;
-    else op_valid_r <= init_op || add_op || read_op;
-  end
+  assign op_valid = init_op || add_op || read_op;
+  assign op_lanes = add_op ? add_lanes : SMP_LANES'(op_valid);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) op_lanes_r <= '0;
-    else if (add_op) op_lanes_r <= add_lanes;
-    else op_lanes_r <= SMP_LANES'(init_op || read_op);
-  end
-
-  always_ff @(posedge i_clk) begin
-    op_add_r   <= add_op;
-    op_write_r <= init_op;
-    if (add_op) op_col_r <= seq_cols;
-    else op_col_r[0] <= init_op ? col_t'(init_idx_r) : col_t'(wb_idx_r);
-    op_rec_r     <= combine_r ? stored_rec : '0;
-    op_samples_r <= symbol_samples;
+  always_comb begin
+    op_col = seq_cols;
+    if (state_r == HQ_INIT) op_col[0] = col_t'(init_idx_r);
+    else if (state_r != HQ_SAMPLES) op_col[0] = col_t'(wb_idx_r);
   end
 
   irb_harq_acc #(
@@ -429,15 +413,16 @@ module irb_harq_job
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_field     (field_r),
-      .i_op_valid  (op_valid_r),
-      .i_op_add    (op_add_r),
-      .i_op_write  (op_write_r),
-      .i_op_lanes  (op_lanes_r),
-      .i_op_col    (op_col_r),
-      .i_op_rec    (op_rec_r),
+      .i_op_valid  (op_valid),
+      .i_op_add    (add_op),
+      .i_op_write  (init_op),
+      .i_op_lanes  (op_lanes),
+      .i_op_col    (op_col),
+      .i_op_rec    (combine_r ? stored_rec : '0),
       .i_op_bank   (place_bank),
       .i_op_addr   (place_addr),
-      .i_op_samples(op_samples_r),
+      .i_op_samples(symbol_samples),
+      .o_in_flight (in_flight),
       .o_valid     (acc_valid),
       .o_lanes     (acc_lanes),
       .o_col       (acc_col),
@@ -450,7 +435,7 @@ module irb_harq_job
   // Sample bytes from memory or from the stream
   assign rd_ready = (state_r == HQ_INIT && rd_samples_r == 1'b0 && (rec_pop_beat ||
       init_idx_r == n_r)) || (state_r == HQ_SAMPLES && rd_samples_r && (mem_ready ||
-      sent_r == e_r));
+      sent_r == e_r)) || state_r == HQ_DRAIN;
 
   irb_harq_src #(
       .PKT_BEATS_W(STRM_BEATS_W)
@@ -556,12 +541,30 @@ module irb_harq_job
       .o_wr_data      (o_wr_data)
   );
 
+  // A memory job that irb_host has ended with DEADLINE_PASSED before its go stops at once
+  // The column pass and the stored record read of an engine in HQ_INIT still finish, because the column
+  // queue and a request already made cannot be withdrawn. The engine then takes and drops every beat still
+  // due, lets its pipeline empty and gives its result with no go and no write-back.
+  logic passed_r;
+  logic passed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_take) begin
+      passed_r <= 1'b0;
+    end else if (!stream_r && i_expire && (state_r == HQ_CHECK || state_r == HQ_WAIT_CORE ||
+        state_r == HQ_INIT || state_r == HQ_SAMPLES || state_r == HQ_SETTLE)) begin
+      passed_r <= 1'b1;
+    end
+  end
+
+  assign passed = passed_r || (!stream_r && i_expire);
+
   // Job sequence
   logic pipe_empty;
   logic samples_in;
   logic expired;
 
-  assign pipe_empty = !op_valid_r && !acc_valid && out_empty;
+  assign pipe_empty = in_flight == '0 && out_empty;
   assign expired = error_r == ERR_MISSING_PACKET;
   assign samples_in = stream_r ? ((strm_done && sent_r == e_r) || error_r != ERR_NONE) :
       (sent_r == e_r && rd_last_seen_r && !rd_req_pending_r);
@@ -574,16 +577,25 @@ module irb_harq_job
         if (check_error == ERR_NONE) state_nxt = HQ_WAIT_CORE;
         else state_nxt = (stream_r && URGENT) ? HQ_SKIP_STREAM : HQ_RESULT;
       end
-      HQ_WAIT_CORE: if (i_init_ready) state_nxt = HQ_INIT;
+      HQ_WAIT_CORE: begin
+        if (passed) state_nxt = HQ_DRAIN;
+        else if (i_init_ready) state_nxt = HQ_INIT;
+      end
       HQ_INIT: begin
         if (init_idx_r == n_r && (!combine_r || (rd_last_seen_r && !rd_req_pending_r))) begin
-          if (!rd_err_r) state_nxt = HQ_SAMPLES;
+          if (passed) state_nxt = HQ_DRAIN;
+          else if (!rd_err_r) state_nxt = HQ_SAMPLES;
           else state_nxt = stream_r ? HQ_SKIP_STREAM : HQ_RESULT;
         end
       end
-      HQ_SAMPLES: if (samples_in) state_nxt = HQ_SETTLE;
+      HQ_SAMPLES: begin
+        if (passed) state_nxt = HQ_DRAIN;
+        else if (samples_in) state_nxt = HQ_SETTLE;
+      end
       HQ_SETTLE: begin
-        if (pipe_empty) begin
+        if (passed) begin
+          state_nxt = HQ_DRAIN;
+        end else if (pipe_empty) begin
           if (error_r != ERR_NONE || rd_err_r) begin
             state_nxt = (stream_r && !strm_last_seen && !expired) ? HQ_SKIP_STREAM : HQ_RESULT;
           end else if (i_go_ready) begin
@@ -591,6 +603,7 @@ module irb_harq_job
           end
         end
       end
+      HQ_DRAIN: if (!rd_req_pending_r && rd_last_seen_r && pipe_empty) state_nxt = HQ_RESULT;
       HQ_SKIP_STREAM: if (strm_last_seen) state_nxt = expired ? HQ_IDLE : HQ_RESULT;
       HQ_WB: if (wb_idx_r == n_r && pipe_empty && wb_idle) state_nxt = HQ_WB_DONE;
       HQ_WB_DONE: if (i_wr_done) state_nxt = HQ_RESULT;
@@ -623,10 +636,11 @@ module irb_harq_job
       error_r  <= check_error;
       detail_r <= check_detail;
     end else if (error_r == ERR_NONE) begin
-      if (state_r == HQ_INIT && state_nxt != HQ_INIT && rd_err_r) begin
+      if (state_r == HQ_INIT && state_nxt != HQ_INIT && state_nxt != HQ_DRAIN && rd_err_r) begin
         error_r  <= ERR_READ;
         detail_r <= DETAIL_READ_HARQ;
-      end else if (state_r == HQ_SETTLE && state_nxt != HQ_SETTLE && rd_err_r) begin
+      end else if (state_r == HQ_SETTLE && state_nxt != HQ_SETTLE && state_nxt != HQ_DRAIN &&
+          rd_err_r) begin
         error_r  <= ERR_READ;
         detail_r <= DETAIL_READ_SAMPLES;
       end else if (strm_early_last) begin
@@ -645,7 +659,8 @@ module irb_harq_job
     end
   end
 
-  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err_r;
+  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err_r &&
+      !passed;
 
   assign o_done_valid = i_rst_n && state_r == HQ_RESULT;
   assign o_done_error = error_r;
@@ -668,7 +683,17 @@ module irb_harq_job
 
   a_go_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_go_valid && !i_go_ready |=> o_go_valid);
+      o_go_valid && !i_go_ready |=> o_go_valid || passed);
+
+  a_passed_no_sample_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed_r && state_r == HQ_INIT |=> !(rd_req_pending_r && rd_samples_r));
+
+  a_drain_no_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == HQ_DRAIN |-> !op_valid);
+
+  a_passed_no_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r |-> state_r != HQ_WB);
 
   a_go_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go_valid && i_go_ready |=> !o_go_valid);

@@ -64,7 +64,6 @@ rtl/irb_enc.sv
 rtl/irb_harq_walk.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
-rtl/irb_harq_map.sv
 rtl/irb_harq_src.sv
 rtl/irb_harq_load.sv
 rtl/irb_harq_job.sv
