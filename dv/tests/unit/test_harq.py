@@ -41,6 +41,11 @@ class HarqJob:
         self.write_fault = False
         self.tlast_at = None
         self.expire_at = None
+        # (read requests, read beats) of this job after which irb_host ends it with DEADLINE_PASSED, or "go"
+        self.passed_at = None
+        self.passed_cycle = None
+        self.rd_base = (0, 0)
+        self.go_base = 0
 
     def check_error(self):
         t = self.table
@@ -163,15 +168,6 @@ class Stream:
         bus.set("i_strm_data", word)
         bus.set("i_strm_last", last)
 
-        # The deadline flag of context 1 rises once expire_at beats of the packet are in. It is random on
-        # context 0 and, between stream jobs, on context 1, where no engine may act on it.
-        expire = self.rng.getrandbits(1)
-        if not self.stream_job:
-            expire |= self.rng.getrandbits(1) << 1
-        elif self.expire_at is not None and self.taken >= self.expire_at:
-            expire |= 2
-        bus.set("i_expire", expire)
-
     def sample(self, bench):
         ready = bench.bus.get("o_strm_ready")
         if ready and not self.stream_job:
@@ -201,6 +197,48 @@ class CountingReadPort(ReadPort):
         if self.offered is not None and self.look(bench, "o_rd_rsp_ready"):
             self.beat_cycles.append(bench.cycle)
         super().sample(bench)
+
+
+# Deadline flags from irb_host
+
+class Deadlines:
+    """i_expire of each context: a stream job's deadline before its last beat, or a memory job that irb_host
+    has ended with DEADLINE_PASSED. The flag is random on a context without a job, where no engine may act on
+    it, and stays up once raised, as irb_host holds it until the next dispatch."""
+
+    def __init__(self, rng, stream, port, reads, core):
+        self.rng, self.stream, self.port, self.reads, self.core = rng, stream, port, reads, core
+
+    def reset(self):
+        pass
+
+    def passed(self, bench, job):
+        if job.passed_at == "go":
+            return any(ctx == job.ctx for _, ctx in self.core.go[job.go_base:])
+        requests, beats = job.passed_at
+        port = self.reads[job.ctx]
+        up = (len(port.requests) - job.rd_base[0] >= requests and
+              len(port.beat_cycles) - job.rd_base[1] >= beats)
+        if up and job.passed_cycle is None:
+            job.passed_cycle = bench.cycle
+        return up
+
+    def drive(self, bench):
+        expire = 0
+        for ctx in range(CTX_N):
+            offered = self.port.job if self.port.job is not None and self.port.job.ctx == ctx else None
+            job = self.port.active.get(ctx, offered)
+            if ctx == 1 and self.stream.stream_job:
+                up = self.stream.expire_at is not None and self.stream.taken >= self.stream.expire_at
+            elif job is None:
+                up = self.rng.getrandbits(1)
+            else:
+                up = not job.stream and job.passed_at is not None and self.passed(bench, job)
+            expire |= int(up) << ctx
+        bench.bus.set("i_expire", expire)
+
+    def sample(self, bench):
+        pass
 
 
 # Job port
@@ -271,6 +309,7 @@ class HarqBench:
         self.core = self.bench.add(Core(self.rng, self.lay))
         self.stream = self.bench.add(Stream(self.rng))
         self.port = self.bench.add(JobPort(self.lay, self.rng, self.core))
+        self.deadlines = self.bench.add(Deadlines(self.rng, self.stream, self.port, self.rd, self.core))
         self.next_addr = 0x80000
         self.checked = 0
 
@@ -331,6 +370,8 @@ class HarqBench:
         # A job that fails its checks never takes a packet, so none is offered
         if job.stream and job.check_error() is None:
             self.stream.load(job)
+        job.rd_base = (len(self.rd[job.ctx].requests), len(self.rd[job.ctx].beat_cycles))
+        job.go_base = go_before
 
         self.port.job = job
         await bench.until(lambda: len(self.port.results) > count, JOB_TIMEOUT, f"result of {job}")
@@ -367,6 +408,14 @@ class HarqBench:
         got_reads = [(r.addr, r.length) for r in new_reads[job.ctx]]
         if error and error[0] == ERR_READ and error[1] == 4:
             want_reads = want_reads[:1]
+
+        # Ended by irb_host before its go: only the reads made by then, no go and no write-back
+        if not job.stream and job.passed_at not in (None, "go"):
+            want_reads = want_reads[:job.passed_at[0]]
+            assert got_reads == want_reads, f"{job}: reads {got_reads} after its deadline, expected {want_reads}"
+            assert not go and not new_writes[job.ctx], f"{job}: o_go or write-back after its deadline"
+            self.checked += 1
+            return None
         assert got_reads == want_reads, f"{job}: reads {got_reads}, expected {want_reads}"
         if error and error[0] in (ERR_READ, ERR_STREAM_LENGTH, ERR_MISSING_PACKET):
             assert not go and not new_writes[job.ctx], f"{job}: o_go or write-back after {error}"
@@ -740,6 +789,83 @@ async def record_read_waits_for_core(dut):
             "could not take the job"
         hb.core.init_mask = (1 << CTX_N) - 1
         await task
+    hb.finish()
+
+
+def set_full_rate(hb, full):
+    hb.core.smp_ready_p, hb.core.init_ready_all = (1.0, True) if full else (0.8, False)
+    hb.stream.offer_p, hb.stream.hold_p = (1.0, 0.0) if full else (0.85, 0.3)
+    for port in hb.rd:
+        port.rsp_valid_p, port.latency = (1.0, (8, 8)) if full else (0.75, (6, 20))
+
+
+@cocotb.test()
+async def column_repeats(dut):
+    # Circular buffers of 2 to 12 positions bring a column back one, two and more accumulator operations
+    # after its last add, which is inside the read-modify-write pipeline. Every job combines with a stored
+    # process and repeats the buffer several times, with the sources at full rate and stalling.
+    hb = await harq_bench(dut, 1700)
+    for name in TABLES[hb.lay.build][:2]:
+        table = load_table(CODES / f"{name}.json")
+        for ncb in range(2, 13):
+            for full in (True, False):
+                set_full_rate(hb, full)
+                info = hb.rng.randint(1, min(ncb - 1, table.k))
+                s, pn = table.k - info, table.m - (ncb - info)
+                stream = hb.rng.random() < 0.5
+                ctx = 1 if stream else hb.rng.randrange(2)
+                e = hb.rng.randint(3 * ncb, 8 * ncb)
+                job = hb.job(name, ctx=ctx, stream=stream, s=s, pn=pn, rv=hb.rng.randrange(4), e=e,
+                             harq_en=True, combine=True)
+                assert len(circular_buffer(table, s, pn)) == ncb
+                hb.store_process(job)
+                await hb.run(job)
+    set_full_rate(hb, False)
+    assert hb.checked == 2 * 11 * len(TABLES[hb.lay.build][:2])
+    hb.finish()
+
+
+@cocotb.test()
+async def memory_deadline(dut):
+    # irb_host ends a memory job with DEADLINE_PASSED before its go, at each point of its sample stage and with
+    # slow read data. The engine makes no further read, drops the beats still due, writes no record back and
+    # gives its result, and the next job of the context, on the same process, follows at once. A deadline
+    # after the go changes nothing.
+    hb = await harq_bench(dut, 1800)
+    names = TABLES[hb.lay.build]
+    for port in hb.rd:
+        port.rsp_valid_p, port.latency = 0.3, (20, 40)
+    cases = (("start", True), ("record_request", True), ("records", True), ("sample_request", True),
+             ("samples", True), ("samples", False), ("all_beats", False), ("after_go", True))
+    for n, (where, combine) in enumerate(cases):
+        for ctx in (0, 1):
+            name = names[(n + ctx) % len(names)]
+            job = hb.job(name, ctx=ctx, harq_en=True, combine=combine, rv=(n + ctx) % 4)
+            if combine:
+                hb.store_process(job)
+            rec_length = job.table.n * record_bits(job.table.q) // 8
+            records = beat_count(rec_length) if combine else 0
+            samples = beat_count(job.e * job.m)
+            reads = int(combine)
+            job.passed_at = {"start": (0, 0), "record_request": (1, 0), "records": (1, records // 2),
+                             "sample_request": (2, records), "samples": (reads + 1, records + samples // 2),
+                             "all_beats": (reads + 1, records + samples), "after_go": "go"}[where]
+            before = hb.memory.read(job.base, rec_length)
+            await hb.run(job)
+            result = hb.port.results[-1]
+            if where == "after_go":
+                assert hb.wr[ctx].requests and hb.wr[ctx].requests[-1].addr == job.base, f"{job}: no write-back"
+            else:
+                assert hb.memory.read(job.base, rec_length) == before, f"{job}: record written after its deadline"
+                assert job.passed_cycle is not None, f"{job}: deadline never raised"
+                last_beat = max([job.passed_cycle] + hb.rd[ctx].beat_cycles[job.rd_base[1]:])
+                if where in ("samples", "all_beats"):
+                    assert result["cycle"] - last_beat <= 64, \
+                        f"{job}: result {result['cycle'] - last_beat} cycles after its deadline and last beat"
+            await hb.run(hb.job(name, ctx=ctx, harq_en=True, combine=True, base=job.base, rv=n % 4))
+    for port in hb.rd:
+        port.rsp_valid_p, port.latency = 0.75, (6, 20)
+    assert hb.checked == 4 * len(cases)
     hb.finish()
 
 
