@@ -38,8 +38,9 @@ COLUMNS = ["id", "file", "line", "operator", "kind", "test", "old", "new", "waiv
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy",
     "# of the tree, never to the tree itself, to check that the named test catches it.",
-    "# Drawn by dv/mutants/draw.py. Rows are only appended, and a row is removed only when its",
-    "# mutant does not build or its line is gone. A waived survivor gives its reason in 'waiver'.",
+    "# Rows dN-xx are drawn by dv/mutants/draw.py, and rows pN-xx are placed by hand on logic that a",
+    "# draw is unlikely to reach, such as a forwarding path. Rows are only appended, and a row is removed",
+    "# only when its mutant does not build or its line is gone. A waived survivor gives its reason in 'waiver'.",
     "# A test named with [small] or [large] runs on that build, any other on run.py's --build.",
     "# 'above' and 'below' are the nearest lines of code around the row's line, so that run.py still",
     "# finds a common statement after edits elsewhere in its file.",
@@ -469,7 +470,7 @@ def main():
     if rows and not args.add:
         sys.exit(f"draw: {TABLE.relative_to(ROOT)} exists; later draws only add rows (--add N)")
     count = args.add or ROWS
-    draws = {row["id"].split("-")[0] for row in rows}
+    draws = {row["id"].split("-")[0] for row in rows if row["id"].startswith("d")}
     draw_index = len(draws) + 1
     taken = {(row["file"], row["line"]) for row in rows}
     new = draw(count, draw_index, taken)
