@@ -163,14 +163,11 @@ module irb_harq_job
   logic [SMP_BITS_W-1:0] rec_bytes;
 
   // Read client of this job
-  logic rd_req_pending_r;
-  logic rd_samples_r;
-  logic rd_valid;
-  logic rd_ready;
-  dma_rd_beat_t rd_beat;
-  logic rd_take;
-  logic rd_last_seen_r;
-  logic rd_err_r;
+  logic rd_idle;
+  logic rd_err;
+  logic mem_valid;
+  logic [DMA_DATA_W-1:0] mem_data;
+  logic [DMA_CNT_W-1:0] mem_bytes;
 
   // Column map
   logic map_empty;
@@ -178,10 +175,8 @@ module irb_harq_job
   addr_t place_addr;
 
   // Stored records
-  logic rec_half_r;
   harq_rec_t stored_rec;
   logic rec_avail;
-  logic rec_pop_beat;
 
   // Operations into the accumulator
   pos_t init_idx_r;
@@ -293,45 +288,41 @@ module irb_harq_job
   end
 
   // Read client: records first when combining, then samples from memory
-  // The record read goes out as soon as the core's decision half is free, which is at dispatch unless the
-  // context still holds two jobs, so the record never waits in irb_dma's read buffer for the core and
-  // never holds read slots that later reads need.
-  assign o_rd_req_valid = i_rst_n && rd_req_pending_r;
-  assign o_rd_req.addr = rd_samples_r ? src_addr_r : base_r;
-  assign o_rd_req.len = rd_samples_r ? dma_len_t'(smp_bytes) : dma_len_t'(rec_bytes);
-  assign o_rd_req.tag = '0;
-  assign o_rd_rsp_ready = i_rst_n && rd_ready;
-
-  assign rd_valid = i_rd_rsp_valid;
-  assign rd_beat = i_rd_rsp;
-  assign rd_take = rd_valid && rd_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_req_pending_r <= 1'b0;
-      rd_samples_r     <= 1'b0;
-      rd_last_seen_r   <= 1'b0;
-      rd_err_r         <= 1'b0;
-    end else begin
-      if (state_r == HQ_CHECK) rd_last_seen_r <= 1'b1;
-      if (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r) begin
-        rd_req_pending_r <= 1'b1;
-        rd_samples_r     <= 1'b0;
-        rd_last_seen_r   <= 1'b0;
-      end else if (state_r == HQ_INIT && state_nxt == HQ_SAMPLES && !stream_r) begin
-        rd_req_pending_r <= 1'b1;
-        rd_samples_r     <= 1'b1;
-        rd_last_seen_r   <= 1'b0;
-      end else if (i_rd_req_ready) begin
-        rd_req_pending_r <= 1'b0;
-      end
-      if (state_r == HQ_CHECK) rd_err_r <= 1'b0;
-      if (rd_take && rd_beat.last) begin
-        rd_last_seen_r <= 1'b1;
-        rd_err_r       <= rd_err_r || rd_beat.err;
-      end
-    end
-  end
+  irb_harq_rd #(
+      .BYTES_W(SMP_BITS_W)
+  ) u_rd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (state_r == HQ_CHECK),
+      .i_field        (field_r),
+      .i_combine      (combine_r),
+      .i_base         (base_r),
+      .i_rec_bytes    (rec_bytes),
+      .i_src_addr     (src_addr_r),
+      .i_smp_bytes    (smp_bytes),
+      .i_read_records (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r),
+      .i_read_samples (state_r == HQ_INIT && state_nxt == HQ_SAMPLES && !stream_r),
+      .i_pass         (state_r == HQ_INIT),
+      .i_pass_done    (init_idx_r == n_r),
+      .i_samples      (state_r == HQ_SAMPLES),
+      .i_samples_ready(mem_ready || sent_r == e_r),
+      .i_drain        (state_r == HQ_DRAIN),
+      .i_rec_pop      (init_op),
+      .i_rec_last     (init_idx_r == n_r - 1'b1),
+      .o_rec_avail    (rec_avail),
+      .o_rec          (stored_rec),
+      .o_mem_valid    (mem_valid),
+      .o_mem_data     (mem_data),
+      .o_mem_bytes    (mem_bytes),
+      .o_idle         (rd_idle),
+      .o_err          (rd_err),
+      .o_rd_req_valid (o_rd_req_valid),
+      .i_rd_req_ready (i_rd_req_ready),
+      .o_rd_req       (o_rd_req),
+      .i_rd_rsp_valid (i_rd_rsp_valid),
+      .o_rd_rsp_ready (o_rd_rsp_ready),
+      .i_rd_rsp       (i_rd_rsp)
+  );
 
   // Column map of every column in order, each place written into its column's starting record
   irb_col_fetch u_map (
@@ -352,18 +343,6 @@ module irb_harq_job
       .o_head_addr(place_addr),
       .i_pop      (init_op)
   );
-
-  // Stored records, two per beat for GF(64)
-  assign stored_rec = harq_rec_of(field_r, rd_beat.data, rec_half_r);
-
-  assign rec_avail = !combine_r || (rd_valid && !rd_samples_r && !rd_req_pending_r);
-  assign rec_pop_beat = init_op && combine_r &&
-      (field_r == FIELD_GF256 || rec_half_r || init_idx_r == n_r - 1'b1);
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == HQ_CHECK) rec_half_r <= 1'b0;
-    else if (init_op && combine_r && field_r == FIELD_GF64) rec_half_r <= !rec_half_r;
-  end
 
   // Accumulator operations, issued with room for their outputs
   assign op_credit = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
@@ -433,10 +412,6 @@ module irb_harq_job
 
 
   // Sample bytes from memory or from the stream
-  assign rd_ready = (state_r == HQ_INIT && rd_samples_r == 1'b0 && (rec_pop_beat ||
-      init_idx_r == n_r)) || (state_r == HQ_SAMPLES && rd_samples_r && (mem_ready ||
-      sent_r == e_r)) || state_r == HQ_DRAIN;
-
   irb_harq_src #(
       .PKT_BEATS_W(STRM_BEATS_W)
   ) u_src (
@@ -457,10 +432,10 @@ module irb_harq_job
       .o_last_seen     (strm_last_seen),
       .o_early_last    (strm_early_last),
       .o_missing_last  (strm_missing_last),
-      .i_mem_valid     (state_r == HQ_SAMPLES && rd_valid && rd_samples_r && sent_r != e_r),
+      .i_mem_valid     (state_r == HQ_SAMPLES && mem_valid && sent_r != e_r),
       .o_mem_ready     (mem_ready),
-      .i_mem_data      (rd_beat.data),
-      .i_mem_bytes     (rd_beat.bytes),
+      .i_mem_data      (mem_data),
+      .i_mem_bytes     (mem_bytes),
       .o_avail         (smp_avail),
       .i_take          (step),
       .o_samples       (symbol_samples)
@@ -567,7 +542,7 @@ module irb_harq_job
   assign pipe_empty = in_flight == '0 && out_empty;
   assign expired = error_r == ERR_MISSING_PACKET;
   assign samples_in = stream_r ? ((strm_done && sent_r == e_r) || error_r != ERR_NONE) :
-      (sent_r == e_r && rd_last_seen_r && !rd_req_pending_r);
+      (sent_r == e_r && rd_idle);
 
   always_comb begin
     state_nxt = state_r;
@@ -582,9 +557,9 @@ module irb_harq_job
         else if (i_init_ready) state_nxt = HQ_INIT;
       end
       HQ_INIT: begin
-        if (init_idx_r == n_r && (!combine_r || (rd_last_seen_r && !rd_req_pending_r))) begin
+        if (init_idx_r == n_r && (!combine_r || rd_idle)) begin
           if (passed) state_nxt = HQ_DRAIN;
-          else if (!rd_err_r) state_nxt = HQ_SAMPLES;
+          else if (!rd_err) state_nxt = HQ_SAMPLES;
           else state_nxt = stream_r ? HQ_SKIP_STREAM : HQ_RESULT;
         end
       end
@@ -596,14 +571,14 @@ module irb_harq_job
         if (passed) begin
           state_nxt = HQ_DRAIN;
         end else if (pipe_empty) begin
-          if (error_r != ERR_NONE || rd_err_r) begin
+          if (error_r != ERR_NONE || rd_err) begin
             state_nxt = (stream_r && !strm_last_seen && !expired) ? HQ_SKIP_STREAM : HQ_RESULT;
           end else if (i_go_ready) begin
             state_nxt = harq_en_r ? HQ_WB : HQ_RESULT;
           end
         end
       end
-      HQ_DRAIN: if (!rd_req_pending_r && rd_last_seen_r && pipe_empty) state_nxt = HQ_RESULT;
+      HQ_DRAIN: if (rd_idle && pipe_empty) state_nxt = HQ_RESULT;
       HQ_SKIP_STREAM: if (strm_last_seen) state_nxt = expired ? HQ_IDLE : HQ_RESULT;
       HQ_WB: if (wb_idx_r == n_r && pipe_empty && wb_idle) state_nxt = HQ_WB_DONE;
       HQ_WB_DONE: if (i_wr_done) state_nxt = HQ_RESULT;
@@ -636,11 +611,11 @@ module irb_harq_job
       error_r  <= check_error;
       detail_r <= check_detail;
     end else if (error_r == ERR_NONE) begin
-      if (state_r == HQ_INIT && state_nxt != HQ_INIT && state_nxt != HQ_DRAIN && rd_err_r) begin
+      if (state_r == HQ_INIT && state_nxt != HQ_INIT && state_nxt != HQ_DRAIN && rd_err) begin
         error_r  <= ERR_READ;
         detail_r <= DETAIL_READ_HARQ;
       end else if (state_r == HQ_SETTLE && state_nxt != HQ_SETTLE && state_nxt != HQ_DRAIN &&
-          rd_err_r) begin
+          rd_err) begin
         error_r  <= ERR_READ;
         detail_r <= DETAIL_READ_SAMPLES;
       end else if (strm_early_last) begin
@@ -659,7 +634,7 @@ module irb_harq_job
     end
   end
 
-  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err_r &&
+  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err &&
       !passed;
 
   assign o_done_valid = i_rst_n && state_r == HQ_RESULT;
@@ -669,15 +644,9 @@ module irb_harq_job
 
   // Table constants and status bits we do not need
   logic unused_ok;
-  assign unused_ok = ^{rd_beat.tag, i_job_par.dc_max, i_job_par.offset, i_job_par.scale};
+  assign unused_ok = ^{i_job_par.dc_max, i_job_par.offset, i_job_par.scale};
 
 `ifndef SYNTHESIS
-  a_rd_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
-      o_rd_req
-  ));
-
   a_one_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({init_op, add_op, read_op}));
 
@@ -687,7 +656,7 @@ module irb_harq_job
 
   a_passed_no_sample_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      passed_r && state_r == HQ_INIT |=> !(rd_req_pending_r && rd_samples_r));
+      passed_r && state_r == HQ_INIT |=> state_r != HQ_SAMPLES);
 
   a_drain_no_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == HQ_DRAIN |-> !op_valid);

@@ -66,6 +66,7 @@ rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
 rtl/irb_harq_src.sv
 rtl/irb_harq_load.sv
+rtl/irb_harq_rd.sv
 rtl/irb_harq_job.sv
 rtl/irb_harq.sv
 rtl/irb_recip_div.sv
