@@ -558,14 +558,14 @@ irb_harq
 
 irb_harq has one de-rate-matching engine per decoding context.
 Bulk decode jobs go to engine 0 and urgent ones to engine 1, so an urgent job never waits behind a bulk job's sample read or HARQ write-back.
-Each engine owns its running sums and counts (N_MAX records in flip-flops), its copy of the column map, one read client and one write client of irb_dma.
+Each engine owns its running sums and counts (N_MAX records in four RAM banks), one read client and one write client of irb_dma.
 Engine 0 reads on ARID 2 and writes through the bulk queue, and engine 1 reads on ARID 4 and writes through the urgent queue.
 
 An engine runs a job in these steps:
 
 1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails.
 2. It waits until the core can take hard decisions for the context, and a job that combines then requests its stored HARQ record.
-3. It sweeps the column map and writes every column to the core with its starting record (the stored record or zero).
+3. It sweeps the column map of irb_code and writes every column to the core with its starting record (the stored record or zero) and the column's place in the core's sample buffer.
 4. It takes the samples, from memory or from the input stream, up to three transmitted symbols per cycle (``SMP_LANES``), adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
 5. Once every write has reached the core it asserts ``o_go`` for the context.
 6. With HARQ_EN it writes all N records back, and it reports the result after the last write's B response.
@@ -600,12 +600,22 @@ Sample rate
   irb_harq_walk gives the columns of the next three transmitted symbols, and the walk, the source and the accumulator all step by the number of symbols taken.
 
 Accumulator banks
-  The running records are held in four flip-flop banks by the column's two low bits, each read, added and written in one cycle.
+  The running records are held in four banks by the column's two low bits, each an ``irb_ram_1r1w`` of N_MAX / 4 records.
+  With the record and its place (93 bits in the large build, 72 in the small) each bank maps to two register-file macros, 128x64 in the large build and 64x64 in the small.
   Three symbols are added in one cycle only if their columns are in three different banks.
   Consecutive positions of the circular buffer are consecutive columns, except where the buffer skips the shortened columns or wraps, so a cycle takes fewer symbols only there.
   For example, with K = 71 and S = 11 the positions 59, 60 and 61 are the columns 59, 71 and 72, and columns 59 and 71 share bank 3, so that cycle takes one symbol.
   A repeated column always meets itself in its bank, so a circular buffer shorter than three symbols is walked at one or two symbols per cycle.
   Each record also holds its column's bank and address in the core's sample buffer, written with the starting record in step 3, so the updated columns carry their place without another lookup.
+
+Read-modify-write
+  The accumulator reads a bank in the cycle of the operation, and the record comes back two cycles later.
+  The sum is formed and written back in that cycle and goes on to the core writes or the write-back, so an operation's result leaves two cycles after it was issued, as it did when the banks were flip-flops.
+  A column that comes up again one or two operations later is read before its previous write has landed, because the RAM returns the old word for a write in the cycle of the read and cannot see one made in the cycle after.
+  Each bank therefore keeps its last two writes (address and record), and an operation takes the newer matching one instead of the RAM's word.
+  Three operations or more apart the RAM already holds the write.
+  For example, a circular buffer of two positions (S = K - 1 and PN = M - 1) adds its two columns in every operation, and each operation takes both records from the write one operation ahead.
+  ``dv/tests/unit/test_harq.py::column_repeats`` walks buffers of 2 to 12 positions from memory and from the stream, at full rate and with stalls, in both fields and with combining, and the cover properties ``c_repeat_next_*`` and ``c_repeat_second_*`` of irb_harq_acc mark the two forwarding distances.
 
 Core writes
   The core's sample buffer is banked like the posterior store, and consecutive columns can share a bank (in the C64[142,71] table of the small build, 46 of 140 column triples do).

@@ -49,7 +49,9 @@ irb_code            Loads of the committed images, every validation sub-code, re
 irb_enc             Every code with shortening, puncturing, each redundancy version and repetition, codewords
                     checked by galois, error cases, reset in mid-job
 irb_harq            Jobs from memory and the stream, with and without combining and write-back, saturation,
-                    error cases, reset in mid-job
+                    error cases, reset in mid-job, circular buffers of 2 to 12 positions whose columns come back
+                    within the accumulator's read-modify-write, a memory job's deadline at each point of its
+                    sample stage with slow read data and the next job of its context right after
 ==================  ===========================================================================================
 
 Decoder core and top level
@@ -146,6 +148,8 @@ duplicate symbols in one bubble round           irb_ecn              ``c_duplica
 a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_both_banks`` (each ring)
 a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start``,
                                                                      ``c_deadline_at_launch`` (each context)
+a column updated again within two operations    irb_harq_acc         ``c_repeat_next_gf64``, ``_gf256``,
+                                                                     ``c_repeat_second_gf64``, ``_gf256``
 ==============================================  ===================  ==========================================
 
 Formal proofs
