@@ -593,6 +593,14 @@ It reports the result as soon as its core writes have drained and only then take
 The engine takes no new job until TLAST is in.
 A job whose last beat is in decodes, and the core's deadline rule applies to it.
 
+A memory job can also end at its deadline before its go, with DEADLINE_PASSED from irb_host (see the interface specification, Deadlines of waiting jobs).
+irb_host then holds ``i_expire`` of the job's context high until it dispatches the context's next job, and it does so from the cycle in which it ends the job, so the engine withdraws a go it offers in that cycle just as irb_host drops it.
+The engine makes no further read request and gives no go, drops every beat still due on the request it has made, lets its accumulator and core writes drain and reports its result with no error of its own and no write-back.
+irb_host frees the HARQ lock at that result.
+A stored-record read that has been requested is still taken in full, together with the column sweep of step 3, because neither can be withdrawn, but the sample read is then not requested.
+For example, a job of C64[142,71] with E = 142 that passes its deadline 20 beats into its 54-beat sample read takes the other 34 beats as they come, drops them and then reports its result.
+The engine ignores the flag for a memory job once its go has been taken, and such a job writes its record back as usual.
+
 Sample rate
   A 128-bit read beat carries two GF(256) symbols or two and two thirds GF(64) symbols, and a stream beat one or one and a third.
   The engine therefore takes up to three symbols per cycle, so neither source waits for it and the samples are in the core a few cycles after the last beat.

@@ -598,9 +598,12 @@ Deadlines of waiting jobs
   At its deadline it ends with DEADLINE_PASSED (DETAIL 2), its timestamps again at that cycle, and it is not decoded and writes no output.
   When the core has already taken the job, the job is withdrawn from the core as a job that fails in its sample stage is (microarchitecture specification, Scheduler, Urgent start path).
   The core takes a job and gives it its go only in cycles before its deadline, so a job whose deadline falls in the cycle after its dispatch ends with DETAIL 2 although its context was free.
-  Its sample stage still runs to its end.
-  Its read requests already made and those still to come for its samples and stored record are made and taken, and a job with HARQ_EN writes its combined record back and keeps the HARQ lock until the last B response of that write-back, so a retransmission combines with these samples.
-  When its sample stage fails after the deadline, the record reports that error instead, with the same timestamps, and a failure before the deadline ends the job as usual.
+  When the deadline comes before the job's samples are all in, its sample stage stops there.
+  No further read request is made for it, the beats still due on a request already made are taken and dropped, and no HARQ record is written back, so the stored process keeps its earlier contents.
+  A stored-record read that was already requested is still taken in full.
+  The HARQ lock is freed once the last of those beats is in.
+  A failure of the sample stage reported before the deadline ends the job as usual, and one in the beats dropped after it is not reported.
+  When the samples are in and the job only waits for the core, a job with HARQ_EN still writes its combined record back and keeps the HARQ lock until the last B response of that write-back, so a retransmission combines with these samples.
   For example, bulk job B with deadline 5,000 is dispatched in cycle 3,100 behind bulk job A, which decodes until cycle 6,200. B reads its samples and ends in cycle 5,000 with DETAIL 2, and its record is written after A's.
   A job whose go comes before its deadline is under the core's rules below.
 
