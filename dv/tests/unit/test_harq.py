@@ -72,6 +72,7 @@ class Core:
         self.samples = [dict() for _ in range(CTX_N)]
         self.decisions = [dict() for _ in range(CTX_N)]
         self.go = []
+        self.last_write = [None] * CTX_N
         self.violations = []
         self.smp_ready_p = 0.8
         self.init_ready_all = False
@@ -105,6 +106,8 @@ class Core:
                 self.violations.append(f"cycle {cycle}: samples offered while context {ctx}'s decisions are held")
         # The hard decisions of the lanes are written in the cycle their samples are taken
         taken = smp_lanes if self.smp_ready else 0
+        if taken:
+            self.last_write[bus.get("o_smp_ctx")] = cycle
         if init_lanes != taken or (taken and bus.get("o_init_ctx") != bus.get("o_smp_ctx")):
             self.violations.append(f"cycle {cycle}: decision lanes {init_lanes:b}, sample lanes taken {taken:b}")
         for l in range(SMP_LANES):
@@ -859,9 +862,12 @@ async def memory_deadline(dut):
                 assert hb.memory.read(job.base, rec_length) == before, f"{job}: record written after its deadline"
                 assert job.passed_cycle is not None, f"{job}: deadline never raised"
                 last_beat = max([job.passed_cycle] + hb.rd[ctx].beat_cycles[job.rd_base[1]:])
-                if where in ("samples", "all_beats"):
+                if where in ("sample_request", "samples", "all_beats"):
                     assert result["cycle"] - last_beat <= 64, \
                         f"{job}: result {result['cycle'] - last_beat} cycles after its deadline and last beat"
+                    # Only the columns already in the accumulator and the core-write queues reach the core
+                    written = (hb.core.last_write[ctx] or 0) - job.passed_cycle
+                    assert written <= 40, f"{job}: samples written to the core {written} cycles after its deadline"
             await hb.run(hb.job(name, ctx=ctx, harq_en=True, combine=True, base=job.base, rv=n % 4))
     for port in hb.rd:
         port.rsp_valid_p, port.latency = 0.75, (6, 20)
