@@ -146,7 +146,7 @@ module irb_harq_acc
   end
 
   // Last two writes of every bank
-  // The RAM returns the old word for a write in the read's own cycle or the one after, so a column
+  // The word read leaves out a write made in the read's own cycle or the one after, so a column
   // written by either of the two operations ahead of this one takes the newer of those writes.
   logic       [ACC_BANKS-1:0] near_valid_r;
   acc_addr_t  [ACC_BANKS-1:0] near_addr_r;
@@ -267,7 +267,7 @@ module irb_harq_acc
     end
   end
 
-  // A column added again one or two operations after its last add
+  // A column added to one or two operations after its last write
   c_repeat_next_gf64 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_r.add && i_field == FIELD_GF64 && |(near_hit & s2_r.used));

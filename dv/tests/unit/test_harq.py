@@ -41,8 +41,11 @@ class HarqJob:
         self.write_fault = False
         self.tlast_at = None
         self.expire_at = None
-        # (read requests, read beats) of this job after which irb_host ends it with DEADLINE_PASSED, or "go"
+        # (read requests, read beats, hold) of this job after which irb_host ends it with DEADLINE_PASSED, or
+        # "go". With hold the core takes no samples for that many cycles first, so the engine is left waiting
+        # for its writes to drain.
         self.passed_at = None
+        self.hold_from = None
         self.passed_cycle = None
         self.rd_base = (0, 0)
         self.go_base = 0
@@ -218,10 +221,16 @@ class Deadlines:
     def passed(self, bench, job):
         if job.passed_at == "go":
             return any(ctx == job.ctx for _, ctx in self.core.go[job.go_base:])
-        requests, beats = job.passed_at
+        requests, beats, hold = job.passed_at
         port = self.reads[job.ctx]
         up = (len(port.requests) - job.rd_base[0] >= requests and
               len(port.beat_cycles) - job.rd_base[1] >= beats)
+        if up and hold:
+            if job.hold_from is None:
+                job.hold_from, self.core.smp_ready_p = bench.cycle, 0.0
+            up = bench.cycle - job.hold_from >= hold
+            if up:
+                self.core.smp_ready_p = 0.8
         if up and job.passed_cycle is None:
             job.passed_cycle = bench.cycle
         return up
@@ -839,7 +848,8 @@ async def memory_deadline(dut):
     for port in hb.rd:
         port.rsp_valid_p, port.latency = 0.3, (20, 40)
     cases = (("start", True), ("record_request", True), ("records", True), ("sample_request", True),
-             ("samples", True), ("samples", False), ("all_beats", False), ("after_go", True))
+             ("samples", True), ("samples", False), ("all_beats", False), ("writes_held", True),
+             ("after_go", True))
     for n, (where, combine) in enumerate(cases):
         for ctx in (0, 1):
             name = names[(n + ctx) % len(names)]
@@ -850,9 +860,10 @@ async def memory_deadline(dut):
             records = beat_count(rec_length) if combine else 0
             samples = beat_count(job.e * job.m)
             reads = int(combine)
-            job.passed_at = {"start": (0, 0), "record_request": (1, 0), "records": (1, records // 2),
-                             "sample_request": (2, records), "samples": (reads + 1, records + samples // 2),
-                             "all_beats": (reads + 1, records + samples), "after_go": "go"}[where]
+            job.passed_at = {"start": (0, 0, 0), "record_request": (1, 0, 0), "records": (1, records // 2, 0),
+                             "sample_request": (2, records, 0), "samples": (reads + 1, records + samples // 2, 0),
+                             "all_beats": (reads + 1, records + samples, 0),
+                             "writes_held": (reads + 1, records + samples, 20), "after_go": "go"}[where]
             before = hb.memory.read(job.base, rec_length)
             await hb.run(job)
             result = hb.port.results[-1]
@@ -862,7 +873,7 @@ async def memory_deadline(dut):
                 assert hb.memory.read(job.base, rec_length) == before, f"{job}: record written after its deadline"
                 assert job.passed_cycle is not None, f"{job}: deadline never raised"
                 last_beat = max([job.passed_cycle] + hb.rd[ctx].beat_cycles[job.rd_base[1]:])
-                if where in ("sample_request", "samples", "all_beats"):
+                if where in ("sample_request", "samples", "all_beats", "writes_held"):
                     assert result["cycle"] - last_beat <= 64, \
                         f"{job}: result {result['cycle'] - last_beat} cycles after its deadline and last beat"
                     # Only the columns already in the accumulator and the core-write queues reach the core
