@@ -141,7 +141,7 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * The next urgent job after an urgent job that converged waits for the discarded rows behind the converging row to drain before the core takes its start, so its first row issues 135 cycles (small) and 143 to 153 cycles (large) after the converging write-back, against 64 (`dv/tests/core/test_preempt.py::urgent_after_converged_urgent`, `make known`). Meeting 64 cycles needs rows of two jobs of one context in flight at once, with the discard kept apart per job. After a job that stopped at its iteration limit the next one starts 42 (small) and 46 (large) cycles after the stop.
 * A GF(256) urgent job from memory issues its first row 67 cycles after its last sample read on the large build (C256[106,53], `test_latency.py::urgent_latency`, large), against 64. GF(64) jobs from memory take 55 (small) and 59 to 60 (large) cycles, and a GF(256) job's launch takes eight cycles more than a GF(64) job's (START_LAT).
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
-* Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle, so its timing and area after that change have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
+* Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle and its running records moved to register-file macros, so its timing and area after those changes have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. On the landed RTL it measured 98.0 % of procedural lines (4,523 of 4,614), 99.0 % of branch arms (1,826 of 1,844) and 10 of 10 cover points, in 26 minutes on four cores. Most of the missed points are in functions evaluated only at elaboration (irb_ram_array's macro choice, irb_cnu's bank count, irb_dma_wr's queue mask) or are function return arms that Verilator 5.052 never counts, and the rest are untested paths such as refused doorbell writes in irb_host_regs, the interrupt counters' saturation in irb_host_irq, skipping the packet of a job that died in irb_host_stream and the last half beat of an odd-length GF(64) code in irb_harq_wb.
