@@ -64,9 +64,9 @@ rtl/irb_enc.sv
 rtl/irb_harq_walk.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
-rtl/irb_harq_map.sv
 rtl/irb_harq_src.sv
 rtl/irb_harq_load.sv
+rtl/irb_harq_rd.sv
 rtl/irb_harq_job.sv
 rtl/irb_harq.sv
 rtl/irb_recip_div.sv
