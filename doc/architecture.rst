@@ -279,6 +279,10 @@ Each context keeps its own job in the scheduler: table slot, code parameters, of
 The issuer works for one context at a time, the *active* context, and the other context's job waits or is suspended with its state intact.
 The posterior store, the edge memories, the sample buffer and the decision store are already held per context, so nothing else changes at a switch.
 
+The pipelines only ever hold rows of one context.
+The issuer stays with a job until its last write-back, and it leaves a job with rows in flight only through a flush (see Flush), which drops them.
+Every row in flight therefore has the same L_row, and write-backs come in issue order.
+
 Row binding
   The row at position i of the order (0 to M - 1) runs on pipeline ``(i + o) mod P`` for the job's whole life.
   The pipeline's edge memory keeps that row's messages, so the binding also holds across a suspension.
@@ -287,29 +291,37 @@ Row binding
 
 Issue rule
   Rows of the active context issue strictly in order, iteration after iteration, at most one per cycle.
-  A row may issue in cycle t when its pipeline took its previous row, of either context, at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
+  A row may issue in cycle t when its pipeline took its previous row at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
   It issues in the first such cycle.
-  Busy bits per context and column are set at issue and cleared at write-back, and a row only ever waits for busy bits of its own context, because the contexts share no column state.
+  Busy bits per context and column are set at issue and cleared at write-back.
   The scheduler clears them from its own record of the rows in flight, not from the pipelines' write-back ports.
-  Every row in flight has the same L_row, so write-backs come in issue order, at most one per cycle, and the record gives the columns of the next write-back a cycle ahead, so that no port-to-port path runs through the interlock.
+  Rows write back in issue order, at most one per cycle, exactly L_row after their issue, so the record gives the columns of the next write-back a cycle ahead and no port-to-port path runs through the interlock.
   An assertion compares the record with the write-back ports.
+
+Issue-side end and stop
+  A job's issue side ends when it issues the last row of its last iteration, or when the deadline check cuts it at an iteration boundary (see Deadline).
+  No row issues after that, but the job stays active and keeps its rows in flight.
+  It stops at its last write-back, and the issuer then leaves it.
+  A converging write-back stops the job at once (see Flush), and so does a deadline cut of a job that waits or is suspended, which has no row in flight.
 
 Launch
   A job starts issuing with a *launch*, either when it is started or when it resumes after a suspension.
-  A launch begins at its next row (position 0 of iteration 1 for a new job) and the first row issues exactly ``START_LAT = n_m + 16`` cycles after the launch cycle.
+  A launch begins at its next row (position 0 of iteration 1 for a new job) and that row issues exactly ``START_LAT = n_m + 16`` cycles after the launch cycle.
   The launch cycle is the first cycle in which all of these hold:
 
   * the context is chosen by the issuer (see Preemption) and its go has been seen,
-  * the plan of the iteration that holds the next row is ready (see Planner), or the job has not launched since its start and ``I_1 + M L_row`` is no later than its deadline (see Deadline),
-  * the context has no row of its own in flight,
-  * the rows to announce are in the issuer's queue,
-  * the channel list generators can take the launch's announcements on time (see Channel list preparation),
-  * the other context has no row in flight and no generator busy, unless both jobs have the same field and the same largest row weight (see Row latency at a job switch).
+  * the plan of the iteration that holds the next row is ready (see Planner), or the job has not launched since its start and the launch fits its deadline on the slot's span (see Deadline),
+  * no row of either context is in flight,
+  * the launch cycle is at least f + 2 for the last flush f, so its first announcement comes at f + 3 or later,
+  * the first ``min(P, launch rows)`` rows to announce are in the issuer's queue (the head counts),
+  * the channel list generators can take the launch's announcements on time (see Channel list preparation).
+
+  The rest of a launch's rows reach the queue one per cycle, because the issuer's table reads go first while it launches, and are queued long before their announcements T_row later.
 
 Channel list preparation
   A column's channel list is needed only at its first touch, but the generator (CHAN_LAT = n_m + 20) is too slow to start at issue.
   The scheduler therefore announces every row of a job's first iteration ahead of its issue (a *prepare* event, at most one per cycle, in row order).
-  A launch in iteration 1 announces the next ``min(2P, rows left in iteration 1)`` rows, the row k places after the launch row ``(k div P) * T_row + (k mod P)`` cycles after the launch cycle.
+  A launch in iteration 1 announces the next ``min(2P, rows left in iteration 1)`` rows, the row k places after the launch row ``1 + (k div P) * T_row + (k mod P)`` cycles after the launch cycle.
   A later row becomes due for its announcement in the cycle in which the row 2P before it issues.
   At a prepare event the row's pipeline reads the row's samples from the sample buffer (one bank per lane, so prepare reads never meet) and starts its lane generators five cycles later, and the lists wait in a two-row queue per pipeline until the row is fetched.
   A pipeline's generators take a new row at most every T_row, and every prepare event starts them at once.
@@ -319,38 +331,76 @@ Channel list preparation
   A launch's own announcements must start at once, so the launch waits until the generator of every pipeline it announces to in its first P announcements is free by then.
   The table read, the sample read and the generator take n_m + 27 cycles and the fetch needs the list 11 cycles after issue, which gives START_LAT.
 
-  When the issuer leaves a context, the lists that context has announced for rows it has not issued are dropped.
-  Its announcements still waiting in the scheduler are dropped at the leave and never start a generator, so after a leave no generator is busy for longer than T_row - 1 cycles past its last announcement.
-  The launch's timed announcements stop with the leave, including those of a launch that has not issued its first row yet.
-  Each pipeline tags its announcements with their context, and ``FETCH_LAT`` cycles after the leave, which is never earlier than FETCH_LAT after the context's last issue, it drops that context's queued lists and marks its generator results still on the way as dropped.
-  By then every issued row has taken its list, and the other context's first lists are still at least n_m + 27 cycles away.
+  When the issuer leaves a context without a flush, that context has announced nothing it has not issued: a job that stops has issued its whole first iteration, and a job left in its wait state has made no announcement.
+  Every other leave flushes, and the flush drops the queued lists, the generators and the sample reads of every pipeline with the rows in flight.
   The rows are announced again by the launch that resumes the job.
 
 Preemption
   An urgent job is *ready* from the cycle after its go until it stops.
   While an urgent job is ready, no bulk row issues, from the cycle after the go on.
-  If context 0 is active then, the issuer leaves it at once: its next row and iteration are kept, its queued rows are dropped and its planner starts over from that row (see Planner).
-  The bulk rows already issued drain into context 0 while context 1 launches.
+  With the core's go of an urgent job in cycle g (``i_go_valid`` of irb_core), the issuer leaves context 0 in g + 1 and is on context 1 from g + 2, where it starts reading the urgent job's rows.
+  When context 0 was launching or running at the leave, that leave flushes (f = g + 3), and context 0 rolls back to its kept row (see Flush).
+  When it was still waiting for its launch, nothing of it is in flight and the leave does not flush.
   The issuer chooses context 1 whenever its job is ready and context 0 otherwise, and it chooses a context only when that context's job has seen its go and has not stopped.
-  Once the urgent job has stopped, the bulk job launches again at its kept row, so it resumes at its next row.
-  Layered decoding is sequential in the row order and no state is shared between the contexts, so the bulk job's decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone, except where its deadline cuts it.
+  Once the urgent job has stopped, the bulk job launches again at its kept row under the launch rules above, on the same pipeline binding.
+  Layered decoding is sequential in the row order, a dropped row has changed no state, and no state is shared between the contexts, so the bulk job's decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone, except where its deadline cuts it.
   A new bulk job starts only when the previous one of context 0 is done, and the same holds for context 1.
 
+Flush
+  A row changes no state before its write-back cycle, so a row that has not written back can be dropped and issued again with a bit-identical result.
+  A flush drops every row in flight at once, in every unit.
+  irb_sched decides it in cycle d and raises ``o_flush`` in d + 1, and irb_core registers it once for each unit (every irb_pipe, irb_prep and irb_dec), so that every unit sees its ``i_flush`` in the *flush cycle* f = d + 2.
+  irb_sched applies its own part in f as well.
+
+  A row whose write-back is at or before f completes in full: posterior, edge messages, decisions, row check and run counter.
+  A row whose write-back would come after f changes no state anywhere.
+  From f + 3 on every unit is empty and takes issues, announcements and prepare events of any field and row weight, and the scheduler makes none of them before f + 3.
+
+  A flush is decided in exactly two cases, and only when every row in flight may be dropped.
+
+  1. At an urgent go, in the leave from context 0 (d = g + 1, f = g + 3) when context 0 was launching or running.
+     Context 1 has no row in flight then, because an urgent job's last sample is held until the previous urgent job's stop.
+  2. At a converging write-back in cycle w that leaves rows of the same job in flight.
+     irb_dec reports the convergence in w + 1, and when the job then still has a row in flight after that cycle's write-back, d = w + 1 and f = w + 3.
+     The rows that write back in w + 1 to w + 3 are discarded at their write-back by irb_dec, and the rows behind them are dropped by the flush.
+     The next job of that context, or the other context, can launch from f + 2 on.
+
+  A request in a cycle from d + 1 to f of a flush already decided is served by that flush and raises no second one.
+  At most one flush is therefore pending at a time.
+
+  In cycle f the scheduler rolls back the job whose rows it drops, unless that job has converged.
+  The *kept row* is the oldest row of the job that has not written back at f, which is the oldest entry of the write-back record after the write-back of cycle f (write-back after f), and which can lie in the previous iteration.
+  When the record is empty, nothing is dropped and the kept row is the job's next row.
+  From f + 1 on:
+
+  ======================  =================================================================================
+  State                   After the flush
+  ======================  =================================================================================
+  Next row                the kept row's position and iteration
+  Rows in flight          0, and the write-back record is empty
+  Busy bits               all clear
+  Touched bits            a column whose first touch was a dropped row is untouched again
+  Iterations used         the kept row's iteration, or one less when the kept row is at position 0
+  Issued rows             less the dropped rows, so the kept-row count is that of the job alone
+  Issue-side end          cleared when a row was dropped, together with a boundary cut
+  Plan                    the planner starts over from the kept row in f + 1, when a row issued since the launch
+  Generators              all free
+  ======================  =================================================================================
+
+  A dropped row that was a column's first touch makes the column untouched, so its replay fetches the channel list again, and the resume launch announces it.
+  A job whose issue side had ended and whose last row wrote back at or before f stops in its last write-back as usual and is not rolled back.
+  A converging write-back at or before f stops the job (converged), and a converging row after f is dropped and converges again at its replay.
+  A deadline cut at an iteration boundary before the flush is undone with the dropped rows, and the job's deadline is checked again while it is suspended and at its resume.
+
 Urgent start path
-  irb_host starts a decode job in the core when it dispatches the job to irb_harq, so the job's planner makes the plan of its first iteration (about M + 11 cycles) while the samples load.
+  irb_host starts a decode job in the core when it dispatches the job to irb_harq, so the job's planner makes the plan of its first iteration (about M + 11 cycles) while the samples load, and the bound of its first iteration (the slot's span) is ready four cycles after the start.
   The core's go follows two cycles after irb_harq's go for the job.
-  With the go of an urgent job in cycle g, the issuer leaves the bulk job in g + 1, chooses context 1 in g + 2 and starts reading its rows in g + 3.
-  The launch follows as soon as the 2P rows it announces are queued, and when the plan of iteration 1 is already there the first row issues about ``g + 2P + 5 + START_LAT``.
-  When the bulk job is in its first iteration, a generator can still be busy for at most T_row - 1 cycles after the left job's last announcement, and the launch waits for that (see Channel list preparation).
-  For example, a GF(64) urgent job issues its first row 41 or 42 cycles after its go on the small build and 45 or 46 cycles after it on the large build, and 42 and 46 cycles after it behind a bulk job in its first iteration.
-  A GF(256) urgent job behind a GF(256) bulk job in its first iteration issues it 54 to 64 cycles after its go on the large build.
-  These figures are measured for every phase of a C64[142,71] bulk job and every go cycle of a GF(256) first iteration by ``dv/tests/core/test_preempt.py`` (``make core``, ``make regress``).
+  With the go in cycle g, the issuer is on context 1 from g + 2 and its row reads return from g + 4, one per cycle.
+  The launch comes in the first cycle in which P rows are queued, g + 4 + P, unless a flush keeps it to g + 5 or later, and the first row issues START_LAT later.
+  This gives the first row in ``g + 4 + P + START_LAT`` on an idle context or behind a flushed bulk job: g + 38 for GF(64) on the small build, g + 40 for GF(64) and g + 48 for GF(256) on the large build.
   The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
   With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
-  On the small build a C64[142,71] stream job issues its first row 49 cycles after its last beat was accepted, and 50 cycles after it when it preempts a bulk job, and a job with samples in memory issues it 55 cycles after its last sample read beat.
-  On the large build the GF(64) jobs issue it 53 cycles after the last beat and 59 or 60 cycles after the last sample read beat, and a C256[106,53] job 61 and 67 cycles after them, so a GF(256) job from memory misses the 64-cycle target by 3 cycles.
-  These figures come from ``dv/tests/top/test_latency.py::urgent_latency`` (``make top`` on the small build, ``make known`` on the large build while it is marked as a known issue), which writes them to ``build/measure/top_urgent_<build>.txt``.
-  The read data reaches irb_harq a few cycles after its beat at the memory port, the engine's go follows its last beat by 6 or 7 cycles and the core's go by two more, and a GF(256) job's START_LAT is 8 cycles longer than a GF(64) job's.
+  The figures at the ports are measured by ``dv/tests/top/test_latency.py::urgent_latency``, which writes them to ``build/measure/top_urgent_<build>.txt``.
 
   A job that fails in its sample stage after its start never gets its go.
   This happens on a read error on a sample or record beat, on STREAM_LENGTH and when a stream job's deadline passes before its last beat.
@@ -358,17 +408,12 @@ Urgent start path
   The abort releases the context's scheduler job and planner without a status record, and the context takes its next start from the following cycle.
   The failed job's loaded sample and decision halves were never swapped in, so the next job's loads overwrite them.
 
-  A context's next job launches only when its previous job has no row in flight, including the rows issued after a converging row, and it is started only after the previous job's done.
-  Because a new job may launch on the bound ``M L_row`` instead of waiting M + 11 cycles for its plan (see Deadline), an urgent job queued behind another urgent job that stopped at its maximum iterations can launch a few cycles after its go.
-  When the previous job converged, its discarded rows still drain for up to L_row, and meeting 64 cycles after that stop needs rows of two jobs of one context in flight at once, with the discard of the rows behind a converging row kept apart per job.
-  This is not built.
+  A context's next job is started only after the previous job's done.
+  An urgent job queued behind another urgent job that converged can launch from f + 2 of that convergence's flush, and behind one that stopped at its maximum iterations or at its deadline from the cycle after its last write-back.
 
-Row latency at a job switch
-  A pipeline carries rows of both contexts only when both jobs have the same field and the same largest row weight, so every row in flight has the same L_row and write-backs come in issue order on every pipeline.
-  When the two jobs differ in either, a launch waits until the other context has no row in flight and its generators have finished (``PREP_DRAIN`` = 5 + CHAN_LAT of the build's widest field after its last announcement, 41 cycles on the small build and 49 on the large build).
-  This keeps every stage in order, but it does not follow the rule in the interface specification (Row latency at a job switch), under which a job takes the larger L_row and starts without waiting for the drain.
-  Until that rule is built, an urgent job whose field or largest row weight differs from that of a bulk job in flight starts up to the bulk job's L_row plus START_LAT after its go, which misses the 64-cycle target.
-  The offset c and the scale s travel with each row, so jobs with different c or s share the pipelines freely.
+Resume
+  When the active job stops in cycle s, or is left at a preemption in s, the issuer chooses the next context in the same cycle and reads its rows from s + 1, so the rows return from s + 3.
+  A bulk job resumes at the first cycle the launch rules allow after that, for example in s + 3 + P in its first iteration and in s + 5 in a later one when its plan is ready, and never before f + 2.
 
 Iteration cost
   ``I_t`` is the issue cycle of the first row of iteration t.
@@ -382,22 +427,28 @@ Planner
   The planner of a new job starts when the job is started, so its first plan is usually made while the samples load.
   It needs about M + 11 cycles and shares the table port with the issuer, which reads first, except that a launch that waits for its plan lets its own planner read first.
   A new job that launches on its bound reports the plan of its first iteration after I_1, but always before the iteration's last row issues, because an iteration costs at least ceil(M/P) T_row.
-  When the issuer leaves a context, that context's planner starts over from the kept row.
-  The launch rules above (own rows drained, pipelines free after START_LAT) make the empty-pipeline plan exact, and an assertion compares the issued cost with the plan at every iteration boundary and at the last row of every iteration.
+  After a flush the planner of the rolled-back job starts over from the kept row in f + 1.
+  Every launch has empty pipelines (no row of either context in flight) and free pipelines START_LAT later, so the empty-pipeline plan is exact, and an assertion compares the issued cost with the plan at every iteration boundary and at the last row of every iteration.
+
+  The replay cost of a flush is what the planner counts for the resumed job.
+  The rows that issued from the kept row's first issue i_k up to the go are lost, which is ``g + 1 - i_k`` cycles of issue and less than L_row, because the kept row writes back after f.
+  The resume launch adds START_LAT before the kept row issues again, and the plan from the kept row with empty pipelines is never longer than the rest of the original schedule from i_k, because the issue rule only gets fewer constraints.
+  One flush therefore costs the bulk job less than ``L_row + START_LAT`` cycles plus the wait of its resume launch (its rows queued and its plan ready).
+  A resumed bulk job makes progress only when its kept row writes back before the next flush, that is, when the next urgent go comes at least ``START_LAT + L_row - 3`` cycles after its resume launch.
 
 Deadline
   Deadlines are absolute cycle times on the timestamp counter, compared modulo 2^32, and a deadline of zero means none.
   Before iteration t starts, it starts only if its planned ``W_t`` is no later than the deadline.
   A job that waits to launch or to resume is checked in every cycle once its go has been seen and its planner has the plan of its launch row.
   It is cut as soon as a launch in the next cycle would have its planned last write-back of the launch row's iteration, ``now + 1 + START_LAT + W``, later than the deadline.
-  A suspended job is checked in the same way from the cycle its new plan is ready and its own rows have drained, so a cut never meets one of its write-backs.
-  A suspended job whose kept row is past its last iteration has stopped at its maximum iterations and is not checked.
+  A suspended job is checked in the same way from the cycle its new plan is ready, and it has no row in flight after its flush, so a cut never meets one of its write-backs.
   A new job need not wait for its first plan to launch.
-  With empty pipelines no row waits longer than L_row after the row before it, so ``W_1 - I_1`` is at most ``M L_row``, and a job that has not launched since its start may launch on that bound when ``I_1 + M L_row`` is no later than its deadline (or it has none).
-  The bound is ready four cycles after the start, and a job it does not fit waits for its plan.
+  irb_code gives the scheduler each slot's *span* (``i_slot_span``), the exact ``W_1 - I_1`` of the empty-pipeline plan from position 0, taken as the largest over the offsets o = 0 to P - 1, computed when the table loads.
+  A job that has not launched since its start may launch on the span when ``now + 1 + START_LAT + span`` is no later than its deadline (or it has none).
+  The span is ready four cycles after the start, and a job it does not fit waits for its plan.
   A job with a deadline that cuts it is still cut only on its plan.
   A job that is cut stops there with the deadline-cut status, and irb_dec runs its syndrome pass and packs its decisions from its own context while the other context decodes.
-  A job cut before its first launch completes with zero iterations and the channel hard decisions.
+  A job cut at an iteration boundary stops at its last write-back, and a job cut before its first launch completes with zero iterations and the channel hard decisions.
   A job started with a maximum of zero iterations stops at its go, because its result is the channel hard decisions, which are complete only then.
 
 Start and status
@@ -412,11 +463,12 @@ Start and status
 Quantity             Value
 ===================  ================================================================
 START_LAT            n_m + 16: 32 for GF(64), 40 for GF(256)
-Preemption point     no bulk row issues from the cycle after the urgent go
-Flush                FETCH_LAT = 12 cycles after the issuer leaves a context
-PREP_DRAIN           41 (small) or 49 (large) cycles after the last announcement
+Preemption point     no bulk row issues from the cycle after the urgent go g
+Flush at a go        decided in g + 1, ``o_flush`` in g + 2, flush cycle f = g + 3
+Flush at convergence decided in w + 1, ``o_flush`` in w + 2, f = w + 3 (w: converging write-back)
+After a flush        first announcement at f + 3 or later, launch at f + 2 or later
 Planning             starts at the job's start, about M + 11 cycles
-Launch bound         ``M L_row`` for a new job's first iteration
+Launch bound         the slot's span ``W_1 - I_1`` from irb_code, for a new job's first iteration
 ===================  ================================================================
 
 Unit contracts

@@ -581,8 +581,8 @@ Sample loading
 Urgent and bulk decoding
   An urgent job is ready when all its samples are in the block and its stored HARQ record, if any, has been read.
   The urgent job starts at once, and its first row issues at the first row slot after the job's start latency (microarchitecture specification, Scheduler, Channel list preparation).
-  No bulk row issues after that row until the bulk job resumes (see Row latency at a job switch).
-  The bulk job resumes at its next row once no urgent job is ready or decoding.
+  No bulk row issues after that row until the bulk job resumes (see Preemption by flush).
+  The bulk job resumes at its oldest row that had not written back once no urgent job is ready or decoding.
   Its decisions, iterations, syndrome weight and status are exactly those it would have had alone, except where its deadline cuts it.
   The next bulk job starts when the current one has drained.
 
@@ -634,21 +634,17 @@ Doorbell during reset
   The register port accepts nothing while i_rst_n is low, so no doorbell can land during reset.
   A write that the manager still holds when reset ends is accepted afterwards against the reset register map, in which every ring has SIZE 0, so a doorbell write is refused with ERR.BAD_INDEX until software configures the rings again.
 
-Row latency at a job switch
----------------------------
+Preemption by flush
+-------------------
 
-The two contexts share the row pipelines.
-Every row of a job normally takes its own L_row, from the microarchitecture specification, Row timing, so its write-backs come in issue order.
-When a job issues a row while rows of the other context with a larger L_row are still in flight, its rows take that larger L_row.
-They are delayed inside the pipeline behind the longer rows, so no row overtakes an earlier row of either context.
-The job keeps the larger L_row up to its first iteration boundary after the other context's last row has written back.
-The first row of the next iteration then issues no earlier than the cycle that puts its write-back after that of the job's previous row, and from then on the job uses its own L_row.
-A pipeline takes a new row no sooner than the previous row's T_row after that row, whatever the fields of the two rows.
-The planner follows the same rule, so deadline decisions and iteration costs include it.
+Only one job's rows are ever in the row pipelines.
+When an urgent job gets its go while a bulk job decodes, the block drops every bulk row that has not written back, in every stage at once, so the urgent job starts on empty pipelines whatever the field and row weight of the bulk job.
+A dropped row has changed nothing, and the bulk job later resumes at its oldest dropped row, which may lie in the previous iteration, so its decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone.
+The price is the replay of the dropped rows, less than one row latency of the bulk job plus its start latency per preemption (microarchitecture specification, Scheduler, Flush).
+A bulk job that is preempted again before its oldest dropped row has written back makes no progress, which happens when urgent jobs start less than ``START_LAT + L_row - 3`` cycles after the bulk job resumes.
 
-This lets the urgent job's first row issue as soon as its own start latency allows, with no wait for the bulk rows to drain.
-For example, on the large build a GF(64) urgent job with row weight 4 (L_row 104) that starts behind a GF(256) bulk job with row weight 8 (L_row 160) runs its first iteration at L_row 160.
-The suspended bulk job, if its own L_row is smaller than the urgent job's, takes the urgent job's L_row in the same way when it resumes.
+The rows behind a converging row are dropped in the same way, so the next job of that context starts without waiting for them.
+For example, on the large build a GF(64) urgent job with row weight 4 that starts behind a GF(256) bulk job with row weight 8 finds the bulk rows dropped three cycles after its go and issues its first row 40 cycles after its go, as it would on an idle decoder.
 
 Stream jobs
 -----------
@@ -722,7 +718,7 @@ From the cycle the last beat of an urgent packet is first offered to the cycle i
 
 ``T = Q + 64 + C_1 + (I - 1) C + L_row + 64``
 
-cycles, where C is the iteration cost of the code on the build, C_1 is the cost of the first iteration under the switch rule above (C_1 = C when no longer rows were in flight), L_row is the job's own row latency and Q is the time the last beat was held while context 1 decoded the previous urgent job.
+cycles, where C is the iteration cost of the code on the build, C_1 is the cost of the first iteration, which always starts on empty pipelines (see Preemption by flush), L_row is the job's own row latency and Q is the time the last beat was held while context 1 decoded the previous urgent job.
 Q is at most the rest of that job's decoding up to its stop.
 For the ten-iteration C64[142,71] urgent frame on the small build, with C = 720, L_row within its 110-cycle budget, C_1 = C and Q = 0, the bound is 64 + 10 x 720 + 110 + 64 = 7,438 cycles.
 The README states the measured C_1 for each code and build, and the queueing time Q, with the make target that measured them.
