@@ -306,7 +306,8 @@ Issue-side end and stop
 
 Launch
   A job starts issuing with a *launch*, either when it is started or when it resumes after a suspension.
-  A launch begins at its next row (position 0 of iteration 1 for a new job) and that row issues exactly ``START_LAT = n_m + 16`` cycles after the launch cycle.
+  A launch begins at its next row (position 0 of iteration 1 for a new job).
+  The launch cycle is the cycle of ``o_launch_valid``, and the launch row issues exactly ``1 + START_LAT`` cycles after it, with ``START_LAT = n_m + 16``.
   The launch cycle is the first cycle in which all of these hold:
 
   * the context is chosen by the issuer (see Preemption) and its go has been seen,
@@ -396,8 +397,9 @@ Urgent start path
   irb_host starts a decode job in the core when it dispatches the job to irb_harq, so the job's planner makes the plan of its first iteration (about M + 11 cycles) while the samples load, and the bound of its first iteration (the slot's span) is ready four cycles after the start.
   The core's go follows two cycles after irb_harq's go for the job.
   With the go in cycle g, the issuer is on context 1 from g + 2 and its row reads return from g + 4, one per cycle.
-  The launch comes in the first cycle in which P rows are queued, g + 4 + P, unless a flush keeps it to g + 5 or later, and the first row issues START_LAT later.
-  This gives the first row in ``g + 4 + P + START_LAT`` on an idle context or behind a flushed bulk job: g + 38 for GF(64) on the small build, g + 40 for GF(64) and g + 48 for GF(256) on the large build.
+  The launch comes in the first cycle in which P rows are queued, g + 4 + P, which is never earlier than the f + 2 of the flush, and the first row issues 1 + START_LAT later.
+  This gives the first row in ``g + 5 + P + START_LAT`` on an idle context or behind a flushed bulk job, when the plan or the span is ready: g + 39 for GF(64) on the small build, g + 41 for GF(64) and g + 49 for GF(256) on the large build.
+  The small build's figure is checked by ``dv/tests/unit/test_sched.py::preempt_replay`` (``make unit``).
   The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
   With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
   The figures at the ports are measured by ``dv/tests/top/test_latency.py::urgent_latency``, which writes them to ``build/measure/top_urgent_<build>.txt``.
@@ -440,7 +442,7 @@ Deadline
   Deadlines are absolute cycle times on the timestamp counter, compared modulo 2^32, and a deadline of zero means none.
   Before iteration t starts, it starts only if its planned ``W_t`` is no later than the deadline.
   A job that waits to launch or to resume is checked in every cycle once its go has been seen and its planner has the plan of its launch row.
-  It is cut as soon as a launch in the next cycle would have its planned last write-back of the launch row's iteration, ``now + 1 + START_LAT + W``, later than the deadline.
+  It is cut in the first cycle in which a launch in that cycle would have its planned last write-back of the launch row's iteration, ``now + 1 + START_LAT + W``, later than the deadline.
   A suspended job is checked in the same way from the cycle its new plan is ready, and it has no row in flight after its flush, so a cut never meets one of its write-backs.
   A new job need not wait for its first plan to launch.
   irb_code gives the scheduler each slot's *span* (``i_slot_span``), the exact ``W_1 - I_1`` of the empty-pipeline plan from position 0, taken as the largest over the offsets o = 0 to P - 1, computed when the table loads.

@@ -11,7 +11,9 @@ module irb_core
     localparam int unsigned ROWS_W = 16,
     localparam int unsigned VT_W = 16,
     localparam int unsigned WEIGHT_W = ROW_W + 1,
-    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1,
+    localparam int unsigned SLOTS = 1 << SLOT_W,
+    localparam int unsigned SPAN_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -50,6 +52,9 @@ module irb_core
     input  ctx_t                 i_init_ctx,
     input  col_t [SMP_LANES-1:0] i_init_col,
     input  sym_t [SMP_LANES-1:0] i_init_sym,
+
+    // First-iteration span of each table slot
+    input logic [SLOTS-1:0][SPAN_W-1:0] i_slot_span,
 
     // Code table rows for the scheduler
     output logic                  o_tab_req,
@@ -97,7 +102,8 @@ module irb_core
     output pipe_t                o_iss_pipe,
     output row_idx_t             o_iss_pos,
     output iter_t                o_iss_iter,
-    output logic     [CTX_N-1:0] o_busy
+    output logic     [CTX_N-1:0] o_busy,
+    output logic                 o_flush
 );
 
   // Ports stay closed in the cycle reset ends
@@ -264,9 +270,8 @@ module irb_core
   logic     [ROWS_W-1:0] done_rows;
   logic     [ROWS_W-1:0] done_discarded;
   logic     [ CTX_N-1:0] busy;
-  logic                  flush_valid;
+  logic                  sched_flush;
   logic     [ CTX_N-1:0] sched_stop;
-  ctx_t                  flush_ctx;
 
   irb_sched #(
       .CTX_N (CTX_N),
@@ -286,6 +291,7 @@ module irb_core
       .i_start_offset     ('0),
       .i_go               (go_r),
       .i_abort            (abort),
+      .i_slot_span        (i_slot_span),
       .o_tab_req          (o_tab_req),
       .o_tab_slot         (o_tab_slot),
       .o_tab_pos          (o_tab_pos),
@@ -299,8 +305,7 @@ module irb_core
       .o_prep_row         (prep_row),
       .o_prep_cols        (prep_cols),
       .o_prep_pos         (prep_pos),
-      .o_flush_valid      (flush_valid),
-      .o_flush_ctx        (flush_ctx),
+      .o_flush            (sched_flush),
       .o_iss_valid        (iss_valid),
       .o_iss_pipe         (iss_pipe),
       .o_iss_ctx          (iss_ctx),
@@ -339,6 +344,25 @@ module irb_core
   assign o_iss_pos   = iss_pos;
   assign o_iss_iter  = iss_iter;
   assign o_busy      = busy;
+
+  // Flush fan-out. Every unit takes its flush from a register of its own, all in the same cycle.
+  logic             flush_prep_r;
+  logic             flush_dec_r;
+  logic [PIPES-1:0] flush_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_prep_r <= 1'b0;
+      flush_dec_r  <= 1'b0;
+      flush_pipe_r <= '0;
+    end else begin
+      flush_prep_r <= sched_flush;
+      flush_dec_r  <= sched_flush;
+      flush_pipe_r <= {PIPES{sched_flush}};
+    end
+  end
+
+  assign o_flush = flush_dec_r;
 
   // Sample buffer and channel list preparation
   logic                                  smp_rd_valid;
@@ -425,8 +449,8 @@ module irb_core
         .i_issue_first_touch(iss_first_touch),
         .i_ann_valid        (prep_valid && prep_pipe == pipe_t'(p)),
         .i_ann_ctx          (prep_ctx),
-        .i_flush_valid      (flush_valid),
-        .i_flush_ctx        (flush_ctx),
+        .i_flush_valid      (flush_pipe_r[p]),
+        .i_flush_ctx        (ctx_t'(0)),
         .i_prep_valid       (chan_start[p]),
         .i_prep_samples     (chan_samples[p]),
         .i_prep_par         (chan_par[p]),
@@ -536,9 +560,11 @@ module irb_core
   assign o_stat_rows = rows_r[o_stat_ctx][rec_rd_r[o_stat_ctx]];
 
   // Record timestamps: the first issue and the last kept write-back of each context's job, or its
-  // stop when it issued nothing
+  // stop when it issued nothing. A job's first row can be dropped by a flush and issued again, and
+  // the job started at its first issue.
 
   logic                  first_issue;
+  logic [CTX_N-1:0]      first_seen_r;
   logic [CTX_N-1:0]      wb_keep_ctx;
   ts_t  [CTX_N-1:0]      first_issue_ts_r;
   ts_t  [CTX_N-1:0]      last_keep_ts_r;
@@ -546,7 +572,14 @@ module irb_core
   ts_t  [CTX_N-1:0][1:0] stop_ts_r;
   ts_t  [CTX_N-1:0]      cut_ts_r;
 
-  assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0;
+  assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0 && !first_seen_r[iss_ctx];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!i_rst_n || (start_fire && i_start_ctx == ctx_t'(c))) first_seen_r[c] <= 1'b0;
+      else if (first_issue && iss_ctx == ctx_t'(c)) first_seen_r[c] <= 1'b1;
+    end
+  end
 
   always_comb begin
     wb_keep_ctx = '0;
@@ -582,7 +615,7 @@ module irb_core
 
   // The converged flag and the discarded count are irb_dec's and the testbench's business
   logic unused_sched;
-  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos};
+  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos, flush_prep_r};
 
 `ifndef SYNTHESIS
   // Handshakes hold until taken

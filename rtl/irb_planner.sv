@@ -15,16 +15,16 @@ module irb_planner
     input logic i_rst_n,
 
     // Job
-    input logic            i_start,
-    input row_idx_t        i_start_pos,
-    input iter_t           i_start_iter,
-    input logic            i_clear,
-    input logic  [ROW_W:0] i_m,
-    input lrow_t           i_l_row,
-    input lrow_t           i_t_row,
-    input pipe_t           i_offset,
-    input iter_t           i_max_iter,
-    input iter_t           i_allow_iter,
+    input logic               i_start,
+    input row_idx_t           i_start_pos,
+    input iter_t              i_start_iter,
+    input logic               i_clear,
+    input logic     [ROW_W:0] i_m,
+    input lrow_t              i_l_row,
+    input lrow_t              i_t_row,
+    input pipe_t              i_offset,
+    input iter_t              i_max_iter,
+    input iter_t              i_allow_iter,
 
     // Table reads
     output logic     o_req,

@@ -18,7 +18,13 @@ rtl/irb_vnu_back.sv
 rtl/irb_cnu_scale.sv
 rtl/irb_ecn.sv
 rtl/irb_cnu.sv
+rtl/irb_sched_pkg.sv
 rtl/irb_planner.sv
+rtl/irb_sched_record.sv
+rtl/irb_sched_ctx.sv
+rtl/irb_sched_plan.sv
+rtl/irb_sched_fetch.sv
+rtl/irb_sched_ann.sv
 rtl/irb_sched.sv
 rtl/irb_dec_pass.sv
 rtl/irb_dec_pack.sv

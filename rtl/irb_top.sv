@@ -128,6 +128,7 @@ module irb_top
   logic         [    SLOTS-1:0]                slot_valid;
   code_par_t    [    SLOTS-1:0]                slot_par;
   chan_par_t    [    SLOTS-1:0][CHAN_PARS-1:0] slot_chan;
+  logic         [    SLOTS-1:0][         15:0] slot_span;
   logic                                        load_valid;
   logic                                        load_ready;
   slot_t                                       load_slot;
@@ -291,6 +292,7 @@ module irb_top
   pipe_t                                       iss_pipe;
   row_idx_t                                    iss_pos;
   iter_t                                       iss_iter;
+  logic                                        core_flush;
 
   // Core output beats and output jobs
   logic                                        beat_valid;
@@ -775,6 +777,7 @@ module irb_top
       .i_init_ctx         (init_ctx),
       .i_init_col         (init_col),
       .i_init_sym         (init_sym),
+      .i_slot_span        (slot_span),
       .o_tab_req          (tab_req),
       .o_tab_slot         (tab_slot),
       .o_tab_pos          (tab_pos),
@@ -812,7 +815,8 @@ module irb_top
       .o_iss_pipe         (iss_pipe),
       .o_iss_pos          (iss_pos),
       .o_iss_iter         (iss_iter),
-      .o_busy             (core_busy)
+      .o_busy             (core_busy),
+      .o_flush            (core_flush)
   );
 
   // Decoder output
@@ -867,6 +871,14 @@ module irb_top
   assign out_wr_done               = {wr_done[WR_URG_OUT], wr_done[WR_OUT]};
   assign out_wr_done_err           = {wr_done_err[WR_URG_OUT], wr_done_err[WR_OUT]};
 
+  // First-iteration span of each slot, bounded by M L_row: no row waits longer than L_row after the
+  // row before it when the pipelines start empty
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_span[s] = 16'(32'(slot_par[s].m) * l_row_of(slot_par[s].field, 32'(slot_par[s].dc_max)));
+    end
+  end
+
   // Measurement and idle ports have no user here
   logic unused;
   assign unused = ^{
@@ -882,7 +894,8 @@ module irb_top
     core_busy,
     iss_pipe,
     iss_pos,
-    iss_iter
+    iss_iter,
+    core_flush
   };
 
 `ifndef SYNTHESIS

@@ -11,12 +11,25 @@ from irb_unit import T_ROW
 from irbmodel.codes import Row, Table, load_table
 from irbmodel.gf import inv
 from irbmodel.params import l_row
-from irbmodel.planner import plan
+from irbmodel.planner import JobPlanner, plan
 
 CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_large", "c256_106_large"]}
 TAB_LAT = 2
 VT_MASK = 0xFFFF
 NOW_BASE = 2**32 - 6000
+SLOTS = 4
+SPAN_W = 16
+START_LAT = {64: 32, 256: 40}
+
+
+def first_span(table, pipes):
+    """W_1 - I_1 of the empty-pipeline plan from position 0, the largest over the offsets."""
+    lrow = l_row(table.q, table.dc_max)
+    spans = []
+    for offset in range(pipes):
+        expected = plan(table, pipes, offset, 1, lrow, T_ROW[table.q])
+        spans.append(expected.last_wb[0] - expected.first_issue[0])
+    return max(spans)
 
 
 def code_table(name):
@@ -51,6 +64,9 @@ class Bench:
         self.ready = 0
         self.rst_n = 1
         self.issues, self.plans, self.dones = [], [], []
+        self.flushes, self.launches, self.plan_ctx = [], [], []
+        self.span = None
+        self.slot_span = 0
         self.accepted = None
         irb_unit.check_width(dut.i_tab_row, lay.row_rec_w)
         irb_unit.check_width(dut.o_iss_row, lay.row_rec_w)
@@ -134,6 +150,7 @@ class Bench:
             dut.i_start_offset.value = req["offset"]
         else:
             dut.i_start_valid.value = 0
+        dut.i_slot_span.value = sum(self.slot_span << (SPAN_W * slot) for slot in range(SLOTS))
         dut.i_go.value = self.go[0] | (self.go[1] << 1)
         dut.i_abort.value = self.abort
         dut.i_conv_valid.value = int(self.conv is not None and self.conv[0] == c)
@@ -173,9 +190,21 @@ class Bench:
                 self.conv = (c + self.conv_at, issue["ctx"])
             self.wb_due.setdefault(c + self.l_row, []).append(issue)
 
+        # The core registers the flush once more, so every unit sees it in the next cycle, and no row
+        # writes back after that cycle
+        if irb_unit.bit(dut.o_flush):
+            flush = c + 1
+            self.flushes.append(flush)
+            for due in [due for due in self.wb_due if due > flush]:
+                del self.wb_due[due]
+
+        if irb_unit.bit(dut.o_launch_valid):
+            self.launches.append((c, dut.o_launch_ctx.value.to_unsigned()))
+
         if irb_unit.bit(dut.o_plan_valid):
             self.plans.append((c, dut.o_plan_iter.value.to_unsigned(), dut.o_plan_start.value.to_unsigned(),
                                dut.o_plan_last_wb.value.to_unsigned()))
+            self.plan_ctx.append(dut.o_plan_ctx.value.to_unsigned())
 
         if irb_unit.bit(dut.o_done_valid):
             self.dones.append(dict(
@@ -214,9 +243,11 @@ class Bench:
         after the accept, done or not.
         """
         self.table, self.slot = table, self.rng.randrange(4)
+        self.slot_span = self.span if self.span is not None else first_span(table, self.lay.pipes)
         self.conv_at, self.conv = conv_at, None
         self.l_row = l_row(table.q, table.dc_max)
         self.issues, self.plans, self.dones = [], [], []
+        self.flushes, self.launches, self.plan_ctx = [], [], []
         self.accepted = None
         for _ in range(64):
             if not wait_ready or (self.ready >> ctx) & 1:
@@ -376,6 +407,8 @@ async def deadline_boundary(dut):
     expected = plan(table, lay.pipes, 1, 3, lrow, T_ROW[table.q])
     bench = Bench(dut, lay, random.Random(3))
     await reset(dut, bench)
+    # A span of M L_row, looser than the plan, so a deadline job waits for its plan here
+    bench.span = table.m * lrow
 
     def at(relative):
         # Absolute deadline from the request stamp; the request is accepted in the cycle it is driven
@@ -407,13 +440,12 @@ async def deadline_boundary(dut):
 
 
 @cocotb.test()
-async def launch_on_bound(dut):
-    # A new job launches before its first plan when I_1 + M L_row is no later than its deadline, and
-    # waits for the plan otherwise
+async def launch_on_span(dut):
+    # A new job launches before its first plan when I_1 plus its slot's span is no later than its
+    # deadline, and waits for the plan otherwise
     lay = irb_unit.current_layout()
     table = code_table(CODES[lay.build][0])
-    lrow = l_row(table.q, table.dc_max)
-    bound = table.m * lrow
+    bound = first_span(table, lay.pipes)
     bench = Bench(dut, lay, random.Random(5))
     await reset(dut, bench)
     issues, plans, done, accepted = await bench.job(table, 0, 0, 1)
@@ -421,8 +453,11 @@ async def launch_on_bound(dut):
     first_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
     assert first_plan > early, f"plan of iteration 1 {first_plan} cycles after the start, I_1 after {early}"
     check_issues(table, lay, 0, 1, 0, issues, plans, done, "launch without a deadline")
-    for slack, launched_early in ((0, True), (-1, False)):
-        label = f"deadline I_1 + M L_row {slack:+d}"
+    # The exact span fits a deadline on it; a span 1,000 cycles too long does not fit a deadline 500
+    # cycles past the exact one, so that job waits for its plan, which fits
+    for span, slack, launched_early in ((bound, 0, True), (bound + 1000, 500, False)):
+        label = f"span {span}, deadline I_1 + {bound} {slack:+d}"
+        bench.span = span
         issues, plans, done, accepted = await bench.job(table, 0, 0, 1,
                                                         deadline=lambda stamp: stamp + early + bound + slack)
         lead = issues[0]["cycle"] - accepted
@@ -516,7 +551,13 @@ async def convergence_stop(dut):
         assert all(issue["cycle"] - i1 < conv for issue in issues), f"{label}: a row issued at or after the stop"
         assert len(issues) == before, f"{label}: {len(issues)} rows issued, {before} planned before the stop"
         assert [issue["cycle"] - i1 for issue in issues] == issued[:before], f"{label}: issue cycles"
-        last_wb = issues[-1]["cycle"] + lrow
+        # The rows behind the converging row are flushed two cycles after the convergence is seen
+        conv_cycle = i1 + conv
+        if in_flight:
+            assert bench.flushes == [conv_cycle + 2], f"{label}: flushes {bench.flushes}, convergence {conv_cycle}"
+        else:
+            assert not bench.flushes, f"{label}: flushes {bench.flushes} with no row in flight"
+        last_wb = min(issues[-1]["cycle"] + lrow, conv_cycle + 2)
         assert done["cycle"] > last_wb, f"{label}: done in cycle {done['cycle']}, last write-back {last_wb}"
         assert (done["converged"], done["cut"], done["iter"], done["rows"], done["discarded"]) == \
             (1, 0, 2, before - in_flight, in_flight), f"{label}: done record {done}"
@@ -579,3 +620,159 @@ async def pipeline_spacing_bound(dut):
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_sched(build):
     irb_unit.run("irb_sched", build, "test_sched")
+
+
+async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
+    """Bulk job on context 0 and an urgent job of one iteration whose go rises offset cycles after the
+    anchor: the bulk start's acceptance, its launch or its first row (I_1).
+
+    The flush drops the bulk rows that write back after the flush cycle, and the bulk job resumes at
+    the oldest of them once the urgent job has stopped. Every check is against the planner and our
+    own write-backs.
+    """
+    m, t_row, lrow = table.m, T_ROW[table.q], l_row(table.q, table.dc_max)
+    bulk_offset, urgent_offset = 1 % lay.pipes, 0
+    bench.table, bench.slot, bench.l_row = table, bench.rng.randrange(4), lrow
+    bench.slot_span = first_span(table, lay.pipes)
+    bench.conv_at, bench.conv = None, None
+    bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
+    bench.flushes, bench.launches = [], []
+
+    # Starts of both jobs, the bulk go at once
+    for ctx, iters, start_offset in ((0, bulk_iters, bulk_offset), (1, 1, urgent_offset)):
+        bench.accepted = None
+        bench.start_req = dict(ctx=ctx, slot=bench.slot, table=table, max_iter=iters, offset=start_offset,
+                               deadline=0)
+        while bench.accepted is None:
+            await bench.step()
+        bench.go[0] = 1
+        accepted = bench.accepted if ctx == 0 else accepted
+    urgent_accepted = bench.accepted
+    go = None
+    for _ in range(20000):
+        bulk = [issue["cycle"] for issue in bench.issues if issue["ctx"] == 0]
+        marks = {"start": [accepted], "launch": [c for c, ctx in bench.launches if ctx == 0], "first": bulk}[anchor]
+        if go is None and marks and bench.cycle + 1 >= marks[0] + offset:
+            go = bench.cycle + 1
+            bench.go[1] = 1
+        await bench.step()
+        if len(bench.dones) == 2:
+            break
+    else:
+        raise AssertionError(f"{label}: {len(bench.dones)} done records within 20,000 cycles")
+    bench.go = [0, 0]
+    for _ in range(4):
+        await bench.step()
+    dones = {done["ctx"]: done for done in bench.dones}
+    issues = {ctx: [issue for issue in bench.issues if issue["ctx"] == ctx] for ctx in (0, 1)}
+    launches = [c for c, ctx in bench.launches if ctx == 0]
+    where = f"{label}, urgent go in cycle {go}"
+
+    # One flush, two cycles after the go, when the bulk job had launched; nothing issues until f + 3
+    f = go + 2
+    launched = any(c < go for c in launches)
+    assert bench.flushes == ([f] if launched else []), f"{where}: flushes {bench.flushes}"
+    late = [issue["cycle"] for issue in bench.issues if go <= issue["cycle"] < f + 3]
+    assert not late, f"{where}: rows issued in cycles {late}"
+    assert all(issue["cycle"] < go or issue["cycle"] > issues[1][-1]["cycle"] for issue in issues[0]), \
+        f"{where}: a bulk row issued while the urgent job ran"
+
+    # The urgent job alone on empty pipelines
+    urgent_plans = [p for p, ctx in zip(bench.plans, bench.plan_ctx) if ctx == 1]
+    check_issues(table, lay, urgent_offset, 1, 1, issues[1], urgent_plans, dones[1], f"{where}: urgent job")
+    assert issues[1][0]["cycle"] >= f + 3, f"{where}: urgent row in cycle {issues[1][0]['cycle']}"
+
+    # Bulk rows that write back after f are dropped, and the job resumes at the oldest of them
+    before = [issue for issue in issues[0] if issue["cycle"] < go]
+    after = [issue for issue in issues[0] if issue["cycle"] >= go]
+    kept = [issue for issue in before if issue["cycle"] + lrow <= f]
+    dropped = before[len(kept):]
+    assert all(issue["cycle"] + lrow > f for issue in dropped), f"{where}: write-backs out of order"
+    effective = kept + after
+    assert len(effective) == m * bulk_iters, f"{where}: {len(effective)} bulk rows kept"
+    for n, issue in enumerate(effective):
+        t, i = divmod(n, m)
+        assert (issue["pos"], issue["iter"]) == (i, t + 1), (
+            f"{where}: bulk row {n} is iteration {issue['iter']} position {issue['pos']}")
+        assert issue["pipe"] == (i + bulk_offset) % lay.pipes, f"{where}: bulk row {n} on pipeline {issue['pipe']}"
+
+    # Before the go the bulk job follows its plan, and after its resume launch the plan from the kept
+    # row with empty pipelines
+    expected = plan(table, lay.pipes, bulk_offset, bulk_iters, lrow, t_row)
+    flat = [cycle for rows in expected.issue for cycle in rows]
+    i1 = before[0]["cycle"] if before else None
+    for n, issue in enumerate(before):
+        assert issue["cycle"] - i1 == flat[n] - flat[0], f"{where}: bulk row {n} before the go off its plan"
+    if after:
+        resume = [c for c in launches if c > go]
+        assert resume, f"{where}: no resume launch"
+        assert after[0]["cycle"] == resume[0] + 1 + START_LAT[table.q], (
+            f"{where}: resumed row in cycle {after[0]['cycle']}, launch in {resume[0]}")
+        # The issuer chooses the bulk job in the urgent job's last write-back and has its rows three
+        # cycles later, and a launch in the first iteration waits for P of them
+        stop = issues[1][-1]["cycle"] + lrow
+        wait = 3 + (lay.pipes if after[0]["iter"] == 1 else 2)
+        assert resume[0] == stop + wait, f"{where}: resume launch in cycle {resume[0]}, urgent stop in {stop}"
+        planner = JobPlanner([row.cols for row in table.rows], lay.pipes, bulk_offset, lrow, t_row)
+        planner.position, planner.iteration = after[0]["pos"], after[0]["iter"] - 1
+        planner.hold(after[0]["cycle"])
+        for issue in after:
+            cycle, _, _ = planner.issue()
+            assert issue["cycle"] == cycle, (
+                f"{where}: resumed iteration {issue['iter']} position {issue['pos']} in cycle {issue['cycle']}, "
+                f"planned {cycle}")
+
+    # First touches: a column first touched by a dropped row is untouched again for its replay
+    touched, first = set(), {}
+    for issue in sorted(bench.issues, key=lambda issue: issue["cycle"]):
+        if issue["ctx"] != 0:
+            continue
+        if issue["cycle"] >= go and dropped:
+            for row in dropped:
+                touched -= first[id(row)]
+            dropped_done, dropped = dropped, []
+        cols = table.rows[issue["pos"]].cols
+        touch = sum(1 << k for k, col in enumerate(cols) if col not in touched)
+        assert issue["first_touch"] == touch, (
+            f"{where}: bulk iteration {issue['iter']} position {issue['pos']} first touch "
+            f"{issue['first_touch']:#x}, expected {touch:#x}")
+        first[id(issue)] = {col for col in cols if col not in touched}
+        touched |= set(cols)
+
+    done = dones[0]
+    assert (done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
+        (bulk_iters, 0, 0, m * bulk_iters, 0), f"{where}: bulk done record {done}"
+    # With its span ready, the urgent job launches once P of its rows are queued, its rows arriving
+    # from three cycles after the go
+    urgent_launch = [c for c, ctx in bench.launches if ctx == 1]
+    if go >= urgent_accepted + 4:
+        assert urgent_launch[0] == go + 3 + lay.pipes, f"{where}: urgent launch in cycle {urgent_launch[0]}"
+    return len(before) - len(kept), issues[1][0]["cycle"] - go
+
+
+@cocotb.test()
+async def preempt_replay(dut):
+    # An urgent go at every phase of a bulk job: before its launch, in its launch window, in its first
+    # iteration, mid-iteration, around an iteration boundary and in the last L_row cycles after its
+    # last row. The bulk result and its kept-row count equal those of the job alone.
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    lrow = l_row(table.q, table.dc_max)
+    bench = Bench(dut, lay, random.Random(21))
+    await reset(dut, bench)
+    expected = plan(table, lay.pipes, 1 % lay.pipes, 2, lrow, T_ROW[table.q])
+    origin = expected.issue[0][0]
+    boundary = expected.issue[1][0] - origin
+    last = expected.issue[1][-1] - origin
+    points = [("before the launch", "start", 1), ("in the launch window", "launch", 5), ("at the first row", "first", 0),
+              ("first iteration", "first", 7), ("first iteration", "first", boundary // 2),
+              ("mid second iteration", "first", boundary + 150), ("after the last row", "first", last + 1),
+              ("after the last row", "first", last + lrow // 2),
+              ("last row dropped", "first", last + lrow - 3), ("last row written in the flush cycle", "first", last + lrow - 2)]
+    points += [("around the boundary", "first", boundary + delta) for delta in (-3, -1, 0, 1, 2)]
+    dropped_any = 0
+    for text, anchor, offset in points:
+        dropped, first = await preempt_case(bench, table, lay, 2, anchor, offset, f"{text} ({anchor} {offset:+d})")
+        dut._log.info(f"urgent go {text}: {dropped} bulk rows dropped, urgent row {first} cycles after the go")
+        dropped_any += dropped
+    assert dropped_any, "no case dropped a bulk row"
