@@ -8,6 +8,7 @@ module irb_chan
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  logic         i_flush,
     input  logic         i_valid,
     input  field_e       i_field,
     input  sym_samples_t i_samples,
@@ -196,7 +197,7 @@ module irb_chan
   assign square_more = square_run && square_bit != BIT_INDEX_W'(BITS - 1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       square_run_r   <= 1'b0;
       square_bit_r   <= '0;
       square_keep_r  <= 1'b0;
@@ -220,7 +221,7 @@ module irb_chan
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
@@ -253,7 +254,7 @@ module irb_chan
 
   for (genvar d = 0; d < HOLD; d++) begin : g_hold
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) hold_r[d+1] <= 1'b0;
+      if (!i_rst_n || i_flush) hold_r[d+1] <= 1'b0;
       else hold_r[d+1] <= hold_r[d];
     end
   end
@@ -262,7 +263,7 @@ module irb_chan
 
   // The empty pattern, then nothing, for n_m + 1 cycles
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       gen_valid_r <= 1'b0;
       gen_index_r <= '0;
       gen_last_r  <= '0;
@@ -292,6 +293,7 @@ module irb_chan
     ) u_merge (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_valid    (stream_valid[r]),
         .i_first    (stream_first[r]),
         .i_empty    (stream_empty[r]),
@@ -338,7 +340,7 @@ module irb_chan
   assign pattern_index = stream_first[BITS] ? '0 : pattern_index_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pattern_index_r <= '0;
+    if (!i_rst_n || i_flush) pattern_index_r <= '0;
     else if (stream_valid[BITS]) pattern_index_r <= pattern_index;
   end
 
@@ -464,7 +466,7 @@ module irb_chan
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       flip_valid_r <= 1'b0;
       flip_first_r <= 1'b0;
       e0_valid_r   <= 1'b0;
@@ -534,7 +536,7 @@ module irb_chan
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) out_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) out_valid_r <= 1'b0;
     else out_valid_r <= e4_valid_r && last;
   end
 
@@ -548,10 +550,28 @@ module irb_chan
       .UNIT("irb_chan")
   ) u_trow_check (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_flush),
       .i_valid(i_valid),
       .i_field(i_field)
   );
+
+  // Nothing of a flushed symbol comes out
+  irb_flush_check #(
+      .UNIT   ("irb_chan"),
+      .LAT_MIN(NM_GF64 + CHAN_EXTRA)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_valid),
+      .i_out_valid(o_valid)
+  );
+
+  c_flush_front :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && (s1_valid_r || square_run_r));
+
+  c_flush_stream :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && stream_valid[BITS]);
 
   // A computed list's floor is CHAN_FLOOR_OFFSET below the floor pattern's value, or zero
   a_floor_offset :
@@ -561,19 +581,19 @@ module irb_chan
        32'(floor_val) + 32'(floor_offset) == 32'(e4_val_r)));
 
   a_latency_gf64 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_valid && i_field == FIELD_GF64 |-> ##(NM_GF64 + CHAN_EXTRA) o_valid);
 
   if (GF256_EN) begin : g_gf256_checks
     a_latency_gf256 :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         i_valid && i_field == FIELD_GF256 |-> ##(NM_GF256 + CHAN_EXTRA) o_valid);
   end
 
   logic [2:0] in_flight_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) in_flight_r <= '0;
+    if (!i_rst_n || i_flush) in_flight_r <= '0;
     else in_flight_r <= in_flight_r + 3'(i_valid) - 3'(o_valid);
   end
 

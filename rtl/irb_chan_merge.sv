@@ -11,6 +11,7 @@ module irb_chan_merge
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
+    input  logic              i_flush,
     input  logic              i_valid,
     input  logic              i_first,
     input  logic              i_empty,
@@ -115,7 +116,7 @@ module irb_chan_merge
 
   // Control
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       in_index_r        <= '0;
       head_a_r          <= '0;
       head_b_r          <= '0;

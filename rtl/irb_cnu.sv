@@ -10,6 +10,7 @@ module irb_cnu
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_flush,
     input  logic                i_valid,
     input  field_e              i_field,
     input  dc_t                 i_dc,
@@ -76,7 +77,7 @@ module irb_cnu
       };
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       bank_r <= '0;
     end else if (i_valid) begin
       bank_r <= (bank_r == bank_sel_t'(BANKS - 1)) ? '0 : bank_r + bank_sel_t'(1);
@@ -87,7 +88,7 @@ module irb_cnu
   row_desc_t desc_r[DELAY];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       for (int k = 0; k < DELAY; k++) begin
         desc_r[k].valid <= 1'b0;
       end
@@ -141,7 +142,7 @@ module irb_cnu
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         level_r[p].valid <= 1'b0;
       end else begin
         level_r[p].valid <= level_nxt[p].valid;
@@ -243,6 +244,7 @@ module irb_cnu
     ) u_forward (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_start    (level_r[p].valid && p + dc >= DC_MAX),
         .i_field    (level_r[p].field),
         .i_bank     (level_r[p].bank),
@@ -266,6 +268,7 @@ module irb_cnu
     ) u_backward (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_start    (level_r[p].valid && p + dc >= DC_MAX),
         .i_field    (level_r[p].field),
         .i_bank     (level_r[p].bank),
@@ -320,6 +323,7 @@ module irb_cnu
     ) u_merge (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_start    (level_r[P].valid && dc >= 2 * j + 3),
         .i_field    (level_r[P].field),
         .i_bank     (level_r[P].bank),
@@ -368,6 +372,7 @@ module irb_cnu
     ) u_merge (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_start    (level_r[P].valid && dc >= 2 * j + 4),
         .i_field    (level_r[P].field),
         .i_bank     (level_r[P].bank),
@@ -453,10 +458,33 @@ module irb_cnu
       .UNIT("irb_cnu")
   ) u_trow_check (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_flush),
       .i_valid(i_valid),
       .i_field(i_field)
   );
+
+  // Nothing of a flushed row leaves
+  irb_flush_check #(
+      .UNIT   ("irb_cnu"),
+      .LAT_MIN(cnu_lat_of(FIELD_GF64, DC_MIN))
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_valid),
+      .i_out_valid(o_valid)
+  );
+
+  logic [DELAY-1:0] flush_rows;
+  always_comb begin
+    for (int k = 0; k < DELAY; k++) flush_rows[k] = desc_r[k].valid;
+  end
+
+  c_flush_one_row :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && $onehot(flush_rows));
+
+  c_flush_rows :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !$onehot0(flush_rows));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> i_dc >= dc_t'(DC_MIN) && i_dc <= i_dc_max && i_dc_max <= dc_t'(DC_MAX))

@@ -14,6 +14,9 @@ module irb_dec
     input logic i_clk,
     input logic i_rst_n,
 
+    // Pipeline flush: rows whose write-back comes after this cycle are dropped
+    input logic i_flush,
+
     // Channel hard decisions
     output logic [     CTX_N-1:0] o_init_ready,
     input  logic [INIT_LANES-1:0] i_init_valid,
@@ -161,8 +164,9 @@ module irb_dec
   sym_t [DC_MAX-1:0] chk2_dec_r;
   logic              chk2_changed_r;
 
+  // The two rows behind the one writing back in the flush cycle are dropped here
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       chk1_valid_r <= 1'b0;
       chk2_valid_r <= 1'b0;
     end else begin
@@ -467,6 +471,24 @@ module irb_dec
 `ifndef SYNTHESIS
   // One row per cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_row_valid));
+
+  // No row check of a flushed row reaches its write-back cycle
+  irb_flush_check #(
+      .UNIT   ("irb_dec"),
+      .LAT_MIN(WRITE_LAT)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (|i_row_valid),
+      .i_out_valid(chk2_valid_r)
+  );
+
+  c_flush_row_check :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && chk1_valid_r && chk_valid);
+
+  c_flush_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && chk2_valid_r);
 
   // Converged only with a zero syndrome
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

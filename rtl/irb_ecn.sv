@@ -17,6 +17,7 @@ module irb_ecn
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_flush,
     input  logic                    i_start,
     input  field_e                  i_field,
     input  logic   [BANK_SEL_W-1:0] i_bank,
@@ -132,7 +133,7 @@ module irb_ecn
   assign unused_floor = ^{i_a.floor_val, i_b.floor_val};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       running_r <= 1'b0;
       step_r <= '0;
       field_r <= FIELD_GF64;
@@ -202,7 +203,7 @@ module irb_ecn
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         pos_r[b] <= '0;
         cand_r[b].valid <= 1'b0;
       end else begin
@@ -265,7 +266,7 @@ module irb_ecn
   flags_t flags_nxt;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       stage1_r.run <= 1'b0;
       stage1_r.pop <= 1'b0;
     end else begin
@@ -320,7 +321,7 @@ module irb_ecn
   len_t count_nxt;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       stage2_r.run <= 1'b0;
       stage2_r.pop <= 1'b0;
     end else begin
@@ -366,7 +367,7 @@ module irb_ecn
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       accept_r <= 1'b0;
       count_r  <= '0;
     end else begin
@@ -405,7 +406,7 @@ module irb_ecn
     val_t      scaled_cut;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         delay_run_r[0] <= 1'b0;
         delay_run_r[1] <= 1'b0;
         delay_accept_r[0] <= 1'b0;
@@ -530,7 +531,7 @@ module irb_ecn
 
   // Entry stream and row end
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       o_ent_valid <= 1'b0;
       o_done <= 1'b0;
     end else begin
@@ -588,6 +589,27 @@ module irb_ecn
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    write_run && write_last |-> write_floor <= listed_least_nxt)
   else $error("irb_ecn: floor above a listed value");
+
+  // A flush ends the row at once, and the banks keep what was written. Nothing of the flushed row
+  // leaves after it.
+  localparam int unsigned ENTRY_LAT = SCALED ? 6 : 4;
+
+  irb_flush_check #(
+      .UNIT   ("irb_ecn"),
+      .LAT_MIN(ENTRY_LAT)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_start),
+      .i_out_valid(o_ent_valid || o_done)
+  );
+
+  c_flush_running :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && running_r && !step_last);
+
+  c_flush_writing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && write_run);
 
   if (!SCALED) begin : g_plain_checks
     int floor_expected;

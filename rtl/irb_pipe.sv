@@ -10,6 +10,7 @@ module irb_pipe
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     // Constants of the launched job, and the list constants of each context
     input field_e              i_field,
@@ -26,12 +27,9 @@ module irb_pipe
     input logic               i_issue_first_iter,
     input logic  [DC_MAX-1:0] i_issue_first_touch,
 
-    // Channel list preparation: announcements to this pipeline, generator starts and the flush of a
-    // context's lists
+    // Channel list preparation: announcements to this pipeline and generator starts
     input logic                      i_ann_valid,
     input ctx_t                      i_ann_ctx,
-    input logic                      i_flush_valid,
-    input ctx_t                      i_flush_ctx,
     input logic                      i_prep_valid,
     input sym_samples_t [DC_MAX-1:0] i_prep_samples,
     input chan_par_t    [DC_MAX-1:0] i_prep_par,
@@ -112,7 +110,7 @@ module irb_pipe
   assign select_fire = issue_sr_r[FETCH_LAT-2];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       issue_sr_r <= '0;
     end else begin
       issue_sr_r <= {issue_sr_r[FETCH_LAT-2:0], i_issue_valid};
@@ -143,7 +141,7 @@ module irb_pipe
   assign back_out_valid  = back_out_valid_lane[0];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       meta_wr_r     <= '0;
       meta_read_r   <= '0;
       meta_select_r <= '0;
@@ -211,36 +209,22 @@ module irb_pipe
   logic                      chan_push;
   logic                      chan_pop;
 
-  // Context tags of the announcements whose lists are on the way, in announcement order. A flush marks
-  // the context's tags dead, and a list with a dead tag is not queued.
+  // Context tags of the announcements whose lists are on the way, in announcement order
   ctx_t     [ TAG_DEPTH-1:0] tag_ctx_r;
-  logic     [ TAG_DEPTH-1:0] tag_live_r;
   logic     [     TAG_W-1:0] tag_wr_r;
   logic     [     TAG_W-1:0] tag_rd_r;
   logic     [       TAG_W:0] tag_count_r;
   logic                      tag_pop;
-  logic                      tag_head_live;
 
   assign tag_pop = chan_valid[0];
-  assign tag_head_live = tag_live_r[tag_rd_r] &&
-      !(i_flush_valid && tag_ctx_r[tag_rd_r] == i_flush_ctx);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       tag_wr_r    <= '0;
       tag_rd_r    <= '0;
       tag_count_r <= '0;
-      tag_live_r  <= '0;
     end else begin
-      if (i_flush_valid) begin
-        for (int t = 0; t < TAG_DEPTH; t++) begin
-          if (tag_ctx_r[t] == i_flush_ctx) tag_live_r[t] <= 1'b0;
-        end
-      end
-      if (i_ann_valid) begin
-        tag_live_r[tag_wr_r] <= 1'b1;
-        tag_wr_r <= tag_wr_r + 1'b1;
-      end
+      if (i_ann_valid) tag_wr_r <= tag_wr_r + 1'b1;
       if (tag_pop) tag_rd_r <= tag_rd_r + 1'b1;
       tag_count_r <= tag_count_r + (TAG_W + 1)'(i_ann_valid) - (TAG_W + 1)'(tag_pop);
     end
@@ -250,11 +234,11 @@ module irb_pipe
     if (i_ann_valid) tag_ctx_r[tag_wr_r] <= i_ann_ctx;
   end
 
-  assign chan_push = chan_valid[0] && tag_head_live;
+  assign chan_push = chan_valid[0];
   assign chan_pop  = select_fire && meta_select.first_iter;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush_valid) begin
+    if (!i_rst_n || i_flush) begin
       chan_queue_valid_r <= '0;
     end else begin
       unique case ({
@@ -332,7 +316,7 @@ module irb_pipe
   assign ext_read_fire = cnu_sr_r[ext_tap_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       cnu_sr_r <= '0;
       ext_wr_r <= '0;
       ext_rd_r <= '0;
@@ -352,7 +336,7 @@ module irb_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       select_valid_r <= 1'b0;
     end else begin
       select_valid_r <= select_fire;
@@ -387,6 +371,7 @@ module irb_pipe
     irb_chan u_chan (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
+        .i_flush  (i_flush),
         .i_valid  (i_prep_valid),
         .i_field  (i_field),
         .i_samples(i_prep_samples[lane]),
@@ -407,6 +392,7 @@ module irb_pipe
     irb_vnu_front u_front (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
+        .i_flush (i_flush),
         .i_valid (select_valid_r),
         .i_field (i_field),
         .i_post  (front_post_r[lane]),
@@ -436,6 +422,7 @@ module irb_pipe
     irb_vnu_back u_back (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(cnu_out_valid),
         .i_field(i_field),
         .i_ext  (ext_rd_data[lane]),
@@ -452,6 +439,7 @@ module irb_pipe
   irb_cnu u_cnu (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_flush (i_flush),
       .i_valid (front_out_valid),
       .i_field (i_field),
       .i_dc    (meta_cnu.row.dc),
@@ -464,7 +452,7 @@ module irb_pipe
 
   // Write-back
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       wb1_valid_r <= 1'b0;
       wb2_valid_r <= 1'b0;
     end else begin
@@ -505,7 +493,7 @@ module irb_pipe
   logic [EXT_W:0] ext_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       ext_count_r <= '0;
     end else begin
       ext_count_r <= ext_count_r + (EXT_W + 1)'(front_out_valid) - (EXT_W + 1)'(ext_read_fire);
@@ -524,17 +512,45 @@ module irb_pipe
       back_out_valid_lane == {DC_MAX{back_out_valid}});
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid == {DC_MAX{chan_valid[0]}});
 
-  // Tags follow the generators, and a flush meets only its own context's lists
+  // Tags follow the generators
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tag_count_r < (TAG_W + 1)'(TAG_DEPTH) || !i_ann_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_pop |-> tag_count_r != '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> !chan_pop);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_flush_valid && chan_valid[0] |-> tag_ctx_r[tag_rd_r] == i_flush_ctx);
-  for (genvar q = 0; q < CHAN_QUEUE; q++) begin : g_flush_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_flush_valid && chan_queue_valid_r[q] |-> chan_queue_ctx_r[q] == i_flush_ctx);
-  end
+
+  // Nothing of a flushed row leaves, and no list of a flushed announcement is queued
+  irb_flush_check #(
+      .UNIT   ("irb_pipe"),
+      .LAT_MIN(l_row_of(FIELD_GF64, DC_MIN) - WRITE_LAT)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_issue_valid || i_ann_valid),
+      .i_out_valid(o_dec_valid || o_wb_valid)
+  );
+
+  irb_flush_check #(
+      .UNIT   ("irb_pipe lists"),
+      .LAT_MIN(CHAN_EXTRA)
+  ) u_flush_list_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_prep_valid),
+      .i_out_valid(chan_push)
+  );
+
+  c_flush_first_iter :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && chan_queue_valid_r != '0);
+
+  c_flush_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && inflight_r >= INFLIGHT_W'(3));
+
+  c_flush_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && o_wb_valid);
+
+  c_flush_behind_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && (wb1_valid_r || o_dec_valid));
 
   // Every first-iteration fetch finds its channel lists ready
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_pop |-> chan_queue_valid_r[0]);
@@ -545,7 +561,8 @@ module irb_pipe
 
   // The extrinsic read leads the check node output by the RAM latency
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ext_tap_r) < CNU_LAT_MAX);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_read_fire |-> ##2 cnu_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ext_read_fire |-> ##2 cnu_out_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cnu_out_valid |-> $past(
       ext_read_fire, 2
   ));
@@ -560,7 +577,7 @@ module irb_pipe
       .UNIT("irb_pipe")
   ) u_trow_check (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_flush),
       .i_valid(i_issue_valid),
       .i_field(i_field)
   );

@@ -9,6 +9,7 @@ module irb_prep
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     // Job start
     input logic                      i_start_valid,
@@ -53,7 +54,7 @@ module irb_prep
   row_t  req_row_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) req_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) req_valid_r <= 1'b0;
     else req_valid_r <= i_prep_valid;
   end
 
@@ -69,14 +70,24 @@ module irb_prep
   assign o_smp_rd_ctx   = req_ctx_r;
   assign o_smp_rd_row   = req_row_r;
 
-  // Pipeline and context wait for the samples
+  // Pipeline and context wait for the samples. A read in flight at a flush still returns from the
+  // sample buffer, so its own valid bit here is what drops it.
+  logic  [SMP_LAT-1:0] wait_valid_r;
   pipe_t [SMP_LAT-1:0] wait_pipe_r;
   ctx_t  [SMP_LAT-1:0] wait_ctx_r;
+  logic                arrive;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) wait_valid_r <= '0;
+    else wait_valid_r <= {wait_valid_r[SMP_LAT-2:0], req_valid_r};
+  end
 
   always_ff @(posedge i_clk) begin
     wait_pipe_r <= {wait_pipe_r[SMP_LAT-2:0], req_pipe_r};
     wait_ctx_r  <= {wait_ctx_r[SMP_LAT-2:0], req_ctx_r};
   end
+
+  assign arrive = wait_valid_r[SMP_LAT-1];
 
   // Constants of each lane's count, held per pipeline until its generators are free. The scheduler
   // announces a row only once its pipeline's generators are free again, so a start is never held, but
@@ -101,12 +112,12 @@ module irb_prep
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       hold_valid_r <= '0;
       gap_r        <= '0;
     end else begin
       for (int p = 0; p < PIPES; p++) begin
-        if (i_smp_rd_valid && arrive_pipe == pipe_t'(p)) hold_valid_r[p] <= 1'b1;
+        if (arrive && arrive_pipe == pipe_t'(p)) hold_valid_r[p] <= 1'b1;
         else if (start[p]) hold_valid_r[p] <= 1'b0;
         if (start[p]) gap_r[p] <= TROW_CNT_W'(t_row_r - 1'b1);
         else if (gap_r[p] != '0) gap_r[p] <= gap_r[p] - 1'b1;
@@ -115,7 +126,7 @@ module irb_prep
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_smp_rd_valid) begin
+    if (arrive) begin
       hold_samples_r[arrive_pipe] <= i_smp_rd_samples;
       for (int l = 0; l < DC_MAX; l++) begin
         hold_par_r[arrive_pipe][l] <= chan_par_r[wait_ctx_r[SMP_LAT-1]][i_smp_rd_samples[l].count];
@@ -129,15 +140,35 @@ module irb_prep
 
 `ifndef SYNTHESIS
   // Samples return at their fixed latency
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_valid_r |-> ##SMP_LAT i_smp_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |-> i_smp_rd_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prep_valid |-> 32'(i_prep_pipe) < PIPES);
 
   // A pipeline's next row never arrives while its previous one still waits, and no start waits
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r & ~start) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_smp_rd_valid |-> !hold_valid_r[arrive_pipe] || start[arrive_pipe]);
+      arrive |-> !hold_valid_r[arrive_pipe] || start[arrive_pipe]);
+
+  // No generator starts for a flushed announcement
+  irb_flush_check #(
+      .UNIT   ("irb_prep"),
+      .LAT_MIN(SMP_LAT + 2)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_prep_valid),
+      .i_out_valid(|start)
+  );
+
+  c_flush_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && wait_valid_r != '0);
+
+  c_flush_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && hold_valid_r != '0);
+
+  c_flush_spacing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && gap_r != '0);
 `endif
 
 endmodule

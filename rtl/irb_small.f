@@ -10,6 +10,7 @@ rtl/irb_ram_array.sv
 rtl/irb_ram_macro_tile.sv
 rtl/irb_ram_sp.sv
 rtl/irb_trow_check.sv
+rtl/irb_flush_check.sv
 rtl/irb_chan_merge.sv
 rtl/irb_chan.sv
 rtl/irb_list_sorter.sv

@@ -10,6 +10,7 @@ module irb_vnu_back
 (
     input  logic   i_clk,
     input  logic   i_rst_n,
+    input  logic   i_flush,
     input  logic   i_valid,
     input  field_e i_field,
     input  list_t  i_ext,
@@ -89,7 +90,7 @@ module irb_vnu_back
   sym_t  [1:0] perm_sym;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       mul_busy_r <= 1'b0;
       mul_pair_r <= '0;
     end else if (i_valid) begin
@@ -129,7 +130,7 @@ module irb_vnu_back
   assign cand_last = (cand_half_r == HALF_EXT) && (cand_pair_r == last_pair_of(field_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       start_sr_r  <= '0;
       cand_busy_r <= 1'b0;
       cand_half_r <= HALF_MSG;
@@ -226,7 +227,7 @@ module irb_vnu_back
   key_t [1:0] cand_key_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       cand_start_r <= 1'b0;
       cand_live_r  <= '0;
     end else begin
@@ -283,7 +284,7 @@ module irb_vnu_back
   logic [OUT_STEP:0] post_sr_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       post_sr_r <= '0;
     end else begin
       post_sr_r <= {post_sr_r[OUT_STEP-1:0], cand_done_r};
@@ -331,7 +332,7 @@ module irb_vnu_back
       .UNIT("irb_vnu_back")
   ) u_trow_check (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_flush),
       .i_valid(i_valid),
       .i_field(i_field)
   );
@@ -341,12 +342,33 @@ module irb_vnu_back
     !(i_valid && mul_busy_r) && !(start_sr_r[1] && cand_busy_r));
 
   a_latency_gf64 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_valid && i_field == FIELD_GF64 |-> ##(LAT_GF64) o_valid);
 
   a_latency_gf256 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_valid && i_field == FIELD_GF256 |-> ##(LAT_GF256) o_valid);
+
+  // Nothing of a flushed edge comes out
+  irb_flush_check #(
+      .UNIT   ("irb_vnu_back"),
+      .LAT_MIN(LAT_GF64)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_valid),
+      .i_out_valid(o_valid)
+  );
+
+  c_flush_multiply :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && mul_busy_r);
+
+  c_flush_candidates :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && cand_busy_r);
+
+  c_flush_output :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && post_sr_r != '0);
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module irb_vnu_front
 (
     input  logic    i_clk,
     input  logic    i_rst_n,
+    input  logic    i_flush,
     input  logic    i_valid,
     input  field_e  i_field,
     input  list_t   i_post,
@@ -98,7 +99,7 @@ module irb_vnu_front
   logic  match_done_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       match_busy_r <= 1'b0;
       match_pair_r <= '0;
       match_done_r <= 1'b0;
@@ -192,7 +193,7 @@ module irb_vnu_front
   raw_t              top_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       group_go_r <= 1'b0;
       top_go_r   <= 1'b0;
     end else begin
@@ -231,7 +232,7 @@ module irb_vnu_front
   logic  sort_done_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       sort_busy_r <= 1'b0;
       sort_pair_r <= '0;
       sort_done_r <= 1'b0;
@@ -274,7 +275,7 @@ module irb_vnu_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       norm_go_r <= 1'b0;
       norm_start_r <= 1'b0;
       delay_go_r <= 1'b0;
@@ -367,7 +368,7 @@ module irb_vnu_front
   logic [OUT_STEP:0] post_sr_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       post_sr_r <= '0;
     end else begin
       post_sr_r <= {post_sr_r[OUT_STEP-1:0], sort_done_r};
@@ -428,7 +429,7 @@ module irb_vnu_front
       .UNIT("irb_vnu_front")
   ) u_trow_check (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_flush),
       .i_valid(i_valid),
       .i_field(i_field)
   );
@@ -438,12 +439,33 @@ module irb_vnu_front
     !(i_valid && match_busy_r) && !(top_go_r && sort_busy_r));
 
   a_latency_gf64 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_valid && i_field == FIELD_GF64 |-> ##(LAT_GF64) o_valid);
 
   a_latency_gf256 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_valid && i_field == FIELD_GF256 |-> ##(LAT_GF256) o_valid);
+
+  // Nothing of a flushed edge comes out
+  irb_flush_check #(
+      .UNIT   ("irb_vnu_front"),
+      .LAT_MIN(LAT_GF64)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_valid),
+      .i_out_valid(o_valid)
+  );
+
+  c_flush_match :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && match_busy_r);
+
+  c_flush_sort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && sort_busy_r);
+
+  c_flush_output :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && post_sr_r != '0);
 
   a_trunc_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_trunc.len <= o_ext.len);

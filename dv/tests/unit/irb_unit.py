@@ -241,9 +241,10 @@ async def start(dut, cycles=4):
     reset = getattr(dut, "i_rst_n", None)
     if reset is not None:
         reset.value = 0
-    valid = getattr(dut, "i_valid", None)
-    if valid is not None:
-        valid.value = 0
+    for name in ("i_valid", "i_flush"):
+        handle = getattr(dut, name, None)
+        if handle is not None:
+            handle.value = 0
     for _ in range(cycles):
         await FallingEdge(dut.i_clk)
     if reset is not None:
@@ -353,6 +354,65 @@ async def stream(dut, items, cycles, latency, drive, idle, check, reset=None):
             idle()
     assert checked == len(due)
     return abandoned
+
+
+def flush_plan(pairs, latency_of, spacing_of, first=2, gap=6):
+    """Rows and flushes that meet a row at every cycle of its flight.
+
+    For each (a, b) in pairs and each offset k from 0 to the latency of kind a, a row of kind a
+    enters T_row after another of its kind, the flush comes k cycles after it entered, and two rows
+    of kind b follow from three cycles after the flush. At k equal to the latency the row leaves in
+    the flush cycle and must be delivered. Returns the (cycle, kind) of every row and the flush cycles.
+    """
+    rows, flushes = [], []
+    cycle = first
+    for a, b in pairs:
+        for k in range(latency_of(a) + 1):
+            rows += [(cycle, a), (cycle + spacing_of(a), a)]
+            flush = cycle + spacing_of(a) + k
+            flushes.append(flush)
+            rows += [(flush + 3, b), (flush + 3 + spacing_of(b), b)]
+            cycle = flush + 3 + spacing_of(b) + latency_of(b) + gap
+    return rows, flushes
+
+
+async def stream_flush(dut, items, cycles, flushes, drive, idle, check):
+    """Drives item n in cycles[n] and i_flush in every cycle of `flushes`.
+
+    Each item carries its latency in item["lat"]. An item that is in flight at a flush, having
+    entered at or before it and being due after it, must give no output; every other item is
+    checked exactly at its latency, and o_valid must be low in every other cycle.
+    """
+    from cocotb.triggers import FallingEdge
+
+    flush_set = set(flushes)
+    for f in flushes:
+        assert f + 1 not in cycles and f + 2 not in cycles, f"an item enters within two cycles of flush {f}"
+    dropped = {n for n, c in enumerate(cycles) if any(c <= f < c + items[n]["lat"] for f in flushes)}
+    kept = [n for n in range(len(items)) if n not in dropped]
+    assert dropped and kept, "the flushes must meet items in flight and let others through"
+    due = {cycles[n] + items[n]["lat"]: n for n in kept}
+    assert len(due) == len(kept), "two items due in one cycle"
+    start_of = {cycle: n for n, cycle in enumerate(cycles)}
+    checked = 0
+    for cycle in range(max(max(due), max(flushes)) + 4):
+        await FallingEdge(dut.i_clk)
+        valid = bit(dut.o_valid)
+        if cycle in due:
+            assert valid, f"item {due[cycle]}: o_valid low {items[due[cycle]]['lat']} cycles after i_valid"
+            check(items[due[cycle]], due[cycle])
+            checked += 1
+        else:
+            assert not valid, f"o_valid high in cycle {cycle}, no output due"
+        dut.i_flush.value = int(cycle in flush_set)
+        if cycle in start_of:
+            dut.i_valid.value = 1
+            drive(items[start_of[cycle]])
+        else:
+            dut.i_valid.value = 0
+            idle()
+    assert checked == len(kept)
+    return dropped
 
 
 # Simulator builds

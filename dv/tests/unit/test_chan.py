@@ -138,6 +138,46 @@ async def run_field(dut, q, total, seed, reset_index=None):
     await irb_unit.stream(dut, items, cycles, irb_unit.chan_lat(q), drive, idle, check, reset)
 
 
+def flush_pairs():
+    """Field of the flushed symbols and of the symbols after the flush: the other field where the build has two."""
+    fields = irb_unit.sim_fields()
+    return [(64, 256), (256, 64)] if 256 in fields else [(64, 64)]
+
+
+@cocotb.test()
+async def flush_in_flight(dut):
+    lay = irb_unit.current_layout()
+    rng = random.Random(66)
+    plan, flushes = irb_unit.flush_plan(flush_pairs(), irb_unit.chan_lat, T_ROW.get)
+    items = []
+    for _, q in plan:
+        item = symbols(rng, q, rng.randint(1, 9))[-1]
+        model, hd = chan_list(item["sums"], item["count"], item["shortened"], q, item["p"], item["dmax"])
+        item["expected"], item["hd"], item["lat"] = irb_unit.as_pair(model), hd, irb_unit.chan_lat(q)
+        items.append(item)
+
+    def drive(item):
+        dut.i_field.value = irb_unit.FIELD_CODE[item["q"]]
+        sums = item["sums"] + [0] * (irb_unit.MBITS_MAX - len(item["sums"]))
+        dut.i_samples.value = irb_unit.pack_samples(sums, item["count"], item["shortened"])
+        dut.i_par.value = irb_unit.pack_chan_par(*chan_par(item["p"], item["dmax"], item["count"]))
+
+    def idle():
+        dut.i_samples.value = rng.getrandbits(len(dut.i_samples))
+        dut.i_par.value = rng.getrandbits(len(dut.i_par))
+
+    def check(item, n):
+        seen = irb_unit.unpack_list(lay, dut.o_list.value)
+        seen_hd = dut.o_hd.value.to_unsigned()
+        assert seen == item["expected"], f"symbol {n} {item}: list expected {item['expected']}, seen {seen}"
+        assert seen_hd == item["hd"], f"symbol {n} {item}: hd expected {item['hd']}, seen {seen_hd}"
+
+    dut.i_field.value = irb_unit.FIELD_CODE[plan[0][1]]
+    await irb_unit.start(dut)
+    dropped = await irb_unit.stream_flush(dut, items, [c for c, _ in plan], flushes, drive, idle, check)
+    dut._log.info("%d symbols, %d flushes, %d symbols dropped", len(items), len(flushes), len(dropped))
+
+
 @cocotb.test()
 async def gf64_lists(dut):
     await run_field(dut, 64, 1200, 64)

@@ -117,6 +117,59 @@ async def run_field(dut, q, rows_per_weight, seed, reset_index=None, corners=Fal
         assert one_entry > 0 and meetings.same_round > 0 and meetings.forwarded > 0, "a corner was not reached"
 
 
+def flush_pairs(dc_max):
+    """(field, dc_max) of the flushed rows and of the rows after the flush: the other row weight, and
+    the other field where the build has two."""
+    if 256 in irb_unit.sim_fields():
+        return [((256, dc_max), (64, 3)), ((64, 3), (256, dc_max)), ((64, dc_max), (256, 4))]
+    return [((64, dc_max), (64, 3)), ((64, 3), (64, dc_max))]
+
+
+@cocotb.test()
+async def flush_in_flight(dut):
+    lay = irb_unit.current_layout()
+    rng = random.Random(366)
+    plan, flushes = irb_unit.flush_plan(flush_pairs(lay.dc_max), lambda kind: irb_unit.cnu_lat(*kind),
+                                        lambda kind: T_ROW[kind[0]])
+    items = []
+    for _, (q, dc_max) in plan:
+        dc = rng.choice([3, dc_max, rng.randint(3, dc_max)])
+        scale = rng.choice(SCALES)
+        lists = row(rng, q, dc)
+        items.append(dict(q=q, dc_max=dc_max, dc=dc, scale=scale, lists=lists, lat=irb_unit.cnu_lat(q, dc_max),
+                          out=[irb_unit.as_pair(msg) for msg in cnu(lists, q, scale)]))
+
+    def drive(item):
+        dut.i_field.value = irb_unit.FIELD_CODE[item["q"]]
+        dut.i_dc_max.value = item["dc_max"]
+        dut.i_scale.value = item["scale"]
+        dut.i_dc.value = item["dc"]
+        words = [irb_unit.pack_list(lay, msg) for msg in item["lists"]]
+        words += [irb_unit.idle_list_word(lay, rng) for _ in range(lay.dc_max - item["dc"])]
+        irb_unit.lanes_set(dut.i_lists, words, lay.list_w)
+
+    def idle():
+        dut.i_dc.value = rng.randint(3, lay.dc_max)
+        irb_unit.lanes_set(dut.i_lists, [irb_unit.idle_list_word(lay, rng) for _ in range(lay.dc_max)], lay.list_w)
+
+    def check(item, n):
+        case = f"GF({item['q']}) dc_max {item['dc_max']} row {n} (dc {item['dc']})"
+        for k in range(item["dc"], lay.dc_max):
+            length = irb_unit.list_length(lay, irb_unit.lane_value(dut.o_lists, k, lay.list_w))
+            assert length == 0, f"{case}: lane {k} holds {length} entries"
+        for k in range(item["dc"]):
+            seen = irb_unit.unpack_list(lay, irb_unit.lane_value(dut.o_lists, k, lay.list_w))
+            assert seen == item["out"][k], f"{case} lane {k}: expected {item['out'][k]}, seen {seen}"
+
+    dut.i_field.value = irb_unit.FIELD_CODE[plan[0][1][0]]
+    dut.i_dc_max.value = plan[0][1][1]
+    dut.i_scale.value = SCALES[0]
+    dut.i_dc.value = 3
+    await irb_unit.start(dut)
+    dropped = await irb_unit.stream_flush(dut, items, [c for c, _ in plan], flushes, drive, idle, check)
+    dut._log.info("%d rows, %d flushes, %d rows dropped", len(items), len(flushes), len(dropped))
+
+
 @cocotb.test()
 async def gf64_rows(dut):
     await run_field(dut, 64, 30, 364, corners=True)

@@ -82,33 +82,36 @@ def visible(vis, step):
     return sum(1 for s in vis if s <= step)
 
 
-async def run_rows(dut, q, rows, seed, reset_row=None):
+async def run_rows(dut, q, rows, seed, reset_row=None, starts=None, flushes=()):
+    """Rows of field q, or each of its own field row["q"], back to back unless `starts` gives their cycles.
+    A flush drops what a row in flight would still give after it."""
     lay = irb_unit.current_layout()
     irb_unit.check_width(dut.i_a, lay.list_w)
     assert irb_unit.lane_count(dut.o_list, lay.list_w) == BANKS
     scaled = scaled_build()
-    nm = NM[q]
     out_lag = 3 + (2 if scaled else 0)
     rng = random.Random(seed)
     total = len(rows)
     for n, row in enumerate(rows):
+        row.setdefault("q", q)
         row["scale"] = rng.choice([29, 32, 24, 31]) if scaled else 29
-        out, steps = ecn(row["a"], row["b"], q, row["a_vis"], row["b_vis"], 0)
+        out, steps = ecn(row["a"], row["b"], row["q"], row["a_vis"], row["b_vis"], 0)
         if scaled:
-            out = scale_msg(out, q, row["scale"])
+            out = scale_msg(out, row["q"], row["scale"])
         row["out"], row["steps"] = irb_unit.as_pair(out), steps
         row["bank"] = n % BANKS
 
     # Rows back to back every n_m + 2 cycles, with an occasional gap
-    starts, cycle = [], 2
-    for _ in rows:
-        starts.append(cycle)
-        cycle += nm + 2 + (rng.randrange(1, 6) if rng.random() < 0.2 else 0)
+    if starts is None:
+        starts, cycle = [], 2
+        for _ in rows:
+            starts.append(cycle)
+            cycle += NM[q] + 2 + (rng.randrange(1, 6) if rng.random() < 0.2 else 0)
 
     # Reset in the middle of a row; later rows start from the first cycle after it
     begin = end = None
     if reset_row is not None:
-        begin = starts[reset_row] + nm // 2
+        begin = starts[reset_row] + NM[q] // 2
         end = begin + 5
         shift = end - starts[reset_row + 1]
         starts = starts[:reset_row + 1] + [s + shift for s in starts[reset_row + 1:]]
@@ -118,23 +121,31 @@ async def run_rows(dut, q, rows, seed, reset_row=None):
     for n, (row, start) in enumerate(zip(rows, starts)):
         for e, step in enumerate(row["steps"]):
             entries_due[start + 1 + step + out_lag] = (n, e)
-        done_due[start + nm + 2 + out_lag] = n
+        done_due[start + NM[row["q"]] + 2 + out_lag] = n
     if begin is not None:
-        cut = {n for n, start in enumerate(starts) if start < begin < start + nm + 2 + out_lag}
+        cut = {n for n, start in enumerate(starts) if start < begin < start + NM[rows[n]["q"]] + 2 + out_lag}
         assert cut, "the reset meets no row"
         entries_due = {c: v for c, v in entries_due.items() if v[0] not in cut or c <= begin}
         done_due = {c: n for c, n in done_due.items() if n not in cut or c <= begin}
+    flushed = set()
+    for f in flushes:
+        cut = {n for n, start in enumerate(starts) if start <= f < start + NM[rows[n]["q"]] + 2 + out_lag}
+        flushed |= cut
+        entries_due = {c: v for c, v in entries_due.items() if v[0] not in cut or c <= f}
+        done_due = {c: n for c, n in done_due.items() if n not in cut or c <= f}
+    assert flushed or not flushes, "the flushes meet no row"
     window = {}
     for n, start in enumerate(starts):
-        for c in range(start, start + nm + 2):
+        for c in range(start, start + NM[rows[n]["q"]] + 2):
             window[c] = (n, c - start)
 
-    dut.i_field.value = irb_unit.FIELD_CODE[q]
+    dut.i_field.value = irb_unit.FIELD_CODE[rows[0]["q"]]
     dut.i_start.value = 0
     await irb_unit.start(dut)
     seen_entries = seen_done = 0
-    for cycle in range(max(done_due) + 6):
+    for cycle in range(max(max(done_due), max(flushes, default=0)) + 6):
         await FallingEdge(dut.i_clk)
+        dut.i_flush.value = int(cycle in flushes)
         if begin is not None:
             dut.i_rst_n.value = int(not begin <= cycle < end)
         if cycle in (0, end):
@@ -184,6 +195,7 @@ async def run_rows(dut, q, rows, seed, reset_row=None):
             dut.i_a_bound.value = row["a"].bound_value()
             dut.i_b_bound.value = row["b"].bound_value()
             dut.i_start.value = int(offset == 0 and not (begin is not None and begin <= cycle < end))
+            dut.i_field.value = irb_unit.FIELD_CODE[row["q"]]
             dut.i_bank.value = row["bank"]
             dut.i_scale.value = row["scale"]
         else:
@@ -196,7 +208,7 @@ async def run_rows(dut, q, rows, seed, reset_row=None):
             dut.i_scale.value = rng.getrandbits(6)
 
     assert seen_done == len(done_due) and seen_entries == len(entries_due)
-    assert len(done_due) >= total - 2
+    assert len(done_due) >= (total // 2 if flushes else total - 2)
 
 
 def duplicate_meetings(rows, q):
@@ -265,6 +277,21 @@ async def gf256_duplicate_rounds(dut):
                   meetings.same_round, meetings.dropped, meetings.forwarded)
     assert meetings.same_round >= 30 and meetings.forwarded >= 30, "too few duplicate meetings"
     await run_rows(dut, 256, rows, 6)
+
+
+@cocotb.test()
+async def flush_in_row(dut):
+    # A row flushed at every cycle up to its last output, then a row of the other field three cycles later
+    out_lag = 3 + (2 if scaled_build() else 0)
+    pairs = [(64, 256), (256, 64)] if 256 in irb_unit.sim_fields() else [(64, 64)]
+    plan, flushes = irb_unit.flush_plan(pairs, lambda q: NM[q] + 2 + out_lag, lambda q: NM[q] + 2)
+    rng = random.Random(22)
+    rows = []
+    for _, q in plan:
+        row = ecn_row(rng, q)
+        row["q"] = q
+        rows.append(row)
+    await run_rows(dut, 64, rows, 22, starts=[c for c, _ in plan], flushes=flushes)
 
 
 @cocotb.test()

@@ -86,6 +86,49 @@ async def run_field(dut, q, total, seed, reset_index=None):
     await irb_unit.stream(dut, items, cycles, irb_unit.vnu_back_lat(q), drive, idle, check, reset)
 
 
+def flush_pairs():
+    """Field of the flushed edges and of the edges after the flush: the other field where the build has two."""
+    fields = irb_unit.sim_fields()
+    return [(64, 256), (256, 64)] if 256 in fields else [(64, 64)]
+
+
+@cocotb.test()
+async def flush_in_flight(dut):
+    lay = irb_unit.current_layout()
+    rng = random.Random(266)
+    plan, flushes = irb_unit.flush_plan(flush_pairs(), irb_unit.vnu_back_lat, T_ROW.get)
+    items = []
+    for n, (_, q) in enumerate(plan):
+        item = edge(rng, q, n)
+        item["q"], item["lat"] = q, irb_unit.vnu_back_lat(q)
+        item["post"], item["new"], item["dec"] = vnu_back(item["ext"], item["msg"], item["hinv"], q)
+        items.append(item)
+
+    def drive(item):
+        dut.i_field.value = irb_unit.FIELD_CODE[item["q"]]
+        dut.i_ext.value = irb_unit.pack_list(lay, item["ext"])
+        dut.i_msg.value = irb_unit.pack_list(lay, item["msg"])
+        dut.i_hinv.value = item["hinv"]
+
+    def idle():
+        dut.i_ext.value = irb_unit.idle_list_word(lay, rng)
+        dut.i_msg.value = irb_unit.idle_list_word(lay, rng)
+        dut.i_hinv.value = rng.getrandbits(lay.sym_w)
+
+    def check(item, n):
+        for name, port in (("post", dut.o_post), ("new", dut.o_msg)):
+            seen = irb_unit.unpack_list(lay, port.value)
+            expected = irb_unit.as_pair(item[name])
+            assert seen == expected, f"GF({item['q']}) edge {n} {name}: expected {expected}, seen {seen}"
+        seen_dec = dut.o_dec.value.to_unsigned()
+        assert seen_dec == item["dec"], f"GF({item['q']}) edge {n}: decision expected {item['dec']}, seen {seen_dec}"
+
+    dut.i_field.value = irb_unit.FIELD_CODE[plan[0][1]]
+    await irb_unit.start(dut)
+    dropped = await irb_unit.stream_flush(dut, items, [c for c, _ in plan], flushes, drive, idle, check)
+    dut._log.info("%d edges, %d flushes, %d edges dropped", len(items), len(flushes), len(dropped))
+
+
 @cocotb.test()
 async def gf64_edges(dut):
     await run_field(dut, 64, 1200, 264)

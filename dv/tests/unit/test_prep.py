@@ -1,0 +1,158 @@
+# irb_prep: prepare events to generator starts, and the flush of events in flight
+import random
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge
+
+import irb_unit
+from irb_unit import COUNT_W, DIST_W, MBITS_MAX, RECIP_W, SUM_W, T_ROW
+
+SMP_LAT = 3
+START_LAT = SMP_LAT + 2
+CHAN_PARS = 1 << COUNT_W
+SAMPLES_W = MBITS_MAX * SUM_W + COUNT_W + 1
+PAR_W = DIST_W + RECIP_W
+
+
+def random_samples(rng):
+    sums = [rng.randrange(-512, 512) for _ in range(MBITS_MAX)]
+    return irb_unit.pack_samples(sums, rng.randrange(CHAN_PARS), rng.random() < 0.1)
+
+
+def count_of(samples):
+    return (samples >> 1) & (CHAN_PARS - 1)
+
+
+def pack(words, width):
+    return sum(word << (k * width) for k, word in enumerate(words))
+
+
+def unpack(value, count, width):
+    return [(value >> (k * width)) & ((1 << width) - 1) for k in range(count)]
+
+
+def plan(lay, pairs):
+    """Launches, events and flushes: events on every pipeline, a flush at every cycle of their flight,
+    then a launch of the other field and context and events on every pipeline from three cycles on."""
+    launches, events, flushes = [], [], []
+    cycle = 2
+    for first, after in pairs:
+        for k in range(lay.pipes - 1 + START_LAT + 1):
+            launches.append((cycle, first))
+            base = cycle + 2
+            flush = base + k
+            events += [(base + p, p, first[1]) for p in range(lay.pipes) if base + p <= flush]
+            flushes.append(flush)
+            launches.append((flush + 3, after))
+            base = flush + 4
+            events += [(base + p, p, after[1]) for p in range(lay.pipes)]
+            events += [(base + T_ROW[after[0]] + p, p, after[1]) for p in range(lay.pipes)]
+            cycle = base + T_ROW[after[0]] + lay.pipes + START_LAT + T_ROW[64]
+    return launches, events, flushes
+
+
+async def run_flush(dut, pairs, seed):
+    lay = irb_unit.current_layout()
+    assert len(dut.o_pipe_valid) == lay.pipes
+    rng = random.Random(seed)
+    launches, events, flushes = plan(lay, pairs)
+    tables = {n: [irb_unit.pack_chan_par(rng.getrandbits(DIST_W), rng.getrandbits(RECIP_W))
+                  for _ in range(CHAN_PARS)] for n in range(len(launches))}
+    launch_at = {cycle: n for n, (cycle, _) in enumerate(launches)}
+    event_at = {cycle: n for n, (cycle, _, _) in enumerate(events)}
+
+    # Each context uses the table of its latest launch
+    table_of = {}
+    current = {}
+    for n, (cycle, _, ctx) in enumerate(events):
+        for m, (launch_cycle, (_, launch_ctx)) in enumerate(launches):
+            if launch_cycle <= cycle and launch_ctx == ctx:
+                current[ctx] = m
+        table_of[n] = tables[current[ctx]]
+
+    dropped = {n for n, (cycle, _, _) in enumerate(events) if any(cycle <= f < cycle + START_LAT for f in flushes)}
+    assert dropped and len(dropped) < len(events)
+    due = {}
+    for n, (cycle, pipe, _) in enumerate(events):
+        if n not in dropped:
+            due.setdefault(cycle + START_LAT, {})[pipe] = n
+    rows = {n: rng.getrandbits(lay.row_rec_w) for n in range(len(events))}
+    samples = {n: [random_samples(rng) for _ in range(lay.dc_max)] for n in range(len(events))}
+
+    dut.i_start_valid.value = 0
+    dut.i_prep_valid.value = 0
+    dut.i_smp_rd_valid.value = 0
+    await irb_unit.start(dut)
+    reads = {}
+    started = 0
+    end = max(max(due), max(flushes)) + 8
+    for cycle in range(end):
+        await FallingEdge(dut.i_clk)
+
+        # Generator starts
+        valid = dut.o_pipe_valid.value.to_unsigned()
+        expected = due.get(cycle, {})
+        assert valid == sum(1 << p for p in expected), (
+            f"cycle {cycle}: starts {valid:0{lay.pipes}b}, expected on pipelines {sorted(expected)}")
+        if expected:
+            seen_samples = unpack(dut.o_samples.value.to_unsigned(), lay.pipes * lay.dc_max, SAMPLES_W)
+            seen_par = unpack(dut.o_par.value.to_unsigned(), lay.pipes * lay.dc_max, PAR_W)
+            for pipe, n in expected.items():
+                lanes = slice(pipe * lay.dc_max, (pipe + 1) * lay.dc_max)
+                assert seen_samples[lanes] == samples[n], f"event {n} {events[n]}: samples differ"
+                assert seen_par[lanes] == [table_of[n][count_of(s)] for s in samples[n]], \
+                    f"event {n} {events[n]}: channel constants differ"
+                started += 1
+
+        # Sample reads, answered SMP_LAT cycles later whether or not a flush came between
+        if irb_unit.bit(dut.o_smp_rd_valid):
+            n = event_at[cycle - 1]
+            assert dut.o_smp_rd_ctx.value.to_unsigned() == events[n][2]
+            assert dut.o_smp_rd_row.value.to_unsigned() == rows[n]
+            reads[cycle + SMP_LAT] = n
+        if cycle in reads:
+            dut.i_smp_rd_valid.value = 1
+            dut.i_smp_rd_samples.value = pack(samples[reads[cycle]], SAMPLES_W)
+        else:
+            dut.i_smp_rd_valid.value = 0
+            dut.i_smp_rd_samples.value = rng.getrandbits(lay.dc_max * SAMPLES_W)
+
+        # Inputs of this cycle
+        dut.i_flush.value = int(cycle in flushes)
+        if cycle in launch_at:
+            n = launch_at[cycle]
+            field, ctx = launches[n][1]
+            dut.i_start_valid.value = 1
+            dut.i_start_ctx.value = ctx
+            dut.i_start_field.value = irb_unit.FIELD_CODE[field]
+            dut.i_start_chan_par.value = pack(tables[n], PAR_W)
+        else:
+            dut.i_start_valid.value = 0
+        if cycle in event_at:
+            n = event_at[cycle]
+            dut.i_prep_valid.value = 1
+            dut.i_prep_pipe.value = events[n][1]
+            dut.i_prep_ctx.value = events[n][2]
+            dut.i_prep_row.value = rows[n]
+        else:
+            dut.i_prep_valid.value = 0
+            dut.i_prep_pipe.value = rng.randrange(lay.pipes)
+            dut.i_prep_row.value = rng.getrandbits(lay.row_rec_w)
+    assert started == len(events) - len(dropped)
+    dut._log.info("%d events, %d flushes, %d events dropped", len(events), len(flushes), len(dropped))
+
+
+@cocotb.test()
+async def flush_in_flight(dut):
+    # (field, context) before and after each flush
+    if 256 in irb_unit.sim_fields():
+        pairs = [((256, 0), (64, 1)), ((64, 1), (256, 0)), ((64, 0), (64, 0))]
+    else:
+        pairs = [((64, 0), (64, 1)), ((64, 1), (64, 0))]
+    await run_flush(dut, pairs, 7)
+
+
+@pytest.mark.parametrize("build", irb_unit.BUILDS)
+def test_irb_prep(build):
+    irb_unit.run("irb_prep", build, "test_prep")
