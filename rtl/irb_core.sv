@@ -398,6 +398,7 @@ module irb_core
   irb_prep u_prep (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_flush         (flush_prep_r),
       .i_start_valid   (launch_valid),
       .i_start_ctx     (launch_ctx),
       .i_start_field   (job_par_r[launch_ctx].field),
@@ -449,8 +450,7 @@ module irb_core
         .i_issue_first_touch(iss_first_touch),
         .i_ann_valid        (prep_valid && prep_pipe == pipe_t'(p)),
         .i_ann_ctx          (prep_ctx),
-        .i_flush_valid      (flush_pipe_r[p]),
-        .i_flush_ctx        (ctx_t'(0)),
+        .i_flush            (flush_pipe_r[p]),
         .i_prep_valid       (chan_start[p]),
         .i_prep_samples     (chan_samples[p]),
         .i_prep_par         (chan_par[p]),
@@ -494,6 +494,7 @@ module irb_core
   ) u_dec (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_flush            (flush_dec_r),
       .o_init_ready       (dec_init_ready),
       .i_init_valid       (init_write),
       .i_init_ctx         (i_init_ctx),
@@ -615,7 +616,7 @@ module irb_core
 
   // The converged flag and the discarded count are irb_dec's and the testbench's business
   logic unused_sched;
-  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos, flush_prep_r};
+  assign unused_sched = ^{done_converged, done_discarded, prep_cols, prep_pos};
 
 `ifndef SYNTHESIS
   // Handshakes hold until taken
