@@ -4,8 +4,8 @@ from dataclasses import dataclass
 
 from .decoder import decode
 from .harq import pack_process, process_bytes
-from .params import MBITS, T_ROW, l_row
-from .planner import plan
+from .params import MBITS, NM, T_ROW, l_row
+from .planner import plan, slot_span
 from .ratematch import derate, pack_bits, sym_samples
 
 
@@ -74,6 +74,11 @@ def iteration_cost(table, pipes):
                for offset in range(pipes))
 
 
+def launch_span(table, pipes):
+    """The first-iteration bound a new job launches on, W_1 - I_1 of the empty-pipeline plan."""
+    return slot_span([row.cols for row in table.rows], pipes, row_latency(table), T_ROW[table.q])
+
+
 def last_writebacks(table, pipes, iterations, offset=0):
     """W_t of iterations 1 up, in cycles from the job's first row issue."""
     return plan(table, pipes, offset, iterations, row_latency(table), T_ROW[table.q]).last_wb
@@ -135,6 +140,33 @@ def latency_bound(iterations, cost, first_cost, row_lat, queued=0, start=64, out
     if iterations == 0:
         return queued + start + output
     return queued + start + first_cost + (iterations - 1) * cost + row_lat + output
+
+
+def start_latency(table):
+    return NM[table.q] + 16
+
+
+def preemption_delay(table, urgent_work):
+    """What one preemption adds at most to every later row of the bulk job.
+
+    urgent_work is the time from the flush to the bulk job's resume launch. The kept row issued less
+    than L_row before the flush, and from empty pipelines no later row of the job issues later, relative
+    to the kept row, than it did in the plan it was dropped from.
+    """
+    return urgent_work + start_latency(table) + row_latency(table) - 1
+
+
+def bulk_bound(own, urgent_works, table):
+    """Latest stop of a bulk job whose own decode takes own cycles, preempted by urgent work of the given
+    lengths (flush to resume launch), each flush replaying at most L_row of its issue."""
+    return own + sum(preemption_delay(table, work) for work in urgent_works)
+
+
+def progress_gap(table, resume_after_stop, flush_after_go):
+    """The smallest time from one urgent stop to the next urgent go that lets the resumed bulk job keep a
+    row: its first row issues START_LAT after the resume launch and must write back at or before the
+    next flush. With a shorter gap every row it issues is dropped."""
+    return resume_after_stop + start_latency(table) + row_latency(table) - flush_after_go
 
 
 # Deadlines of waiting jobs

@@ -15,6 +15,26 @@ class Plan:
     pipe: list = field(default_factory=list)
 
 
+# Every unit is empty and takes rows again this many cycles after a flush
+FLUSH_CLEAR = 3
+
+
+@dataclass(frozen=True)
+class Flush:
+    """A flush of one job: its cycle, the kept row (iteration from 0, position), the rows dropped and the
+    issue cycle of the kept row when it was one of them."""
+
+    cycle: int
+    kept: tuple
+    dropped: int
+    kept_issue: int = None
+
+    @property
+    def lost(self):
+        """Issue cycles thrown away, from the kept row's issue to the flush, which is under L_row."""
+        return 0 if self.kept_issue is None else self.cycle - self.kept_issue
+
+
 @dataclass(frozen=True)
 class Flight:
     """A row of the other context: its issue cycle and the latency it actually runs at."""
@@ -112,6 +132,39 @@ class JobPlanner:
             self.iteration += 1
         return cycle, pipe, l_row
 
+    def issued_rows(self):
+        """Every issued row as (iteration, position, issue, write-back), in issue order."""
+        return [(t, i, row[0], row[1]) for t, rows in enumerate(self.rows) for i, row in enumerate(rows)]
+
+    def flush(self, cycle):
+        """Drops every row that would write back after the flush cycle and rolls the job back to its kept row.
+
+        A row that writes back in the flush cycle or earlier completes. The kept row is the oldest row
+        not written back by then, or the next row when none is in flight, and it may lie in the previous
+        iteration. The pipelines are empty from cycle + FLUSH_CLEAR on, so the job plans again from
+        empty pipelines and no row issues before then. Returns a Flush record.
+        """
+        rows = self.issued_rows()
+        dropped = [row for row in rows if row[3] > cycle]
+        assert all(row[3] <= cycle for row in rows[:len(rows) - len(dropped)]), "write-backs out of issue order"
+        if dropped:
+            self.iteration, self.position = dropped[0][0], dropped[0][1]
+            kept_issue = dropped[0][2]
+            del self.rows[self.iteration][self.position:]
+            del self.rows[self.iteration + 1:]
+            if not self.rows[-1]:
+                self.rows.pop()
+        else:
+            kept_issue = None
+        self.column_free = {}
+        self.pipe_free = [0] * self.pipes
+        self.foreign = []
+        self.l_row = self.own
+        self.previous = cycle
+        self.last_issue = None
+        self.not_before = max(self.not_before, cycle + FLUSH_CLEAR)
+        return Flush(cycle, (self.iteration, self.position), len(dropped), kept_issue)
+
     def other_issued(self, cycle, pipe, t_row, l_row):
         """Records a row of the other context on the shared pipelines."""
         self.pipe_free[pipe] = cycle + t_row
@@ -131,6 +184,7 @@ class JobPlanner:
         other.iteration = self.iteration
         other.position = self.position
         other.not_before = self.not_before
+        other.rows = [list(rows) for rows in self.rows]
         return other
 
     def rest_of_iteration(self, resume):
@@ -182,3 +236,15 @@ def plan_rows(row_cols, pipes, offset, iterations, l_row, t_row, pipe_free=None,
 
 def plan(table, pipes, offset, iterations, l_row, t_row, **state):
     return plan_rows([row.cols for row in table.rows], pipes, offset, iterations, l_row, t_row, **state)
+
+
+def slot_span(row_cols, pipes, l_row, t_row):
+    """W_1 - I_1 of the empty-pipeline plan from position 0, the largest over the offsets.
+
+    A new job launches on this bound of its first iteration, which is exact per table.
+    """
+    spans = []
+    for offset in range(pipes):
+        timing = plan_rows(row_cols, pipes, offset, 1, l_row, t_row)
+        spans.append(timing.last_wb[0] - timing.first_issue[0])
+    return max(spans)

@@ -231,3 +231,114 @@ def test_rest_of_iteration_after_a_drain_is_the_empty_pipeline_plan(name):
     fresh = planner.JobPlanner(rest, build.pipes, (1 + kept) % build.pipes, l_row, t_row).plan(1)
     assert cost == fresh.last_wb[0] - fresh.first_issue[0]
     assert last_wb == resume + cost
+
+
+# Flush and replay
+
+def running_job(rows, pipes, l_row, t_row, issued):
+    job = planner.JobPlanner(rows, pipes, 0, l_row, t_row)
+    for _ in range(issued):
+        job.issue()
+    return job
+
+
+def test_flush_keeps_rows_written_back_by_the_flush_cycle():
+    # Rows issue at 0, 1, 4, 5 and write back 10 cycles later
+    job = running_job([[0], [1], [2], [3]], pipes=2, l_row=10, t_row=4, issued=4)
+    assert [row[3] for row in job.issued_rows()] == [10, 11, 14, 15]
+
+    # The row that writes back in the flush cycle completes
+    flush = job.copy().flush(11)
+    assert flush.kept == (0, 2) and flush.dropped == 2
+    assert flush.kept_issue == 4 and flush.lost == 7
+
+    flush = job.flush(10)
+    assert flush.kept == (0, 1) and flush.dropped == 3
+    assert (job.iteration, job.position) == (0, 1)
+    assert [(t, i) for t, i, _, _ in job.issued_rows()] == [(0, 0)]
+
+
+def test_flush_with_nothing_in_flight_keeps_the_next_row():
+    job = running_job([[0], [1], [2]], pipes=2, l_row=3, t_row=4, issued=2)
+    flush = job.flush(20)
+    assert flush.kept == (0, 2) and flush.dropped == 0 and flush.lost == 0
+
+
+def test_kept_row_in_the_previous_iteration():
+    # The last row of iteration 1 and the first of iteration 2 are in flight
+    job = running_job([[0], [1], [2]], pipes=3, l_row=6, t_row=2, issued=4)
+    assert [(t, i, c) for t, i, c, _ in job.issued_rows()] == [(0, 0, 0), (0, 1, 1), (0, 2, 2), (1, 0, 6)]
+    flush = job.flush(7)
+    assert flush.kept == (0, 2) and flush.dropped == 2
+    assert (job.iteration, job.position) == (0, 2)
+    assert len(job.rows) == 1
+
+
+def test_flush_at_a_boundary_row_rolls_back_to_position_zero():
+    job = running_job([[0], [1], [2]], pipes=3, l_row=6, t_row=2, issued=4)
+    flush = job.flush(8)
+    assert flush.kept == (1, 0) and flush.dropped == 1
+    assert (job.iteration, job.position) == (1, 0)
+    assert len(job.rows) == 1
+    cycle, pipe, _ = job.issue()
+    assert cycle == 8 + planner.FLUSH_CLEAR and pipe == 0
+    assert len(job.rows) == 2
+
+
+def test_replay_after_a_flush_is_the_empty_pipeline_plan_of_the_kept_row():
+    rows = [[0, 1], [1, 2], [2, 3], [3, 0]]
+    job = running_job(rows, pipes=2, l_row=9, t_row=4, issued=6)
+    job.flush(job.issued_rows()[3][3])
+    assert (job.iteration, job.position) == (1, 0)
+    job.hold(100)
+    replay = [job.issue()[0] - 100 for _ in range(4)]
+    fresh = planner.plan_rows(rows, pipes=2, offset=0, iterations=1, l_row=9, t_row=4)
+    assert replay == fresh.issue[0]
+
+
+def test_resume_before_the_pipelines_clear_is_refused():
+    job = running_job([[0], [1]], pipes=2, l_row=5, t_row=4, issued=2)
+    job.flush(3)
+    with pytest.raises(AssertionError):
+        job.issue(3 + planner.FLUSH_CLEAR - 1)
+
+
+@pytest.mark.parametrize("name", TABLE_NAMES)
+def test_flush_costs_no_more_than_its_delay(name):
+    # Every row after the kept row issues no later, relative to it, than in the plan it was dropped from,
+    # for a flush at every cycle of the second iteration, so the job ends late by at most the delay
+    table, build, t_row, l_row, _ = table_plan(name)
+    rows = [row.cols for row in table.rows]
+    alone = planner.plan_rows(rows, build.pipes, 1, 3, l_row, t_row)
+    end = alone.last_wb[-1]
+    start, stop = alone.first_issue[1], alone.first_issue[2]
+    step = max(1, (stop - start) // 60)
+    for cycle in range(start, stop + l_row, step):
+        job = planner.JobPlanner(rows, build.pipes, 1, l_row, t_row)
+        while job.next_row()[0] <= cycle:
+            job.issue()
+        flush = job.flush(cycle)
+        assert flush.lost < l_row
+        resume = cycle + 500
+        job.hold(resume)
+        while job.iteration < 3:
+            job.issue()
+        replayed_end = max(row[3] for row in job.issued_rows())
+        kept_then = flush.kept_issue if flush.kept_issue is not None else cycle
+        assert replayed_end - end <= resume - kept_then
+
+
+@pytest.mark.parametrize("name", TABLE_NAMES)
+def test_slot_span_is_the_first_iteration_of_the_plan(name):
+    table, build, t_row, l_row, plan = table_plan(name)
+    span = planner.slot_span([row.cols for row in table.rows], build.pipes, l_row, t_row)
+    assert span == plan.last_wb[0] - plan.first_issue[0]
+    assert span <= table.m * l_row
+    assert span < 2**16
+
+
+def test_slot_span_takes_the_largest_offset():
+    # Offsets only rename empty pipelines, so every offset gives the same span
+    rows = [[0, 1], [2], [1, 3], [4], [0]]
+    spans = [planner.plan_rows(rows, 3, offset, 1, 7, 4) for offset in range(3)]
+    assert {s.last_wb[0] for s in spans} == {planner.slot_span(rows, 3, 7, 4)}
