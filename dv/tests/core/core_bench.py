@@ -227,11 +227,13 @@ class Bench:
         self.plan_log = []
         self.plan_ctx = []
         self.wb_log = []
+        self.flush_log = []
         self.out_hold = None
         self.out_ready_rate = 0.7
         self.stat_ready_rate = 0.5
         self.load_gap_rate = 0.1
         self.sched = None
+        self.dec = None
         self.jobs_by_slot = {}
 
     # Reset and hierarchy
@@ -258,6 +260,11 @@ class Bench:
             dut.i_now.value = (NOW_BASE - cycles + n) & 0xFFFFFFFF
         dut.i_rst_n.value = 1
         self.sched = find_instance(dut, ("i_wb_valid", "o_iss_valid", "o_plan_valid"))
+
+        # Every unit sees its flush in the same cycle, so irb_dec's input gives the flush cycle when the
+        # core has no flush output of its own
+        self.dec = dut if hasattr(dut, "o_flush") else find_instance(dut, ("i_flush", "i_init_dec"))
+        self.flush_port = None if self.dec is None else getattr(self.dec, "o_flush", None) or self.dec.i_flush
         self.iss_ctx_port = getattr(dut, "o_iss_ctx", None)
         self.plan_ctx_port = getattr(dut, "o_plan_ctx", None)
 
@@ -377,6 +384,8 @@ class Bench:
             for pipe in range(lay.pipes):
                 if (wb >> pipe) & 1:
                     self.wb_log.append((c, pipe))
+        if self.flush_port is not None and irb_unit.bit(self.flush_port):
+            self.flush_log.append(c)
 
         self.sample_output(c, out_ready)
         if irb_unit.bit(dut.o_stat_valid) and stat_ready:
@@ -473,7 +482,7 @@ class Bench:
 
     def mark(self):
         return dict(issues=len(self.issue_log), plans=len(self.plan_log), wbs=len(self.wb_log),
-                    statuses=len(self.statuses), packets=len(self.packets), started=len(self.started))
+                    flushes=len(self.flush_log), statuses=len(self.statuses), packets=len(self.packets), started=len(self.started))
 
     async def run_job(self, job, ctx=0, start_first=False):
         """Loads, starts and finishes one job alone, returning what the ports showed.

@@ -10,8 +10,9 @@ import core_bench
 import irb_unit
 from core_bench import NOW_BASE, OUT_W, Bench, code_table, describe, make_job, unpack_packet
 from irbmodel.decoder import decode
+from irbmodel.jobs import progress_gap
 from irbmodel.params import MBITS, NM, T_ROW, l_row
-from irbmodel.planner import Flight, JobPlanner
+from irbmodel.planner import FLUSH_CLEAR, Flight, JobPlanner
 
 URGENT_START = 64
 OUTPUT_AFTER_STOP = 64
@@ -28,11 +29,19 @@ STOP_SLACK = 24
 
 TS_MASK = 0xFFFFFFFF
 
+# Flush cycle after an urgent go and after a converging write-back, and the bulk job's resume launch
+# after an urgent stop past its first iteration
+FLUSH_AFTER_GO = 3
+FLUSH_AFTER_CONVERGE = 3
+RESUME_AFTER_STOP = 5
+
 TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "urgent_after_converged_urgent",
          "switch_from_longer_rows", "suspended_deadline",
          "deadline_points", "status_held", "urgent_go_in_bulk_launch_window", "urgent_go_in_bulk_relaunch_window",
          "cut_with_own_rows_in_flight",
-         "suspended_after_last_iteration", "gf256_urgent_behind_gf256_first_iteration", "abort_before_go")
+         "suspended_after_last_iteration", "gf256_urgent_behind_gf256_first_iteration", "abort_before_go",
+         "switch_both_ways", "flush_at_write_back", "flush_at_converging_row", "flush_in_last_rows",
+         "converging_flush", "preemption_sweep", "urgent_spacing")
 
 # Tests that need a code of a field the build lacks
 LARGE_ONLY = ("gf256_urgent_behind_gf256_first_iteration",)
@@ -70,6 +79,12 @@ class Run:
     count: int = 0
     expect: tuple = None
     cycles: list = field(default_factory=list)
+    dropped: set = field(default_factory=set)
+    live: list = field(default_factory=list)
+
+    @property
+    def row_latency(self):
+        return l_row(self.job.table.q, self.job.table.dc_max)
 
     def stopped_by(self, cycle):
         """The model's stop has passed: every row of its last iteration issued, or the converging row
@@ -92,8 +107,13 @@ class Run:
     def first_issue(self):
         return self.issues[0][0] if self.issues else None
 
+    @property
+    def kept_issues(self):
+        """Issued rows that were not dropped by a flush, in issue order."""
+        return [row for n, row in enumerate(self.issues) if n not in self.dropped]
+
     def wb_of(self, n):
-        cycle, _, _, _, latency = self.issues[n]
+        cycle, _, _, _, latency = self.kept_issues[n]
         return cycle + latency
 
 
@@ -169,6 +189,7 @@ class Scenario:
         """
         bench = self.bench
         log = bench.issue_log[self.mark["issues"]:]
+        flushes = bench.flush_log[self.mark["flushes"]:]
         for n in range(len(self.contexts), len(log)):
             cycle, pipe, pos, it = log[n]
             ctx = bench.issue_ctx[self.mark["issues"] + n]
@@ -177,13 +198,23 @@ class Scenario:
             self.contexts.append(ctx)
             if ctx is None:
                 continue
+
+            # Rows that a flush before this issue dropped
+            for run in self.issuing.values():
+                if run is not None:
+                    run.live = [c for c in run.live if not any(c <= f < c + run.row_latency and f < cycle
+                                                               for f in flushes)]
             run = self.issuing[ctx]
-            if (it, pos) == (1, 0) or run is None:
+
+            # Position 0 of iteration 1 is the job's own replay when a flush dropped every row it had issued
+            replay = run is not None and run.count > 0 and not run.live
+            if ((it, pos) == (1, 0) and not replay) or run is None:
                 waiting = [r for r in self.runs if r.ctx == ctx and r.count == 0 and r.gone_before(bench, cycle)]
                 run = self.issuing[ctx] = waiting[0] if waiting else None
             if run is not None:
                 run.count += 1
                 run.cycles.append(cycle)
+                run.live.append(cycle)
                 run.expect = (it, pos + 1) if pos + 1 < run.job.table.m else (it + 1, 0)
             self.last_ctx = ctx
 
@@ -247,23 +278,29 @@ class Scenario:
                 run.beats, run.packet_cycle = packet["beats"], packet["cycle"]
 
     def replay(self):
-        """Every issue and write-back of both contexts against the planner, in issue order.
+        """Every issue, flush and write-back of both contexts against the planner, in issue order.
 
-        The first row of a job, and its first row after the other context issued, may come later than
-        the issue rule allows (start latency, suspension). Every other row must issue at exactly the
-        planned cycle, and every row must write back at its issue plus the latency the switch rule gives.
+        The first row of a job, and its first row after the other context issued or after a flush, may come
+        later than the issue rule allows (start latency, suspension). Every other row must issue at exactly
+        the planned cycle. A flush drops every row that would write back after it and rolls its job back to
+        the kept row, which must be the next row that job issues. Every row that is not dropped must write
+        back at its issue plus L_row, and a dropped row never.
         """
         bench, pipes = self.bench, bench_pipes(self.bench)
         self.attribute()
         log = bench.issue_log[self.mark["issues"]:]
+        flushes = list(bench.flush_log[self.mark["flushes"]:])
         contexts = self.contexts
         if None in contexts:
             n = contexts.index(None)
             self.fail(f"the row issued at cycle {log[n][0]} (iteration {log[n][3]} position {log[n][2]}) fits "
                       "neither context")
             return
-        # A job cut before its first iteration issues nothing
-        issuing = [run for run in self.runs if not (run.status and run.status["rows"] == 0)]
+        if bench.dec is None:
+            self.fail("the bench cannot see the flush (irb_dec has no i_flush)")
+            return
+        # A job cut before its first launch issues nothing
+        issuing = [run for run in self.runs if run.count]
         waiting = {ctx: [run for run in issuing if run.ctx == ctx] for ctx in (0, 1)}
         current = {0: None, 1: None}
         pipe_free = [0] * pipes
@@ -273,10 +310,34 @@ class Scenario:
         last_ctx = None
         last_issue = {0: -1, 1: -1}
         goes = {ctx: [run.go for run in self.runs if run.ctx == ctx and run.go is not None] for ctx in (0, 1)}
+        pending = list(flushes)
+        self.flushes = []
+
+        def take_flush(cycle):
+            nonlocal previous, flights, pipe_free
+            for ctx in (0, 1):
+                if current[ctx] is None:
+                    continue
+                run, planner = current[ctx]
+                before = len(planner.issued_rows())
+                result = planner.flush(cycle)
+                issued = [n for n in range(len(run.issues)) if n not in run.dropped]
+                run.dropped.update(issued[before - result.dropped:before])
+                self.flushes.append((cycle, run, result))
+            for rows in per_pipe.values():
+                rows[:] = [row for row in rows if row[0] + row[1] <= cycle]
+            flights = []
+            pipe_free = [cycle + FLUSH_CLEAR] * pipes
+            previous = max(previous, cycle + FLUSH_CLEAR - 1)
 
         for (cycle, pipe, pos, it), ctx in zip(log, contexts):
+            flushed = False
+            while pending and pending[0] < cycle:
+                take_flush(pending.pop(0))
+                flushed = True
             state = current[ctx]
-            if (it, pos) == (1, 0) and (state is None or state[0].issues):
+            if (it, pos) == (1, 0) and (state is None or state[0].issues) and not (
+                    state is not None and (state[1].iteration, state[1].position) == (0, 0)):
                 if not waiting[ctx]:
                     self.fail(f"context {ctx} starts a job at cycle {cycle} that was never started")
                     return
@@ -292,7 +353,8 @@ class Scenario:
                 return
             else:
                 # A go of the other context suspends this one, even when that job then issues nothing
-                free = last_ctx != ctx or any(last_issue[ctx] <= go < cycle for go in goes[1 - ctx])
+                free = (last_ctx != ctx or flushed or any(last_issue[ctx] <= go < cycle for go in goes[1 - ctx])
+                        or any(last_issue[ctx] <= f < cycle for f in flushes))
             run, planner = state
 
             expected = (planner.iteration + 1, planner.position)
@@ -318,17 +380,22 @@ class Scenario:
             per_pipe[pipe].append((cycle, latency, run))
             last_ctx = ctx
             last_issue[ctx] = cycle
+        for cycle in pending:
+            take_flush(cycle)
 
-        # Write-backs in issue order on each pipeline
+        # Write-backs in issue order on each pipeline, and none of a dropped row
         written = {pipe: [c for c, p in bench.wb_log[self.mark["wbs"]:] if p == pipe] for pipe in range(pipes)}
         for pipe in range(pipes):
-            if len(written[pipe]) < len(per_pipe[pipe]):
-                self.fail(f"pipeline {pipe} wrote back {len(written[pipe])} of {len(per_pipe[pipe])} rows")
+            if len(written[pipe]) != len(per_pipe[pipe]):
+                self.fail(f"pipeline {pipe} wrote back {len(written[pipe])} rows, {len(per_pipe[pipe])} were "
+                          "issued and not dropped")
             for (cycle, latency, run), wb in zip(per_pipe[pipe], written[pipe]):
                 if wb != cycle + latency:
                     self.fail(f"{run.label}: row issued at {cycle} on pipeline {pipe} wrote back at {wb}, "
                               f"expected {cycle + latency} (L_row {latency})")
                     break
+
+        self.check_flush_causes(flushes)
 
         # No bulk row from the urgent job's first row until its last
         for run in self.runs:
@@ -340,6 +407,45 @@ class Scenario:
                 self.fail(f"{run.label}: context 0 issued at cycle {inside[0]} while the urgent job ran "
                           f"({first} to {last})")
             run.bulk_after_go = sum(1 for (c, _, _, _), k in zip(log, contexts) if k == 0 and run.go < c < first)
+
+    def check_flush_causes(self, flushes):
+        """Every flush at its cycle after an urgent go or a converging write-back, and none without one.
+
+        An urgent go must flush when context 0 has a row in flight then, and may flush when it only has
+        announcements outstanding. A converging write-back in w must flush when rows of its job issued after
+        the converging row write back after w + 1, and those up to the flush cycle are discarded as before.
+        """
+        required, allowed = {}, {}
+        bulk_runs = [run for run in self.runs if run.ctx == 0]
+        for run in self.runs:
+            if run.ctx == 1 and run.go is not None:
+                cycle = run.go + FLUSH_AFTER_GO
+                cause = f"{run.label}: urgent go at {run.go}"
+                allowed[cycle] = cause
+                if any(row[0] <= cycle < row[0] + row[4] for bulk in bulk_runs for row in bulk.issues):
+                    required[cycle] = cause
+        for run in self.runs:
+            status = run.status
+            if not (status and status["converged"] and not status["deadline_cut"]):
+                continue
+            kept = status["rows"]
+            if len(run.kept_issues) < kept:
+                continue
+            converging = run.wb_of(kept - 1)
+            cycle = converging + FLUSH_AFTER_CONVERGE
+            after = run.issues[run.issues.index(run.kept_issues[kept - 1]) + 1:]
+            earlier = any(converging <= f < cycle for f in required)
+            cause = f"{run.label}: converging write-back at {converging}"
+            if not earlier and any(row[0] + row[4] > converging + 1 for row in after):
+                required[cycle] = cause
+            allowed[cycle] = cause
+        for cycle in flushes:
+            if cycle not in allowed:
+                self.fail(f"flush at cycle {cycle} with neither an urgent go {FLUSH_AFTER_GO} cycles before nor a "
+                          f"converging write-back {FLUSH_AFTER_CONVERGE} cycles before")
+        for cycle, cause in sorted(required.items()):
+            if cycle not in flushes:
+                self.fail(f"{cause}, rows to drop and no flush at cycle {cycle}")
 
     def check_run(self, run):
         job, status = run.job, run.status
@@ -374,8 +480,8 @@ class Scenario:
             self.fail(f"{run.label}: {len(wrong)} information symbols differ from the model"
                       + (f", first at column {wrong[0]}" if wrong else "") + (", padding not zero" if padding else ""))
 
-        # Rows issued: every kept row, and for a converged job at most the rest of its iteration
-        issued = len(run.issues)
+        # Rows issued and not dropped: every kept row, and for a converged job at most the rest of its iteration
+        issued = len(run.kept_issues)
         if model.converged and not status["deadline_cut"]:
             if not rows <= issued <= rows + table.m:
                 self.fail(f"{run.label}: {issued} rows issued, {rows} kept")
@@ -1182,6 +1288,319 @@ async def abort_before_go(dut):
     measure.write(bench.lay.build)
     problems = [p for s in scenarios for p in s.problems]
     assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+# Flush at every preemption
+
+def code_frame(code, case, index, label, slot):
+    return make_job(code_table(code), label, case["seed"] + index, case["ebn0"], case["max_iter"], slot=slot)
+
+
+async def bulk_then_urgent(scenario, bulk, urgent, go_of):
+    """Decodes the bulk job and gives the urgent go at go_of(first bulk issue), a cycle from the bulk plan."""
+    bench = scenario.bench
+    await scenario.ready(urgent, 1)
+    go_cycle = await scenario.ready(bulk, 0)
+    await scenario.go_at(bulk, go_cycle)
+    limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+    await scenario.wait_issued(bulk, 1, limit)
+    await scenario.go_at(urgent, go_of(scenario.run_of(bulk).cycles[0]))
+    await scenario.finish(limit)
+
+
+def planned_issues(bench, job, iterations):
+    """Issue cycles of the job alone from its first issue, in order."""
+    return [cycle for rows in table_plan(bench, job, iterations).issue for cycle in rows]
+
+
+def written_by(run, cycle):
+    return sum(1 for row in run.issues if row[0] + row[4] <= cycle)
+
+
+@cocotb.test()
+async def switch_both_ways(dut):
+    """Urgent jobs behind bulk rows of another field or largest row weight, both ways round."""
+    bench = Bench(dut, 36)
+    plan = cases()
+    measure = Measure("switch_both_ways")
+    await bench.reset()
+    scenarios = []
+    for n, (bulk_code, urgent_code, name) in enumerate(plan["switches"][bench.lay.build]):
+        bulk = code_frame(bulk_code, plan["bulk_to_max"], 700 + n, f"bulk {bulk_code}, {name}", 2)
+        urgent = code_frame(urgent_code, plan["urgent_to_max"], 700 + n, f"urgent {urgent_code}, {name}", 3)
+        scenario = Scenario(bench, name)
+        m = bulk.table.m
+        await bulk_then_urgent(scenario, bulk, urgent,
+                               lambda first: first + planned_issues(bench, bulk, 2)[m + m // 2] - FLUSH_AFTER_GO)
+        measure.start_latency(scenario, scenario.run_of(urgent))
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def flush_at_write_back(dut):
+    """A flush one cycle before, in and one cycle after a bulk row's write-back."""
+    bench = Bench(dut, 37)
+    plan = cases()
+    measure = Measure("flush_at_write_back")
+    await bench.reset()
+    scenarios = []
+    for n, shift in enumerate((-1, 0, 1)):
+        bulk = frame("bulk", plan["bulk_to_max"], 720 + n, f"bulk, flush at write-back {shift:+d}", 0)
+        urgent = frame("urgent", plan["urgent_fast"], 720 + n, f"urgent, flush at write-back {shift:+d}", 1)
+        scenario = Scenario(bench, f"write-back {shift:+d}")
+        m, lrow = bulk.table.m, l_row(bulk.table.q, bulk.table.dc_max)
+        row = m + m // 3
+        await bulk_then_urgent(scenario, bulk, urgent,
+                               lambda first: first + planned_issues(bench, bulk, 2)[row] + lrow + shift - FLUSH_AFTER_GO)
+        run = scenario.run_of(urgent)
+        measure.start_latency(scenario, run)
+        if run.go is not None and written_by(scenario.run_of(bulk), run.go + FLUSH_AFTER_GO) != row + (shift >= 0):
+            scenario.fail(f"{bulk.label}: {written_by(scenario.run_of(bulk), run.go + FLUSH_AFTER_GO)} rows written "
+                          f"back by the flush, expected {row + (shift >= 0)}")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def flush_at_converging_row(dut):
+    """A flush two cycles before to two cycles after the bulk job's converging write-back."""
+    bench = Bench(dut, 38)
+    plan = cases()
+    measure = Measure("flush_at_converging_row")
+    await bench.reset()
+    scenarios = []
+    for n, shift in enumerate(plan["converging_shifts"]):
+        bulk = frame("bulk", plan["bulk_converging"], n % 3, f"bulk converging, flush {shift:+d}", 0)
+        urgent = frame("urgent", plan["urgent_fast"], 740 + n, f"urgent, flush at convergence {shift:+d}", 1)
+        assert bulk.expected.converged, describe(bulk)
+        scenario = Scenario(bench, f"converging {shift:+d}")
+        lrow = l_row(bulk.table.q, bulk.table.dc_max)
+        kept = bulk.kept_rows
+        await bulk_then_urgent(
+            scenario, bulk, urgent,
+            lambda first: first + planned_issues(bench, bulk, bulk.expected.iterations)[kept - 1] + lrow + shift
+            - FLUSH_AFTER_GO)
+        measure.start_latency(scenario, scenario.run_of(urgent))
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def flush_in_last_rows(dut):
+    """A flush in the last L_row cycles of a bulk job at its iteration limit and of one its deadline cuts at
+    an iteration boundary. The job stops only at its last write-back, so it resumes at its kept row, and the
+    cut job is checked against its deadline again at the resume."""
+    bench = Bench(dut, 39)
+    plan = cases()
+    measure = Measure("flush_in_last_rows")
+    await bench.reset()
+    scenarios = []
+    probe = frame("bulk", plan["cut"], 0, "bulk probe", 0)
+    offset = await idle_offset(bench, probe, 0)
+    for cut in (False, True):
+        for n, fraction in enumerate(plan["last_row_points"]):
+            name = ("cut at a boundary" if cut else "at its iteration limit") + f", flush at {fraction} L_row"
+            bulk = frame("bulk", plan["cut"], 760 + n + 10 * cut, f"bulk {name}", 0)
+            urgent = frame("urgent", plan["urgent_short"], 760 + n + 10 * cut, f"urgent, bulk {name}", 1)
+            assert not bulk.expected.converged and bulk.expected.iterations == bulk.max_iter, describe(bulk)
+            table = bulk.table
+            lrow = l_row(table.q, table.dc_max)
+            job_plan = table_plan(bench, bulk, bulk.max_iter)
+            last = bulk.max_iter - 1 if cut else bulk.max_iter
+            issues = [c - job_plan.first_issue[0] for rows in job_plan.issue for c in rows]
+            point = issues[last * table.m - 1] + int(fraction * lrow)
+            scenario = Scenario(bench, name)
+            await scenario.ready(urgent, 1)
+            deadline = (lambda go: go + offset + job_plan.last_wb[last - 1] - job_plan.first_issue[0]) if cut else None
+            go_cycle = await scenario.ready(bulk, 0, deadline_of=deadline, expect_cut=True if cut else None)
+            await scenario.go_at(bulk, go_cycle)
+            limit = bench.limit_for(bulk) + bench.limit_for(urgent)
+            await scenario.wait_issued(bulk, 1, limit)
+            await scenario.go_at(urgent, scenario.run_of(bulk).cycles[0] + point - FLUSH_AFTER_GO)
+            await scenario.finish(limit)
+
+            # A cut job keeps exactly the rows written back by the flush, all of its last full iteration
+            run = scenario.run_of(bulk)
+            go = scenario.run_of(urgent).go
+            if cut and run.status is not None and go is not None:
+                kept = written_by(run, go + FLUSH_AFTER_GO)
+                if run.status["rows"] != kept:
+                    scenario.fail(f"{bulk.label}: {run.status['rows']} rows kept, {kept} written back by the flush")
+            measure.start_latency(scenario, scenario.run_of(urgent))
+            scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def converging_flush(dut):
+    """A converging row with rows of its job behind it, in each context: the flush drops them and the
+    context's next job, gone right after the converging write-back, launches at once."""
+    bench = Bench(dut, 40)
+    plan = cases()
+    measure = Measure("converging_flush")
+    await bench.reset()
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    scenarios = []
+    for ctx in (0, 1):
+        role = "bulk" if ctx == 0 else "urgent"
+        case = plan["bulk_converging"] if ctx == 0 else plan["urgent_fast"]
+        first = frame(role, case, 780 + ctx, f"context {ctx} converging", ctx)
+        second = frame(role, plan["urgent_short"], 790 + ctx, f"context {ctx} next", ctx)
+        assert first.expected.converged, describe(first)
+        scenario = Scenario(bench, f"context {ctx} converging flush")
+        limit = bench.limit_for(first) + bench.limit_for(second)
+        await scenario.prepare(first, ctx)
+        scenario.go(first)
+        await bench.step()
+        await scenario.wait_issued(first, 2, limit)
+        bench.load(second, ctx)
+        await bench.run_until(bench.loaded, 8 * second.table.n + 2000, f"{second.label} load")
+        bench.start(second, ctx)
+        scenario.runs.append(Run(second, ctx))
+        run_first = scenario.run_of(first)
+        lrow = l_row(first.table.q, first.table.dc_max)
+        kept = first.kept_rows
+
+        def stopped():
+            scenario.attribute()
+            return run_first.count >= kept and bench.cycle >= run_first.cycles[kept - 1] + lrow
+
+        await bench.run_until(lambda: stopped() and bench.is_started(second), limit, f"{second.label} start")
+        scenario.go(second)
+        await scenario.finish(limit)
+        if len(run_first.kept_issues) >= kept:
+            behind = len(run_first.issues) - kept
+            measure.lines.append(f"{scenario.name:28} {behind} rows behind the converging row, "
+                                 f"{len(run_first.dropped)} dropped")
+            measure.latency_from(scenario, scenario.run_of(second), run_first.wb_of(kept - 1), "converging write-back")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def preemption_sweep(dut):
+    """Urgent goes whose flush falls on every sweep step of a whole bulk iteration and its last rows."""
+    bench = Bench(dut, 41)
+    plan = cases()
+    measure = Measure("preemption_sweep")
+    await bench.reset()
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    scenarios = []
+    probe = frame("bulk", plan["sweep"], 0, "bulk probe", 0)
+    job_plan = table_plan(bench, probe, 2)
+    base = job_plan.first_issue[0]
+    lrow = l_row(probe.table.q, probe.table.dc_max)
+    stride = plan["sweep_stride"][bench.lay.build]
+    points = range(job_plan.first_issue[1] - base, job_plan.last_wb[1] - base + 1, stride)
+    for n, point in enumerate(points):
+        bulk = frame("bulk", plan["sweep"], 1 + n, f"bulk, flush at I_1 + {point}", 0)
+        urgent = frame("urgent", plan["urgent_short"], 800 + n, f"urgent, flush at I_1 + {point}", 1)
+        scenario = Scenario(bench, f"sweep I_1 + {point}")
+        await bulk_then_urgent(scenario, bulk, urgent, lambda first: first + point - FLUSH_AFTER_GO)
+        measure.start_latency(scenario, scenario.run_of(urgent))
+        scenarios.append(scenario)
+    measure.lines.append(f"{len(scenarios)} flush points {stride} cycles apart over iteration 2 and its last "
+                         f"L_row ({lrow})")
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+@cocotb.test()
+async def urgent_spacing(dut):
+    """Chains of urgent jobs over a bulk job, each gone a fixed gap after the previous urgent stop: one cycle
+    short of the gap that lets the resumed bulk job keep a row, exactly that gap and a longer one."""
+    bench = Bench(dut, 42)
+    plan = cases()
+    measure = Measure("urgent_spacing")
+    await bench.reset()
+    bench.out_ready_rate = 1.0
+    bench.stat_ready_rate = 1.0
+    scenarios = []
+    probe = frame("bulk", plan["bulk_to_max"], 0, "bulk probe", 0)
+    table = probe.table
+    lrow = l_row(table.q, table.dc_max)
+    smallest = progress_gap(table, RESUME_AFTER_STOP, FLUSH_AFTER_GO)
+    chain = plan["spacing_chain"]
+    for n, extra in enumerate(plan["spacing_extra"]):
+        gap = smallest + extra
+        bulk = frame("bulk", plan["bulk_to_max"], 860 + n, f"bulk under urgent jobs {gap} apart", 0)
+        urgents = [frame("urgent", plan["urgent_short"], 870 + 10 * n + k, f"urgent {k}, gap {gap}", 1)
+                   for k in range(chain)]
+        scenario = Scenario(bench, f"gap {gap}")
+        limit = bench.limit_for(bulk) + sum(bench.limit_for(job) for job in urgents)
+        await scenario.prepare(urgents[0], 1)
+        await scenario.prepare(bulk, 0)
+        scenario.go(bulk)
+        await bench.step()
+        await scenario.wait_issued(bulk, table.m + table.m // 2, limit)
+        scenario.go(urgents[0])
+        stops = []
+        for previous, job in zip(urgents, urgents[1:]):
+            await scenario.wait_issued(previous, previous.kept_rows, limit)
+            bench.load(job, 1)
+            await bench.run_until(bench.loaded, 8 * job.table.n + 2000, f"{job.label} load")
+            bench.start(job, 1)
+            scenario.runs.append(Run(job, 1))
+            run = scenario.run_of(previous)
+            stop = run.cycles[previous.kept_rows - 1] + l_row(previous.table.q, previous.table.dc_max)
+            stops.append(stop)
+            await bench.run_until(lambda: bench.is_started(job), limit, f"{job.label} start")
+            await scenario.go_at(job, stop + gap)
+        await scenario.finish(limit)
+
+        # Rows the bulk job keeps between two flushes, against the empty-pipeline plan of its kept row
+        run = scenario.run_of(bulk)
+        at_go = {scenario.run_of(job).go + FLUSH_AFTER_GO for job in urgents if scenario.run_of(job).go is not None}
+        flushes = [(cycle, result) for cycle, owner, result in scenario.flushes if owner is run and cycle in at_go]
+        if len(flushes) != chain:
+            scenario.fail(f"{bulk.label}: {len(flushes)} flushes at urgent goes, expected {chain}")
+        kept_between = []
+        for stop, (before, result), (after, _) in zip(stops, flushes, flushes[1:]):
+            seen = written_by(run, after) - written_by(run, before)
+            first = stop + RESUME_AFTER_STOP + start_lat(table)
+            expected = rows_by(table, bench.lay.pipes, result.kept[1], after - first)
+            kept_between.append(seen)
+            if seen != expected:
+                scenario.fail(f"{bulk.label}: kept {seen} rows between the flushes at {before} and {after}, "
+                              f"expected {expected}")
+        if extra < 0 and any(kept_between):
+            scenario.fail(f"{bulk.label}: kept rows {kept_between} below the progress gap")
+        if extra >= 0 and not all(kept_between):
+            scenario.fail(f"{bulk.label}: kept rows {kept_between} at or above the progress gap")
+        measure.lines.append(f"{scenario.name:28} bulk rows kept between flushes {kept_between}, progress gap "
+                             f"{smallest} (L_row {lrow})")
+        scenarios.append(scenario)
+
+    measure.write(bench.lay.build)
+    problems = [p for s in scenarios for p in s.problems]
+    assert not problems, f"{len(problems)} checks failed:\n" + "\n".join(problems)
+
+
+def rows_by(table, pipes, position, cycles):
+    """Rows of an empty-pipeline plan from position that write back within cycles of its first issue."""
+    rows = [row.cols for row in table.rows]
+    timing = JobPlanner(rows[position:] + rows, pipes, 0, l_row(table.q, table.dc_max), T_ROW[table.q]).plan(1)
+    return sum(1 for wb in timing.wb[0] if wb <= cycles)
 
 
 # Runner

@@ -2,10 +2,17 @@
 import cocotb
 import pytest
 
+import irb_image
 import top_bench
-from top_bench import Bench, load_codes, ts_diff, urgent_bench
+from top_bench import Bench, code_table, load_codes, ts_diff, ts_later, urgent_bench
 
 TESTS = ("output_after_stop", "end_timestamp_at_last_beat")
+
+# The requirements' figure for a ten-iteration C64[142,71] frame, last sample beat to last output beat
+FRAME_LIMIT = 7500
+
+# The build's code with the longest rows, as the bulk job in front of the frame
+LONGEST_ROWS = {"small": "c64_w6_small", "large": "c256_w8_large"}
 
 # The requirements' limit from the last kept write-back to the last output beat
 OUTPUT_LIMIT = 64
@@ -141,6 +148,71 @@ async def urgent_latency(dut):
     bench.finish()
 
 
+def ten_iteration_frame(bench, table, slot, label, to_stream):
+    """An urgent C64[142,71] stream job that runs ten iterations without converging."""
+    for seed in range(700, 760):
+        bench.np_rng = top_bench.np.random.default_rng(seed)
+        job = bench.decode_job(label, table, slot, -1.0, 10, queue="urgent", from_stream=True, to_stream=to_stream)
+        if not job.model.converged and job.model.iterations == 10:
+            return job
+    raise AssertionError("no seed from 700 to 759 gives a frame that runs ten iterations without converging")
+
+
+@cocotb.test()
+async def ten_iteration_frame_latency(dut):
+    bench, slots = await urgent_bench(dut, 604)
+    longest = LONGEST_ROWS[bench.build]
+    bulk_slot = len(slots)
+    await bench.run_jobs([bench.load_job(f"load {longest} into slot {bulk_slot}", bulk_slot,
+                                         irb_image.read_hex(longest))])
+    bulk_table = code_table(longest)
+    table, slot = slots["c64_142"]
+    rows = []
+
+    # Alone, to the stream and to memory
+    for to_stream in (True, False):
+        sink = "stream" if to_stream else "memory"
+        job = ten_iteration_frame(bench, table, slot, f"{table.name} ten iterations alone to {sink}", to_stream)
+        await bench.run_jobs([job])
+        rows.append((job, None))
+
+    # Behind a bulk job of the build's longest rows, its packet sent once the bulk job decodes
+    for to_stream in (True, False):
+        sink = "stream" if to_stream else "memory"
+        bulk = bench.decode_job(f"{longest} bulk job", bulk_table, bulk_slot, 0.0, 6)
+        job = ten_iteration_frame(bench, table, slot, f"{table.name} ten iterations behind {longest} to {sink}",
+                                  to_stream)
+        job.send = False
+        await bench.post([job])
+        await bench.post([bulk])
+        await bench.cycles(bulk_table.n * 2 + 1500)
+        await bench.send_packet(job)
+        await bench.collect()
+        await bench.check_all([bulk, job])
+        if bulk.record is not None and job.record is not None:
+            preempted = ts_later(job.record.start, bulk.record.start) and ts_later(bulk.record.stop, job.record.start)
+            bench.expect(job, preempted, f"did not preempt the bulk job (bulk START_TS {bulk.record.start:#x} "
+                         f"STOP_TS {bulk.record.stop:#x}, urgent START_TS {job.record.start:#x})")
+        rows.append((job, bulk))
+
+    lines = ["job  iterations  last beat to last output  limit"]
+    for job, _ in rows:
+        figures = bench.urgent_figures(job)
+        if figures is None or job.in_packet is None:
+            bench.expect(job, False, "no latency figures")
+            continue
+        total = ts_diff(figures["out"], job.in_packet.last)
+        bench.expect(job, job.record.iterations == 10, f"{job.record.iterations} iterations, expected 10")
+        bench.expect(job, total < FRAME_LIMIT, f"{total} cycles from its last sample beat to its last output beat")
+        lines.append(f"{job}  {job.record.iterations}  {total}  {FRAME_LIMIT}")
+    report = "\n".join(lines) + "\n"
+    out = top_bench.ROOT / "build" / "measure" / f"top_frame_{bench.build}.txt"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(report)
+    bench.log.info("\n%s", report)
+    bench.finish()
+
+
 @pytest.mark.parametrize("test", TESTS)
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_latency(build, test):
@@ -158,3 +230,8 @@ URGENT_KNOWN = {
                                    for build in top_bench.BUILDS])
 def test_urgent_latency(build):
     top_bench.run_top(build, "test_latency", "urgent_latency")
+
+
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_ten_iteration_frame(build):
+    top_bench.run_top(build, "test_latency", "ten_iteration_frame_latency")

@@ -472,6 +472,7 @@ class Bench:
         self.harq_bases = {}
         self.harq_state = {}
         self.done = []
+        self.write_pauses = True
 
     # Clock and reset
 
@@ -495,6 +496,7 @@ class Bench:
         self.mem.set_pauses(ar=busy, r=busy, aw=busy, w=busy, b=busy)
         self.mem.set_latency(*latency)
         self.sink.set_pause_generator(pauses(self.rng, busy) if busy else None)
+        self.write_pauses = bool(busy)
 
     def set_read_traffic(self, busy, latency=(2, 30)):
         """Back-pressure on the read channels only, the most the urgent latency targets allow."""
@@ -894,6 +896,8 @@ class Bench:
         record = job.record
         if record is None or record.error:
             return None
+        if getattr(job, "urgent_figures", None) is not None:
+            return job.urgent_figures
         if job.packet is not None:
             if not self.expect(job, job.in_packet is not None, "its input packet was never accepted"):
                 return None
@@ -923,8 +927,9 @@ class Bench:
         self.expect(job, output <= URGENT_LIMIT, f"last output {output} cycles after its stop")
         self.expect(job, ts_diff(record.end, record.stop) <= URGENT_LIMIT,
                     f"END_TS - STOP_TS is {ts_diff(record.end, record.stop)}")
-        return {"start": start, "output": output, "ready": ready, "out": out, "first_out": first_out,
-                "record_write": record_write}
+        job.urgent_figures = {"start": start, "output": output, "ready": ready, "out": out, "first_out": first_out,
+                              "record_write": record_write}
+        return job.urgent_figures
 
     def last_b_of(self, job):
         addr, length = job.dst
@@ -1146,6 +1151,25 @@ class Bench:
         for job in jobs:
             self.check_job(job)
         self.check_processes()
+        if not self.write_pauses:
+            self.check_urgent_targets(jobs)
+
+    def check_urgent_targets(self, jobs):
+        """Every urgent decode job against the start, output and deadline targets.
+
+        The output target assumes AW, W, B and the output stream free of back-pressure, so check_all runs
+        this only then.
+        """
+        previous = None
+        for job in jobs:
+            if job.kind != "decode" or job.queue != "urgent":
+                continue
+            figures = self.urgent_figures(job, previous)
+            previous = job
+            if figures is None or not job.deadline:
+                continue
+            overrun = ts_diff(figures["out"], job.deadline) if ts_later(figures["out"], job.deadline) else 0
+            self.expect(job, overrun <= URGENT_LIMIT, f"last output {overrun} cycles after its deadline")
 
     async def expect_register(self, name, value):
         seen = await self.read(name)
