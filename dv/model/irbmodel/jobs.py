@@ -162,6 +162,25 @@ def bulk_bound(own, urgent_works, table):
     return own + sum(preemption_delay(table, work) for work in urgent_works)
 
 
+def urgent_work_bound(table, pipes, urgent_span, start=64):
+    """Flush to resume launch for an urgent job seen at the ports, from its STOP_TS - START_TS.
+
+    The go comes at most start cycles before START_TS and the flush 3 cycles after the go. The bulk job
+    relaunches at most P + 5 cycles after the urgent stop, and never earlier than its new plan, which an
+    urgent job that issued no row may not cover, so that case is given M + start.
+    """
+    if urgent_span == 0:
+        return table.m + start
+    return urgent_span + start + pipes + 5
+
+
+def bulk_latency_bound(table, pipes, iterations, urgent_spans, cost, first_cost, start=64, output=64):
+    """Last sample read to last output beat of a bulk job, with the STOP_TS - START_TS of every urgent
+    job that decoded during its life."""
+    own = latency_bound(iterations, cost, first_cost, row_latency(table), start=start, output=output)
+    return own + sum(preemption_delay(table, urgent_work_bound(table, pipes, span, start)) for span in urgent_spans)
+
+
 def progress_gap(table, resume_after_stop, flush_after_go):
     """The smallest time from one urgent stop to the next urgent go that lets the resumed bulk job keep a
     row: its first row issues START_LAT after the resume launch and must write back at or before the

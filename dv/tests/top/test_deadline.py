@@ -9,7 +9,8 @@ from top_bench import Bench, ts_diff, ts_later, urgent_bench
 from irbmodel.params import NM
 
 TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_past_deadline",
-         "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go")
+         "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go",
+         "deadline_mid_read_then_next_job")
 
 KNOWN = {}
 
@@ -400,6 +401,57 @@ async def deadline_at_go(dut):
     bench.log.info("\n%s", "\n".join(lines))
     if not cut_by_core:
         bench.fail("no job was cut by the decoder before its first iteration, so no go came just before a deadline")
+    bench.finish()
+
+
+@cocotb.test()
+async def deadline_mid_read_then_next_job(dut):
+    bench, slots = await urgent_bench(dut, 908)
+
+    # Slow read data, so the deadline finds several sample requests outstanding
+    bench.set_read_traffic(0.5, latency=(30, 60))
+    table, slot = slots["c64_142"]
+    for n, queue in enumerate(("bulk", "urgent")):
+        proc = 9 + n
+        base = bench.harq_process(table)
+        await bench.set_harq_base(proc, base)
+        cleared = bench.harq_state[base]
+
+        await sync(bench)
+        reference = bench.decode_job(f"{queue} calibration", table, slot, 3.0, 10, queue=queue)
+        await bench.post([reference])
+        await bench.collect()
+        await bench.check_all([reference])
+        request = bench.sample_request(reference)
+        last = bench.monitor.last_read_cycle(reference.words[4], reference.words[4] + reference.words[5])
+        assert request is not None and last is not None, "the calibration job read no samples"
+
+        # The first job combines with its process, so it reads the stored record and then its samples, and it
+        # ends with DEADLINE_PASSED a quarter of the way through. Its process keeps what it held, so the next
+        # job on the same process starts from the cleared record.
+        await sync(bench)
+        deadline = (bench.now + ts_diff(request, reference.posted) + ts_diff(last, request) // 4) % 2**32
+        cut = bench.decode_job(f"{queue} job whose deadline passes mid-read", table, slot, 3.0, 10, queue=queue,
+                               harq=(proc, True), deadline=deadline)
+        bench.harq_state[base] = cleared
+        cut.expect_error = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_LOADED)
+        following = bench.decode_job(f"{queue} job right behind it on the same process", table, slot, 3.0, 10,
+                                     queue=queue, harq=(proc, False))
+        await bench.post([cut, following])
+        await bench.collect()
+        await bench.check_all([cut, following])
+
+        # No read request after the deadline, and no write to the process until the next job's own
+        size = len(top_bench.job_model.harq_image(table, *cleared[1]))
+        ranges = ((cut.words[4], cut.words[4] + cut.words[5]), (base, base + size))
+        requests = [c for c, _, addr, beats in bench.monitor.ar_log for low, high in ranges
+                    if addr < high and low < addr + top_bench.BEAT * beats and ts_later(c, cut.posted)]
+        late = [c for c in requests if ts_later(c, deadline)]
+        bench.expect(cut, not late, f"read requests in cycles {late}, after its deadline {deadline}")
+        next_read = bench.sample_request(following)
+        writes = [c for c, addr, _ in bench.monitor.aw_log if base <= addr < base + size
+                  and ts_later(c, cut.posted) and (next_read is None or ts_later(next_read, c))]
+        bench.expect(cut, not writes, f"HARQ process written in cycles {writes}, before the next job's reads")
     bench.finish()
 
 

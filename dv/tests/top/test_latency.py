@@ -213,6 +213,49 @@ async def ten_iteration_frame_latency(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def urgent_deadline_launch(dut):
+    """Urgent jobs with a deadline far enough off launch as fast as the same jobs without one, on an idle
+    context and queued behind another urgent job, from the stream and from memory."""
+    bench, slots = await urgent_bench(dut, 605)
+    lines = ["job  deadline  start"]
+    for shape, (table, slot) in slots.items():
+        for source in ("stream", "memory"):
+            starts = {}
+            for with_deadline in (False, True):
+                now = await bench.read("TIMESTAMP")
+                deadline = (now + 30000) % 2**32 if with_deadline else 0
+                name = f"{table.name} from {source}, deadline {'set' if deadline else 'none'}"
+
+                def job_of(label):
+                    return bench.decode_job(label, table, slot, 0.5, 3, queue="urgent", deadline=deadline,
+                                            from_stream=source == "stream")
+
+                alone = job_of(f"{name}, idle context")
+                await bench.run_jobs([alone])
+                first, queued = job_of(f"{name}, ahead"), job_of(f"{name}, queued behind it")
+                await bench.run_jobs([first, queued])
+                for job, previous in ((alone, None), (queued, first)):
+                    figures = bench.urgent_figures(job, previous)
+                    if figures is None:
+                        bench.expect(job, False, "no latency figures")
+                        continue
+                    starts[(job.label.rsplit(", ", 1)[1], with_deadline)] = (job, figures["start"])
+                    lines.append(f"{job}  {deadline}  {figures['start']}")
+            for place in ("idle context", "queued behind it"):
+                if (place, False) in starts and (place, True) in starts:
+                    job, start = starts[(place, True)]
+                    _, alone_start = starts[(place, False)]
+                    bench.expect(job, start <= alone_start + 1, f"first row {start} cycles after its samples, "
+                                 f"{alone_start} without a deadline")
+    report = "\n".join(lines) + "\n"
+    out = top_bench.ROOT / "build" / "measure" / f"top_deadline_launch_{bench.build}.txt"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(report)
+    bench.log.info("\n%s", report)
+    bench.finish()
+
+
 @pytest.mark.parametrize("test", TESTS)
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_latency(build, test):
@@ -235,3 +278,8 @@ def test_urgent_latency(build):
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_ten_iteration_frame(build):
     top_bench.run_top(build, "test_latency", "ten_iteration_frame_latency")
+
+
+@pytest.mark.parametrize("build", top_bench.BUILDS)
+def test_urgent_deadline_launch(build):
+    top_bench.run_top(build, "test_latency", "urgent_deadline_launch")

@@ -129,11 +129,35 @@ From the cycle the last beat of an urgent packet is first offered to the cycle i
 T = Q + 64 + C_1 + (I - 1) C + L_row + 64
 
 cycles (interface specification, Latency).
-The first 64 is the start target, C_1 the first iteration's cost (C unless longer rows of the other context are in flight), C the iteration cost, L_row the last row's write-back and the last 64 the output target.
+The first 64 is the start target, C_1 and C the costs of the first and of every later iteration, L_row the last row's write-back and the last 64 the output target.
+Every launch finds empty pipelines, because a preemption flushes the bulk rows, so C_1 is the first iteration's cost of the job alone.
 Q is the time the last beat is held while context 1 decodes the previous urgent job, at most that job's decoding up to its stop.
 For the ten-iteration C64[142,71] frame on the small build with Q = 0 this is 64 + 10 x 720 + 110 + 64 = 7,438 cycles from the targets, and 64 + 10 x 648 + 104 + 64 = 6,712 with the measured C = C_1 = 648 and L_row = 104.
-`dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C and C_1, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
-Both pass on the small build. On the large build both are known issues, `test_mixed.py` for urgent jobs behind bulk rows of another field (the row latency rule at a job switch) and `urgent_latency` for the start of a GF(256) job from memory (67 cycles).
+`dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
+`test_latency.py::ten_iteration_frame_latency` measures that frame from its last sample beat to its last output beat, alone and behind a bulk job of the build's longest rows, and fails past 7,500 cycles (`make top`, figures in `build/measure/top_frame_<build>.txt`).
+
+A bulk job of I iterations takes, from its last sample read beat (or the previous bulk job's stop, when that is later) to its last output beat, at most
+
+T_bulk = 64 + C_1 + (I - 1) C + L_row + 64 + sum of D_j
+
+where the sum runs over the urgent jobs that decode between that start and the bulk job's stop.
+A flush drops only rows that would write back after it, so the kept row was issued less than L_row before the flush.
+The bulk job resumes at the kept row on empty pipelines, and there no later row issues later, relative to the kept row, than it did in the plan it was dropped from.
+Each urgent job j therefore delays every later row of the bulk job by at most
+
+D_j = U_j + START_LAT + L_row - 1
+
+with the bulk job's START_LAT and L_row, where U_j runs from the flush to the bulk job's resume launch.
+At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 64 + P + 5 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches at most P + 5 cycles after the urgent stop.
+An urgent job that issues no row leaves the bulk job waiting for its new plan, so U_j is then taken as M + 64.
+The model gives both bounds (`dv/model/irbmodel/jobs.py`, `latency_bound` and `bulk_latency_bound`), and `test_mixed.py` checks every bulk decode of its random runs against T_bulk.
+
+Urgent jobs that follow each other closely can starve a bulk job.
+After an urgent stop past the bulk job's first iteration, the bulk job relaunches 5 cycles later, issues its kept row START_LAT after that and keeps it only if that row writes back by the next flush, 3 cycles after the next urgent go.
+A resumed bulk job therefore makes progress only when the next urgent go comes at least START_LAT + L_row + 2 cycles after the previous urgent stop: 138 cycles for a C64[142,71] bulk job, 170 for C256[106,53] and 202 for GF(256) rows of weight 8.
+In its first iteration the relaunch comes 3 + P cycles after the stop, and the gap is START_LAT + L_row + P.
+With urgent jobs closer than that, every row the bulk job issues between them is dropped, and its latency grows with each urgent job by D_j without bound.
+`dv/tests/core/test_preempt.py::urgent_spacing` runs chains of urgent jobs one cycle short of that gap, at it and 20 cycles past it, and checks the rows the bulk job keeps between two flushes against the planner (`make core`).
 
 ## Known issues
 
