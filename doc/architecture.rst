@@ -314,10 +314,10 @@ Launch
   * the plan of the iteration that holds the next row is ready (see Planner), or the job has not launched since its start and the launch fits its deadline on the slot's span (see Deadline),
   * no row of either context is in flight,
   * the launch cycle is at least f + 2 for the last flush f, so its first announcement comes at f + 3 or later,
-  * the first ``min(P, launch rows)`` rows to announce are in the issuer's queue (the head counts),
+  * the launch row is in the issuer's head register, and at least ``min(P, launch rows)`` of the rows to announce are queued or on their way from the table (the head counts),
   * the channel list generators can take the launch's announcements on time (see Channel list preparation).
 
-  The rest of a launch's rows reach the queue one per cycle, because the issuer's table reads go first while it launches, and are queued long before their announcements T_row later.
+  A row whose table read is on its way at the launch is queued before its announcement, and the rest of a launch's rows reach the queue one per cycle, because the issuer's table reads go first while it launches, long before their announcements T_row later.
 
 Channel list preparation
   A column's channel list is needed only at its first touch, but the generator (CHAN_LAT = n_m + 20) is too slow to start at issue.
@@ -397,9 +397,9 @@ Urgent start path
   irb_host starts a decode job in the core when it dispatches the job to irb_harq, so the job's planner makes the plan of its first iteration (about M + 11 cycles) while the samples load, and the bound of its first iteration (the slot's span) is ready four cycles after the start.
   The core's go follows two cycles after irb_harq's go for the job.
   With the go in cycle g, the issuer is on context 1 from g + 2 and its row reads return from g + 4, one per cycle.
-  The launch comes in the first cycle in which P rows are queued, g + 4 + P, which is never earlier than the f + 2 of the flush, and the first row issues 1 + START_LAT later.
-  This gives the first row in ``g + 5 + P + START_LAT`` on an idle context or behind a flushed bulk job, when the plan or the span is ready: g + 39 for GF(64) on the small build, g + 41 for GF(64) and g + 49 for GF(256) on the large build.
-  The small build's figure is checked by ``dv/tests/unit/test_sched.py::preempt_replay`` (``make unit``).
+  The launch comes when the first row reaches the head register in g + 6, with four rows queued or on their way, which covers P on both builds and is later than the f + 2 of the flush, and the first row issues 1 + START_LAT later.
+  This gives the first row in ``g + 7 + START_LAT`` on an idle context or behind a flushed bulk job, when the plan or the span is ready: g + 39 for GF(64) on both builds and g + 47 for GF(256) on the large build.
+  These figures are checked by ``dv/tests/unit/test_sched.py::preempt_replay`` on both builds (``make unit``).
   The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
   With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
   The figures at the ports are measured by ``dv/tests/top/test_latency.py::urgent_latency``, which writes them to ``build/measure/top_urgent_<build>.txt``.
@@ -415,7 +415,7 @@ Urgent start path
 
 Resume
   When the active job stops in cycle s, or is left at a preemption in s, the issuer chooses the next context in the same cycle and reads its rows from s + 1, so the rows return from s + 3.
-  A bulk job resumes at the first cycle the launch rules allow after that, for example in s + 3 + P in its first iteration and in s + 5 in a later one when its plan is ready, and never before f + 2.
+  A bulk job resumes at the first cycle the launch rules allow after that, which is s + 5 when its plan is ready, and never before f + 2.
 
 Iteration cost
   ``I_t`` is the issue cycle of the first row of iteration t.

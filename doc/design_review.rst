@@ -6,6 +6,7 @@ Each row below is a case that failed against the plan as first written, with the
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
 Rows 20 to 23, 25 and 26 are applied, row 19 needed no change, and row 24 is applied for a previous job that stopped at its iteration limit. What remains of them is listed among the README's known issues.
+Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24, and they are applied.
 
 A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
 
@@ -101,7 +102,7 @@ A covering test is named with the make target that runs it. A test listed as a k
    * - 17
      - On the large build a GF(64) urgent job of row weight 4 becomes ready just after every pipeline has issued a row of a GF(256) bulk job of row weight 8. Its first row must write back after those rows, so with the plan's L_row budgets (110 and 200) it cannot issue for about 90 cycles, and with the published latencies (104 and 160) still at least 56, past the plan's 40-cycle switch wait and the 64-cycle start.
      - high
-     - The urgent rows issue at once and are delayed inside the pipeline to the longer L_row until the job's first iteration boundary after the bulk rows have drained. The planner and the latency bound include the cost (interface specification, Row latency at a job switch).
+     - Replaced by the flush: the bulk rows in flight are dropped three cycles after the urgent go and replayed later, so the urgent job starts on empty pipelines (row 31).
      - ``dv/tests/core/test_preempt.py::switch_from_longer_rows``, ``dv/tests/top/test_preempt.py::switch_from_longer_rows`` and ``dv/tests/top/test_corners.py::urgent_with_heavier_rows`` on the large build, known issues because the larger-L_row rule is not built and the launch waits for the drain
    * - 18
      - Two urgent C64[142,71] jobs back to back on the small build. Packet 2 is accepted into the second sample buffer while job 1 runs ten iterations, so job 2 starts about 7,000 cycles after its last sample and its output leaves after more than 14,000 cycles.
@@ -136,7 +137,7 @@ A covering test is named with the make target that runs it. A test listed as a k
    * - 24
      - The second of two back-to-back urgent jobs starts only after the first job's done plus M + 11 cycles of planning, so its first row comes 117 cycles or more after the first job's stop, and for a stream job the held last beat adds to Q beyond the first job's stop, past the latency bound.
      - medium
-     - A job that has not launched since its start may launch before its first plan when ``I_1 + M L_row`` is no later than its deadline, because M L_row bounds W_1 - I_1 from empty pipelines. After an urgent job that converged, the next one still waits up to L_row for the discarded rows to drain (not built).
+     - A job that has not launched since its start may launch before its first plan when its first iteration fits its deadline on its table slot's span (row 29). After an urgent job that converged, the rows behind the converging row are flushed, so the next one does not wait for them (row 28).
      - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` (42 cycles after the previous stop on the small build, ``make core``) and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (``make top``). The converged case is ``::urgent_after_converged_urgent``, a known issue at 135 (small) and 143 to 153 (large) cycles after the converging write-back
    * - 25
      - On the large build a GF(256) urgent job arrives while a GF(256) bulk job is in its first iteration. The last bulk announcement holds a generator for up to 38 cycles, and the urgent launch waits for it, so its first row can come about 75 cycles after the go.
@@ -148,3 +149,28 @@ A covering test is named with the make target that runs it. A test listed as a k
      - medium
      - In both rings a job on the other bank passes a job held by a pending load, except a later job with HARQ_EN on the held job's HARQ process, which waits behind it so that it cannot combine before the held job's write-back.
      - ``dv/tests/top/test_load.py::other_bank_passes_pending_load_bulk`` and ``::other_bank_passes_pending_load_urgent`` (``make top``). The HARQ exception has no test
+   * - 27 (F1)
+     - A bulk job at its iteration limit issues its last row in cycle t and stops there, and an urgent go comes at t + 20. The flush drops the job's last rows, which write back after t + L_row, but the job has already stopped, so its done, status and packet report a job whose last rows never wrote back. A job cut at an iteration boundary fails the same way, and its cut no longer holds once its dropped rows are replayed later.
+     - high
+     - A job's issue side ends at its last row or at its boundary cut, and the job stops only at its last write-back. A flush before then rolls the issue-side end and the cut back with the kept row, and the deadline is checked again while the job is suspended and at its resume.
+     - ``dv/tests/core/test_preempt.py::flush_in_last_rows``, ``::suspended_deadline`` and ``::preemption_sweep`` (``make core``, ``make regress``), and ``dv/tests/unit/test_sched.py::preempt_replay``, a go in each of the last L_row cycles after the last row (``make unit``)
+   * - 28 (F2)
+     - An urgent job converges in cycle w while a bulk job is suspended, and the next urgent job is already queued. A flush in w + 3 that also dropped rows that cannot be replayed, such as the rows of another context's job in flight, would lose their updates.
+     - high
+     - A flush is taken only where every row in flight may be dropped: at an urgent go, where only the bulk job's rows are in flight, and behind a converging row, where only rows of the converging job are. Rows of only one job are ever in flight, because the issuer keeps a job until its last write-back. Rows between the converging write-back and the flush cycle are discarded at their write-back as before.
+     - ``dv/tests/core/test_preempt.py::converging_flush``, ``::flush_at_converging_row`` and ``::urgent_after_converged_urgent`` in both contexts (``make core``), and ``dv/tests/unit/test_sched.py::convergence_stop`` (``make unit``)
+   * - 29 (F3)
+     - An urgent job with a deadline 2,000 cycles after its go runs C64[142,71] on the small build. ``M L_row`` is 7,384 cycles, so the bound never fits the deadline and the job waits about M + 11 cycles for its plan, and every urgent job with a realistic deadline starts later than one without.
+     - medium
+     - irb_code computes each slot's exact first-iteration span, W_1 - I_1 of the empty-pipeline plan from position 0 and the largest over the offsets, when the table loads, and a new job launches on it.
+     - ``dv/tests/top/test_latency.py::urgent_deadline_launch`` on both builds (``make top``), ``dv/model/tests/test_planner.py::test_slot_span_is_the_first_iteration_of_the_plan`` (``make model``) and ``dv/tests/unit/test_sched.py::launch_on_span`` (``make unit``)
+   * - 30 (F4)
+     - A memory-source decode job reaches its deadline in mid-read and ends with DEADLINE_PASSED before its go. Its sample stage keeps reading, so the next job of the same context waits for reads it does not need, and beats still in flight can land in that job's sample half.
+     - high
+     - The job's sample stage stops at the deadline: it makes no further read, takes and discards the beats of the requests already made before the engine takes its next job, writes no record back and frees the process lock.
+     - ``dv/tests/top/test_deadline.py::deadline_mid_read_then_next_job`` with slow read data (``make top``)
+   * - 31 (F5)
+     - Flushing only where the two jobs differ in field or largest row weight leaves a same-kind switch draining the bulk rows, so rows of both contexts are in flight together and the write-back record, which assumes one L_row, must then hold rows of both. A later switch of another kind would flush rows of both contexts, including the urgent job's.
+     - medium
+     - A flush is taken at every preemption of a launched bulk job. The cost is the replay of the dropped rows, less than L_row + START_LAT per flush, and a resumed bulk job makes no progress when urgent jobs start less than ``START_LAT + L_row - 3`` cycles after its resume launch. The README derives the bulk latency bound from it.
+     - ``dv/tests/core/test_preempt.py::urgent_spacing`` and ``::switch_both_ways`` (``make core``, ``make regress``) and the bulk bounds of ``dv/tests/top/test_mixed.py::random_mixed_run`` (``make top``)

@@ -207,6 +207,7 @@ module irb_sched
   col_mask_t                    head_mask;
   pipe_t                        head_pipe;
   logic        [BODY_CNT_W-1:0] body_cnt;
+  logic        [  BODY_CNT_W:0] pending;
   logic        [BODY_PTR_W-1:0] peek_idx;
   queued_row_t                  peek;
   logic                         plan_first;
@@ -267,6 +268,7 @@ module irb_sched
       .o_head        (head),
       .o_head_mask   (head_mask),
       .o_body_cnt    (body_cnt),
+      .o_pending     (pending),
       .i_peek        (peek_idx),
       .o_peek        (peek)
   );
@@ -370,8 +372,9 @@ module irb_sched
       .o_prep_pos        (o_prep_pos)
   );
 
-  // Launch. Only P rows need to be queued, because the issuer's reads go first from here on and the
-  // rows after them are announced T_row later.
+  // Launch. Only P rows need to be queued or on their way from the table, because a row whose read
+  // is in flight reaches the queue before its announcement, the issuer's reads go first from here on,
+  // and the rows after them are announced T_row later.
   logic launch_ok;
 
   assign launch_queued = (launch_rows < (ROW_W + 1)'(PIPES)) ? launch_rows : (ROW_W + 1)'(PIPES);
@@ -379,7 +382,7 @@ module irb_sched
   always_comb begin
     launch_ok = state_r == ISS_WAIT && !leave && (launch_ready[act_r] || bound_ready[act_r]) &&
         i_go[act_r] && flight == '0 && !flush_block && gens_free && head_valid &&
-        (ROW_W + 1)'(body_cnt) + 1'b1 >= launch_queued;
+        (ROW_W + 1)'(pending) >= launch_queued;
   end
 
   assign launch_go = launch_ok && launch_fits[act_r];

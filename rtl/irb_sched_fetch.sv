@@ -47,6 +47,7 @@ module irb_sched_fetch
     output queued_row_t                  o_head,
     output col_mask_t                    o_head_mask,
     output logic        [BODY_CNT_W-1:0] o_body_cnt,
+    output logic        [  BODY_CNT_W:0] o_pending,
     input  logic        [BODY_PTR_W-1:0] i_peek,
     output queued_row_t                  o_peek
 );
@@ -202,6 +203,7 @@ module irb_sched_fetch
   assign o_head       = head_r;
   assign o_head_mask  = head_mask_r;
   assign o_body_cnt   = body_cnt_r;
+  assign o_pending    = pf_pending;
   assign o_peek       = body_q[body_at(body_rd_r, i_peek)];
 
 `ifndef SYNTHESIS

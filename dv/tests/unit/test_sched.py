@@ -708,11 +708,10 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
         assert resume, f"{where}: no resume launch"
         assert after[0]["cycle"] == resume[0] + 1 + START_LAT[table.q], (
             f"{where}: resumed row in cycle {after[0]['cycle']}, launch in {resume[0]}")
-        # The issuer chooses the bulk job in the urgent job's last write-back and has its rows three
-        # cycles later, and a launch in the first iteration waits for P of them
+        # The issuer chooses the bulk job in the urgent job's last write-back, reads its rows from the
+        # cycle after, and launches once its first row is in the head register
         stop = issues[1][-1]["cycle"] + lrow
-        wait = 3 + (lay.pipes if after[0]["iter"] == 1 else 2)
-        assert resume[0] == stop + wait, f"{where}: resume launch in cycle {resume[0]}, urgent stop in {stop}"
+        assert resume[0] == stop + 5, f"{where}: resume launch in cycle {resume[0]}, urgent stop in {stop}"
         planner = JobPlanner([row.cols for row in table.rows], lay.pipes, bulk_offset, lrow, t_row)
         planner.position, planner.iteration = after[0]["pos"], after[0]["iter"] - 1
         planner.hold(after[0]["cycle"])
@@ -742,11 +741,11 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
     done = dones[0]
     assert (done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
         (bulk_iters, 0, 0, m * bulk_iters, 0), f"{where}: bulk done record {done}"
-    # With its span ready, the urgent job launches once P of its rows are queued, its rows arriving
-    # from three cycles after the go
+    # With its span ready, the urgent job launches once its first row is in the head register
     urgent_launch = [c for c, ctx in bench.launches if ctx == 1]
     if go >= urgent_accepted + 4:
-        assert urgent_launch[0] == go + 3 + lay.pipes, f"{where}: urgent launch in cycle {urgent_launch[0]}"
+        assert urgent_launch[0] == go + 5, f"{where}: urgent launch in cycle {urgent_launch[0]}"
+        assert issues[1][0]["cycle"] == go + 6 + START_LAT[table.q], f"{where}: urgent row {issues[1][0]['cycle']}"
     return len(before) - len(kept), issues[1][0]["cycle"] - go
 
 
@@ -756,10 +755,15 @@ async def preempt_replay(dut):
     # iteration, mid-iteration, around an iteration boundary and in the last L_row cycles after its
     # last row. The bulk result and its kept-row count equal those of the job alone.
     lay = irb_unit.current_layout()
-    table = code_table(CODES[lay.build][0])
-    lrow = l_row(table.q, table.dc_max)
     bench = Bench(dut, lay, random.Random(21))
     await reset(dut, bench)
+    # Every phase on the first code, and a few on the GF(256) code of the large build
+    for name in dict.fromkeys((CODES[lay.build][0], CODES[lay.build][-1])):
+        await preempt_phases(dut, bench, lay, code_table(name), every=name == CODES[lay.build][0])
+
+
+async def preempt_phases(dut, bench, lay, table, every):
+    lrow = l_row(table.q, table.dc_max)
     expected = plan(table, lay.pipes, 1 % lay.pipes, 2, lrow, T_ROW[table.q])
     origin = expected.issue[0][0]
     boundary = expected.issue[1][0] - origin
@@ -770,9 +774,12 @@ async def preempt_replay(dut):
               ("after the last row", "first", last + lrow // 2),
               ("last row dropped", "first", last + lrow - 3), ("last row written in the flush cycle", "first", last + lrow - 2)]
     points += [("around the boundary", "first", boundary + delta) for delta in (-3, -1, 0, 1, 2)]
+    if not every:
+        points = points[3:6] + points[-3:-2]
     dropped_any = 0
     for text, anchor, offset in points:
         dropped, first = await preempt_case(bench, table, lay, 2, anchor, offset, f"{text} ({anchor} {offset:+d})")
-        dut._log.info(f"urgent go {text}: {dropped} bulk rows dropped, urgent row {first} cycles after the go")
+        dut._log.info(f"GF({table.q}) urgent go {text}: {dropped} bulk rows dropped, urgent row {first} cycles "
+                      "after the go")
         dropped_any += dropped
     assert dropped_any, "no case dropped a bulk row"
