@@ -636,11 +636,14 @@ module irb_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stat_valid |-> owed_r[o_stat_ctx] != '0);
 
-  // Decisions come two cycles ahead of the write-back, one pipeline at a time
+  // Decisions come two cycles ahead of the write-back, one pipeline at a time. A flush in the cycle
+  // of the decisions or the one after drops the row before its write-back.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_valid));
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dec_valid[p] |-> ##WRITE_LAT wb_valid[p]);
+        dec_valid[p] && !flush_dec_r && !sched_flush |-> ##WRITE_LAT wb_valid[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dec_valid[p] && (flush_dec_r || sched_flush) |-> ##WRITE_LAT !wb_valid[p]);
   end
 
   // No hard decision is taken in the cycle of its context's go
