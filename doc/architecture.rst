@@ -342,6 +342,7 @@ Preemption
   With the core's go of an urgent job in cycle g (``i_go_valid`` of irb_core), the issuer leaves context 0 in g + 1 and is on context 1 from g + 2, where it starts reading the urgent job's rows.
   When context 0 was launching or running at the leave, that leave flushes (f = g + 3), and context 0 rolls back to its kept row (see Flush).
   When it was still waiting for its launch, nothing of it is in flight and the leave does not flush.
+  An urgent job that stops in the cycle after its go, because its deadline cuts it at once or it was started with a maximum of zero iterations, does not preempt: the issuer stays on context 0, which only misses that one cycle of issue, and nothing is flushed.
   The issuer chooses context 1 whenever its job is ready and context 0 otherwise, and it chooses a context only when that context's job has seen its go and has not stopped.
   Once the urgent job has stopped, the bulk job launches again at its kept row under the launch rules above, on the same pipeline binding.
   Layered decoding is sequential in the row order, a dropped row has changed no state, and no state is shared between the contexts, so the bulk job's decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone, except where its deadline cuts it.
