@@ -115,6 +115,7 @@ module irb_sched
   localparam int unsigned BODY_CNT_W = $clog2(BODY_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(FLIGHT_DEPTH + 1) + 1;
   localparam int unsigned TROW_CNT_W = 5;
+  localparam int unsigned URGENT = 1;
 
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [VT_W-1:0] vt_t;

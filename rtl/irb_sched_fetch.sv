@@ -53,6 +53,8 @@ module irb_sched_fetch
 );
 
   localparam int unsigned QUEUE_ROWS = BODY_DEPTH + 1;
+  localparam int unsigned TAB_LAT = 2;
+  localparam int unsigned URGENT = 1;
 
   typedef logic [BODY_PTR_W-1:0] body_ptr_t;
   typedef logic [BODY_CNT_W-1:0] body_cnt_t;

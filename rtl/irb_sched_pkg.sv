@@ -2,9 +2,6 @@
 package irb_sched_pkg;
   import irb_pkg::*;
 
-  localparam int unsigned URGENT = 1;
-  localparam int unsigned TAB_LAT = 2;
-
   typedef logic [DC_MAX-1:0][BANK_DEPTH-1:0] col_mask_t;
 
   typedef enum logic [1:0] {

@@ -62,6 +62,8 @@ module irb_sched_plan
     output logic  [VT_W-1:0] o_plan_last_wb
 );
 
+  localparam int unsigned URGENT = 1;
+
   typedef logic [VT_W-1:0] vt_t;
 
   // Planners
