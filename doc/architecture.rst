@@ -425,6 +425,30 @@ Unit contracts
 Each unit below has one clock ``i_clk`` and a synchronous active-low reset ``i_rst_n``.
 Latencies count from the cycle in which ``i_valid`` is high to the cycle in which ``o_valid`` is high.
 
+Flush
+~~~~~
+
+The stage units (irb_chan, irb_vnu_front, irb_cnu with every ECN in it, irb_vnu_back) and irb_pipe, irb_prep and irb_dec also take ``i_flush``, a one-cycle pulse that every one of them sees in the same cycle f.
+A flush clears a unit's valid and sequencing state at the end of cycle f, like a synchronous reset of those registers, so it is a clear of flip-flops and never a path through the datapath.
+An output in cycle f still leaves, and nothing of a row that was in the unit at f leaves after it.
+No input comes in f + 1 or f + 2, and from f + 3 on a unit takes rows of either field and any row weight, also less than T_row after a row it dropped.
+Data registers, the ECN output banks and the list sorters keep what they hold, because the next row overwrites everything it reads.
+Every unit instantiates ``irb_flush_check``, which asserts that no input comes in f + 1 and f + 2 and no output comes before a row entering in f + 3 could leave.
+The T_row checks of the units restart at a flush.
+
+The flush must come straight from a flip-flop, because each pipeline fans it out to a few hundred valid bits.
+irb_core gives each unit its own copy.
+
+In irb_pipe the flush empties the issue delay line, the row ring, the extrinsic ring's pointers, the check-node tap line, the fetch select and both write-back registers, along with every stage unit.
+The write-back registers hold the rows that would write back in f + 1 and f + 2, so the last write-back before a flush is the one in f, and the edge memory and the posterior store see nothing of a dropped row.
+The channel list generators, their queued lists and the announcement tags are emptied too, because at a flush every list on its way belongs to a dropped row or to an announcement that the scheduler drops with it.
+irb_prep drops its prepare events, its held generator starts and its sample reads in flight.
+The sample buffer still answers those reads, so irb_prep keeps its own valid bit beside each read and ignores data that arrives without one.
+
+A row's decisions reach irb_dec WRITE_LAT cycles before its write-back, so at a flush irb_dec already holds the decisions of the two rows that would write back in f + 1 and f + 2.
+It drops their row checks, which would otherwise update the run counter and the decision store in those cycles.
+The row check of the row writing back in f completes.
+
 irb_gf_mul
 ~~~~~~~~~~
 
@@ -448,6 +472,7 @@ It accepts a symbol at most every T_row cycles and answers ``CHAN_LAT = n_m + 20
 ===========  =====  ===============  ==============================================
 Port         Dir    Type             Meaning
 ===========  =====  ===============  ==============================================
+i_flush      in     logic            drop every symbol in flight
 i_valid      in     logic            start a symbol
 i_field      in     field_e
 i_samples    in     sym_samples_t    sums, count and shortened flag
@@ -465,6 +490,7 @@ One lane of the VNU front, latency n_m + 12, a new edge every T_row cycles.
 ===========  =====  ===========  ==============================================
 Port         Dir    Type         Meaning
 ===========  =====  ===========  ==============================================
+i_flush      in     logic        drop every edge in flight
 i_valid      in     logic        an edge enters
 i_field      in     field_e
 i_post       in     list_t       posterior, or channel list on first touch
@@ -485,6 +511,7 @@ The check node of one pipeline, latency ``cnu_lat_of(field, dc_max)``, a new row
 ===========  =====  =======================  ==================================
 Port         Dir    Type                     Meaning
 ===========  =====  =======================  ==================================
+i_flush      in     logic                    drop every row in flight
 i_valid      in     logic                    a row enters
 i_field      in     field_e
 i_dc         in     dc_t                     row weight, 3 to DC_MAX
@@ -503,6 +530,7 @@ One lane of the VNU back, latency n_m + 10, a new edge every T_row cycles.
 ===========  =====  ===========  ==============================================
 Port         Dir    Type         Meaning
 ===========  =====  ===========  ==============================================
+i_flush      in     logic        drop every edge in flight
 i_valid      in     logic
 i_field      in     field_e
 i_ext        in     list_t       full extrinsic from the FIFO
@@ -513,6 +541,31 @@ o_post       out    list_t       new posterior
 o_msg        out    list_t       new message, unpermuted, for the edge memory
 o_dec        out    sym_t        decision
 ===========  =====  ===========  ==============================================
+
+Decision store
+~~~~~~~~~~~~~~
+
+irb_dec keeps each context's decisions in flip-flops indexed by column, in two halves of N_MAX symbols (4,608 bits on the small build and 12,288 on the large build in all).
+One half belongs to the running job and the other is loaded with the next job's channel hard decisions.
+
+===================  =====================================================================
+Port of the store    Use
+===================  =====================================================================
+Hard decisions       INIT_LANES (3) column writes per cycle into a context's load half
+Row write-back       DC_MAX column writes of one kept row, in its write-back cycle
+Syndrome pass        a whole half, read by irb_dec_pass
+Packer               a whole half, read by irb_dec_pack
+===================  =====================================================================
+
+The row check also needs each column's decision from before the row, and there is no read port for it.
+The pipeline takes that decision from the posterior the row reads at its fetch select: 0 when the posterior's floor is VMAX and its first symbol otherwise, which is how the VNU back decides.
+The column interlock makes the fetch read the posterior of the column's previous writer, so this is the decision that writer stored.
+At a first touch the posterior is the channel list, whose decision is the channel hard decision that the store was loaded with, and an assertion in irb_pipe checks this on every generated list.
+Each pipeline keeps the decisions beside its row record (a ring of 16 rows of DC_MAX symbols) and sends them to irb_dec with the new ones.
+A row that a flush drops has written neither posterior nor decision, so its replay reads the same ones again.
+
+The store stays in flip-flops because the passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle.
+A RAM would need a bank per lane and a column-to-bank map for the pass and the packer.
 
 RAM wrappers
 ~~~~~~~~~~~~

@@ -401,6 +401,7 @@ module irb_core
   row_t  [ PIPES-1:0]             dec_row;
   col_t  [ PIPES-1:0][DC_MAX-1:0] dec_cols;
   sym_t  [ PIPES-1:0][DC_MAX-1:0] dec_sym;
+  sym_t  [ PIPES-1:0][DC_MAX-1:0] dec_old;
   list_t [ PIPES-1:0][DC_MAX-1:0] wb_post;
   logic  [ PIPES-1:0]             wb_drop;
   logic  [ PIPES-1:0]             wb_keep;
@@ -436,6 +437,7 @@ module irb_core
         .o_dec_row          (dec_row[p]),
         .o_dec_cols         (dec_cols[p]),
         .o_dec_sym          (dec_sym[p]),
+        .o_dec_old          (dec_old[p]),
         .o_wb_valid         (wb_valid[p]),
         .o_wb_ctx           (wb_ctx[p]),
         .o_wb_row           (wb_row[p]),
@@ -485,6 +487,7 @@ module irb_core
       .i_row_row          (dec_row),
       .i_row_cols         (dec_cols),
       .i_row_dec          (dec_sym),
+      .i_row_old          (dec_old),
       .o_discard          (discard),
       .o_conv_valid       (conv_valid),
       .o_conv_ctx         (conv_ctx),

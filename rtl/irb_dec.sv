@@ -1,9 +1,11 @@
 // Decisions, stop rule, final syndrome and output packing
-// Every row's new decisions arrive two cycles before its write-back. We multiply them by h and
-// read the stored decisions in those two cycles, so satisfied, changed and the run counter are
-// known in the write-back cycle and the rows behind a converging row can be dropped. Decisions live
-// in flip-flops indexed by column, two halves per context, and the first K columns double as the
-// information-order copy that irb_dec_pack sends while irb_dec_pass computes the final syndrome.
+// Every row's new decisions arrive two cycles before its write-back, together with the decisions its
+// columns had before, which the pipeline took from the posteriors it read. We multiply the new ones by
+// h and compare them with the old ones in those two cycles, so satisfied, changed and the run counter
+// are known in the write-back cycle and the rows behind a converging row can be dropped. Decisions live
+// in flip-flops indexed by column, two halves per context, written by the hard decisions and by kept
+// rows and read whole by irb_dec_pass, which computes the final syndrome, and irb_dec_pack, which
+// sends the first K columns.
 module irb_dec
   import irb_pkg::*;
 #(
@@ -37,6 +39,7 @@ module irb_dec
     input row_t [PIPES-1:0]             i_row_row,
     input col_t [PIPES-1:0][DC_MAX-1:0] i_row_cols,
     input sym_t [PIPES-1:0][DC_MAX-1:0] i_row_dec,
+    input sym_t [PIPES-1:0][DC_MAX-1:0] i_row_old,
 
     // Discard and convergence
     output logic [CTX_N-1:0] o_discard,
@@ -120,6 +123,7 @@ module irb_dec
   row_t                         chk_row;
   col_t   [DC_MAX-1:0]          chk_cols;
   sym_t   [DC_MAX-1:0]          chk_dec;
+  sym_t   [DC_MAX-1:0]          chk_old;
   sym_t   [DC_MAX-1:0]          chk_prod;
 
   always_comb begin
@@ -128,6 +132,7 @@ module irb_dec
     chk_row   = '0;
     chk_cols  = '0;
     chk_dec   = '0;
+    chk_old   = '0;
     for (int p = 0; p < PIPES; p++) begin
       if (i_row_valid[p]) begin
         chk_valid = 1'b1;
@@ -135,6 +140,7 @@ module irb_dec
         chk_row   = i_row_row[p];
         chk_cols  = i_row_cols[p];
         chk_dec   = i_row_dec[p];
+        chk_old   = i_row_old[p];
       end
     end
   end
@@ -149,7 +155,7 @@ module irb_dec
     );
   end
 
-  // Row check: stored decisions and change flag
+  // Row check: change flag against the decisions the row's posteriors carried
   logic              chk1_valid_r;
   ctx_t              chk1_ctx_r;
   dc_t               chk1_dc_r;
@@ -176,13 +182,11 @@ module irb_dec
   end
 
   always_ff @(posedge i_clk) begin
-    chk1_ctx_r  <= chk_ctx;
-    chk1_dc_r   <= chk_row.dc;
-    chk1_cols_r <= chk_cols;
-    chk1_dec_r  <= chk_dec;
-    for (int l = 0; l < DC_MAX; l++) begin
-      chk1_old_r[l] <= store_r[rec_of(chk_ctx, act_half_r[chk_ctx])][chk_cols[l]];
-    end
+    chk1_ctx_r     <= chk_ctx;
+    chk1_dc_r      <= chk_row.dc;
+    chk1_cols_r    <= chk_cols;
+    chk1_dec_r     <= chk_dec;
+    chk1_old_r     <= chk_old;
 
     chk2_ctx_r     <= chk1_ctx_r;
     chk2_dc_r      <= chk1_dc_r;

@@ -37,12 +37,13 @@ module irb_pipe
     // Posteriors, FETCH_LAT - 1 cycles after issue
     input list_t [DC_MAX-1:0] i_post,
 
-    // Decisions, WRITE_LAT cycles ahead of the write-back
+    // Decisions, WRITE_LAT cycles ahead of the write-back, and each column's decision before the row
     output logic              o_dec_valid,
     output ctx_t              o_dec_ctx,
     output row_t              o_dec_row,
     output col_t [DC_MAX-1:0] o_dec_cols,
     output sym_t [DC_MAX-1:0] o_dec_sym,
+    output sym_t [DC_MAX-1:0] o_dec_old,
 
     // Write-back, L_row cycles after issue; a dropped row writes no message
     output logic               o_wb_valid,
@@ -90,6 +91,11 @@ module irb_pipe
   endfunction
 
   localparam list_t EMPTY_LIST = '0;
+
+  // Decision of a posterior as the VNU back makes it, so also of a channel list
+  function automatic sym_t decision_of(val_t floor_val, sym_t top_sym, field_e field);
+    return floor_val == val_t'(vmax_of(field)) ? '0 : top_sym;
+  endfunction
 
   // Row ring
   meta_t                      meta_q        [META_DEPTH];
@@ -328,11 +334,29 @@ module irb_pipe
   end
 
   // Fetch select
-  logic select_valid_r;
-  ctx_t select_ctx_r;
+  logic      select_valid_r;
+  ctx_t      select_ctx_r;
+  meta_ptr_t select_slot_r;
 
   always_ff @(posedge i_clk) begin
-    if (select_fire) select_ctx_r <= meta_select.ctx;
+    if (select_fire) begin
+      select_ctx_r  <= meta_select.ctx;
+      select_slot_r <= meta_select_r;
+    end
+  end
+
+  // Each column's decision before the row, taken from the posterior the row reads, waits beside the
+  // row record for the decision output. irb_dec compares it with the new one instead of reading its
+  // own store per lane.
+  sym_t [DC_MAX-1:0] old_dec_q[META_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (select_valid_r) begin
+      for (int lane = 0; lane < DC_MAX; lane++) begin
+        old_dec_q[select_slot_r][lane] <=
+            decision_of(front_post_r[lane].floor_val, front_post_r[lane].entry[0].sym, i_field);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -479,14 +503,18 @@ module irb_pipe
   assign o_dec_row = meta_wb.row;
   assign o_dec_cols = meta_wb.cols;
   assign o_dec_sym = back_dec;
+  assign o_dec_old = old_dec_q[meta_wb_r];
 
   assign o_wb_valid = wb2_valid_r;
   assign o_wb_ctx = wb2_meta_r.ctx;
   assign o_wb_row = wb2_meta_r.row;
   assign o_wb_post = wb2_post_r;
 
-  // The hard decisions reach the decision store through the sample loader, not from here
+  // The hard decisions reach the decision store through the sample loader. Here they only serve the
+  // check that a channel list's decision equals them.
+  /* verilator lint_off UNUSEDSIGNAL */
   sym_t [DC_MAX-1:0] unused_chan_hd;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign unused_chan_hd = chan_hd;
 
   // Occupancy of the extrinsic ring, for the checks below
@@ -551,6 +579,13 @@ module irb_pipe
 
   c_flush_behind_write_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && (wb1_valid_r || o_dec_valid));
+
+  // A channel list's decision is its hard decision, so a first touch carries the one the store holds
+  for (genvar lane = 0; lane < DC_MAX; lane++) begin : g_chan_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid[lane] |-> decision_of(
+        chan_list[lane].floor_val, chan_list[lane].entry[0].sym, i_field
+    ) == chan_hd[lane]);
+  end
 
   // Every first-iteration fetch finds its channel lists ready
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_pop |-> chan_queue_valid_r[0]);
