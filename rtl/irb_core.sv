@@ -11,22 +11,25 @@ module irb_core
     localparam int unsigned ROWS_W = 16,
     localparam int unsigned VT_W = 16,
     localparam int unsigned WEIGHT_W = ROW_W + 1,
-    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1,
+    localparam int unsigned SLOTS = 1 << SLOT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input ts_t  i_now,
 
     // Job start
-    input  logic                      i_start_valid,
-    output logic      [    CTX_N-1:0] o_start_ready,
-    input  ctx_t                      i_start_ctx,
-    input  slot_t                     i_start_slot,
-    input  code_par_t                 i_start_par,
-    input  iter_t                     i_start_max_iter,
-    input  ts_t                       i_start_deadline,
-    input  logic      [      COL_W:0] i_start_info,
-    input  chan_par_t [CHAN_PARS-1:0] i_start_chan_par,
+    input  logic                  i_start_valid,
+    output logic      [CTX_N-1:0] o_start_ready,
+    input  ctx_t                  i_start_ctx,
+    input  slot_t                 i_start_slot,
+    input  code_par_t             i_start_par,
+    input  iter_t                 i_start_max_iter,
+    input  ts_t                   i_start_deadline,
+    input  logic      [  COL_W:0] i_start_info,
+
+    // Channel constants of every table slot, from irb_code
+    input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
 
     // Samples and hard decisions of the started job are in
     input logic i_go_valid,
@@ -205,13 +208,12 @@ module irb_core
 
   // Pipeline constants of the launched job. Field and largest row weight set the pipelines' stage
   // timing, so they are reset and change only at a launch.
-  logic                                 launch_valid;
-  ctx_t                                 launch_ctx;
-  field_e                               pipe_field_r;
-  dc_t                                  pipe_dc_max_r;
-  offset_t   [CTX_N-1:0]                ctx_offset;
-  scale_t    [CTX_N-1:0]                ctx_scale;
-  chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_par_r;
+  logic                launch_valid;
+  ctx_t                launch_ctx;
+  field_e              pipe_field_r;
+  dc_t                 pipe_dc_max_r;
+  offset_t [CTX_N-1:0] ctx_offset;
+  scale_t  [CTX_N-1:0] ctx_scale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,12 +230,6 @@ module irb_core
       ctx_offset[c] = job_par_r[c].offset;
       ctx_scale[c]  = job_par_r[c].scale;
     end
-  end
-
-  // The preparation unit takes a job's channel constants and field at its launch, because its
-  // generator spacing follows the field of the rows it is preparing
-  always_ff @(posedge i_clk) begin
-    if (start_fire) chan_par_r[i_start_ctx] <= i_start_chan_par;
   end
 
   // Scheduler
@@ -377,7 +373,8 @@ module irb_core
       .i_start_valid   (launch_valid),
       .i_start_ctx     (launch_ctx),
       .i_start_field   (job_par_r[launch_ctx].field),
-      .i_start_chan_par(chan_par_r[launch_ctx]),
+      .i_start_slot    (job_slot_r[launch_ctx]),
+      .i_slot_chan     (i_slot_chan),
       .i_prep_valid    (prep_valid),
       .i_prep_pipe     (prep_pipe),
       .i_prep_ctx      (prep_ctx),

@@ -80,9 +80,8 @@ module irb_host
     input logic i_dma_busy,
 
     // Code table slots
-    input logic      [SLOTS-1:0]                i_slot_valid,
-    input code_par_t [SLOTS-1:0]                i_slot_par,
-    input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+    input logic      [SLOTS-1:0] i_slot_valid,
+    input code_par_t [SLOTS-1:0] i_slot_par,
 
     // Load jobs
     output logic         o_load_valid,
@@ -146,29 +145,28 @@ module irb_host
     output logic      [CTX_N-1:0] o_harq_expire,
 
     // Decoder core
-    output logic                      o_core_start_valid,
-    input  logic      [    CTX_N-1:0] i_core_start_ready,
-    output ctx_t                      o_core_start_ctx,
-    output slot_t                     o_core_start_slot,
-    output code_par_t                 o_core_start_par,
-    output iter_t                     o_core_start_max_iter,
-    output ts_t                       o_core_start_deadline,
-    output logic      [      COL_W:0] o_core_start_info,
-    output chan_par_t [CHAN_PARS-1:0] o_core_start_chan_par,
-    output logic                      o_core_go_valid,
-    output ctx_t                      o_core_go_ctx,
-    output logic                      o_core_abort_valid,
-    output ctx_t                      o_core_abort_ctx,
-    input  logic                      i_core_stat_valid,
-    output logic                      o_core_stat_ready,
-    input  ctx_t                      i_core_stat_ctx,
-    input  logic                      i_core_stat_converged,
-    input  iter_t                     i_core_stat_iter,
-    input  logic                      i_core_stat_deadline_cut,
-    input  logic      [ WEIGHT_W-1:0] i_core_stat_weight,
-    input  logic      [   ROWS_W-1:0] i_core_stat_rows,
-    input  ts_t                       i_core_stat_start_ts,
-    input  ts_t                       i_core_stat_stop_ts,
+    output logic                     o_core_start_valid,
+    input  logic      [   CTX_N-1:0] i_core_start_ready,
+    output ctx_t                     o_core_start_ctx,
+    output slot_t                    o_core_start_slot,
+    output code_par_t                o_core_start_par,
+    output iter_t                    o_core_start_max_iter,
+    output ts_t                      o_core_start_deadline,
+    output logic      [     COL_W:0] o_core_start_info,
+    output logic                     o_core_go_valid,
+    output ctx_t                     o_core_go_ctx,
+    output logic                     o_core_abort_valid,
+    output ctx_t                     o_core_abort_ctx,
+    input  logic                     i_core_stat_valid,
+    output logic                     o_core_stat_ready,
+    input  ctx_t                     i_core_stat_ctx,
+    input  logic                     i_core_stat_converged,
+    input  iter_t                    i_core_stat_iter,
+    input  logic                     i_core_stat_deadline_cut,
+    input  logic      [WEIGHT_W-1:0] i_core_stat_weight,
+    input  logic      [  ROWS_W-1:0] i_core_stat_rows,
+    input  ts_t                      i_core_stat_start_ts,
+    input  ts_t                      i_core_stat_stop_ts,
 
     // Output writer
     output logic            o_out_valid,
@@ -392,7 +390,6 @@ module irb_host
   iter_t [1:0] start_max_iter;
   ts_t [1:0] start_deadline;
   logic [1:0][COL_W:0] start_info;
-  chan_par_t [1:0][CHAN_PARS-1:0] start_chan_par;
   logic [1:0] core_go;
   logic [1:0] passed_abort;
 
@@ -650,7 +647,6 @@ module irb_host
         .o_owner_dead            (ring_owner_dead[r]),
         .i_slot_valid            (i_slot_valid),
         .i_slot_par              (i_slot_par),
-        .i_slot_chan             (i_slot_chan),
         .o_load_valid            (load_valid[r]),
         .i_load_ready            (load_ready[r]),
         .o_load_slot             (load_slot[r]),
@@ -706,7 +702,6 @@ module irb_host
         .o_core_start_max_iter   (start_max_iter[r]),
         .o_core_start_deadline   (start_deadline[r]),
         .o_core_start_info       (start_info[r]),
-        .o_core_start_chan_par   (start_chan_par[r]),
         .o_core_go_valid         (core_go[r]),
         .o_core_abort            (passed_abort[r]),
         .i_core_stat_valid       (core_stat[r]),
@@ -808,7 +803,6 @@ module irb_host
   assign o_core_start_max_iter = start_max_iter[start_sel];
   assign o_core_start_deadline = start_deadline[start_sel];
   assign o_core_start_info = start_info[start_sel];
-  assign o_core_start_chan_par = start_chan_par[start_sel];
   assign o_core_go_valid = |core_go;
   assign o_core_go_ctx = core_go[1] ? CTX_URGENT : CTX_BULK;
 

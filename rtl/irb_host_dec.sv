@@ -16,12 +16,11 @@ module irb_host_dec
     input ts_t  i_now,
 
     // Dispatch from the job window
-    input logic                                      i_disp,
-    input job_idx_t                                  i_disp_idx,
-    input desc_t                                     i_disp_desc,
-    input logic      [HARQ_PROCS-1:0][         31:0] i_harq_base,
-    input code_par_t [     SLOTS-1:0]                i_slot_par,
-    input chan_par_t [     SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+    input logic                             i_disp,
+    input job_idx_t                         i_disp_idx,
+    input desc_t                            i_disp_desc,
+    input logic      [HARQ_PROCS-1:0][31:0] i_harq_base,
+    input code_par_t [     SLOTS-1:0]       i_slot_par,
 
     output logic                  o_free,
     output logic [HARQ_PROCS-1:0] o_lock,
@@ -60,16 +59,15 @@ module irb_host_dec
     input  logic             i_harq_done_valid,
 
     // irb_core
-    output logic                      o_core_start_valid,
-    input  logic                      i_core_start_ready,
-    output slot_t                     o_core_start_slot,
-    output code_par_t                 o_core_start_par,
-    output iter_t                     o_core_start_max_iter,
-    output ts_t                       o_core_start_deadline,
-    output logic      [      COL_W:0] o_core_start_info,
-    output chan_par_t [CHAN_PARS-1:0] o_core_start_chan_par,
-    output logic                      o_core_go_valid,
-    input  logic                      i_core_stat_valid,
+    output logic                o_core_start_valid,
+    input  logic                i_core_start_ready,
+    output slot_t               o_core_start_slot,
+    output code_par_t           o_core_start_par,
+    output iter_t               o_core_start_max_iter,
+    output ts_t                 o_core_start_deadline,
+    output logic      [COL_W:0] o_core_start_info,
+    output logic                o_core_go_valid,
+    input  logic                i_core_stat_valid,
 
     // Output writer
     output logic            o_out_valid,
@@ -114,7 +112,6 @@ module irb_host_dec
   /* verilator lint_on UNUSEDSIGNAL */
   code_par_t harq_par_r;
   logic [31:0] harq_base_r;
-  chan_par_t [CHAN_PARS-1:0] start_chan_r;
   logic [COL_W:0] start_info_r;
   dma_len_t disp_len_r;
   dma_len_t out_len_r;
@@ -253,7 +250,6 @@ module irb_host_dec
       harq_par_r <= disp_par;
       harq_base_r <= i_harq_base[i_disp_desc.harq_proc];
       harq_lock_proc_r <= i_disp_desc.harq_proc;
-      start_chan_r <= i_slot_chan[i_disp_desc.slot];
       start_info_r <= start_info;
       disp_len_r <= DMA_LEN_W'(out_bytes);
     end
@@ -302,7 +298,6 @@ module irb_host_dec
   assign o_core_start_max_iter = harq_desc_r.max_iter;
   assign o_core_start_deadline = harq_desc_r.deadline;
   assign o_core_start_info = start_info_r;
-  assign o_core_start_chan_par = start_chan_r;
   assign o_core_go_valid = core_go_r;
 
   assign o_out_valid = out_valid_r;

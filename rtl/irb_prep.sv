@@ -1,21 +1,23 @@
 // Channel list preparation: turns the scheduler's prepare events into lane generator starts.
 // For each announced row we read its samples from the sample buffer, look up the channel constants of
-// each lane's receive count in the job's table, and start the generators of the row's pipeline. The
-// lists come out CHAN_LAT later and wait in the pipeline's queue until the row is fetched.
+// each lane's receive count in the job's table slot, and start the generators of the row's pipeline.
+// The lists come out CHAN_LAT later and wait in the pipeline's queue until the row is fetched.
 module irb_prep
   import irb_pkg::*;
 #(
-    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1,
+    localparam int unsigned SLOTS     = 1 << SLOT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
 
-    // Job start
-    input logic                      i_start_valid,
-    input ctx_t                      i_start_ctx,
-    input field_e                    i_start_field,
-    input chan_par_t [CHAN_PARS-1:0] i_start_chan_par,
+    // Job start, and the channel constants of every table slot
+    input logic                                 i_start_valid,
+    input ctx_t                                 i_start_ctx,
+    input field_e                               i_start_field,
+    input slot_t                                i_start_slot,
+    input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
 
     // Prepare events
     input logic  i_prep_valid,
@@ -40,11 +42,12 @@ module irb_prep
   localparam int unsigned SMP_LAT = 3;
   localparam int unsigned TROW_CNT_W = 5;
 
-  // Channel constants per context
-  chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_par_r;
+  // Table slot of each context's job. The constants stay in irb_code, because a slot is never loaded
+  // while a job that uses it runs.
+  slot_t [CTX_N-1:0] slot_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_start_valid) chan_par_r[i_start_ctx] <= i_start_chan_par;
+    if (i_start_valid) slot_r[i_start_ctx] <= i_start_slot;
   end
 
   // Event register
@@ -129,7 +132,7 @@ module irb_prep
     if (arrive) begin
       hold_samples_r[arrive_pipe] <= i_smp_rd_samples;
       for (int l = 0; l < DC_MAX; l++) begin
-        hold_par_r[arrive_pipe][l] <= chan_par_r[wait_ctx_r[SMP_LAT-1]][i_smp_rd_samples[l].count];
+        hold_par_r[arrive_pipe][l] <= i_slot_chan[slot_r[wait_ctx_r[SMP_LAT-1]]][i_smp_rd_samples[l].count];
       end
     end
   end

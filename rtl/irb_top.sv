@@ -260,7 +260,6 @@ module irb_top
   iter_t                                       core_start_max_iter;
   ts_t                                         core_start_deadline;
   logic         [      COL_W:0]                core_start_info;
-  chan_par_t    [CHAN_PARS-1:0]                core_start_chan_par;
   logic                                        core_go_valid;
   ctx_t                                        core_go_ctx;
   logic                                        core_abort_valid;
@@ -380,7 +379,6 @@ module irb_top
       .i_dma_busy              (dma_busy),
       .i_slot_valid            (slot_valid),
       .i_slot_par              (slot_par),
-      .i_slot_chan             (slot_chan),
       .o_load_valid            (load_valid),
       .i_load_ready            (load_ready),
       .o_load_slot             (load_slot),
@@ -444,7 +442,6 @@ module irb_top
       .o_core_start_max_iter   (core_start_max_iter),
       .o_core_start_deadline   (core_start_deadline),
       .o_core_start_info       (core_start_info),
-      .o_core_start_chan_par   (core_start_chan_par),
       .o_core_go_valid         (core_go_valid),
       .o_core_go_ctx           (core_go_ctx),
       .o_core_abort_valid      (core_abort_valid),
@@ -759,7 +756,7 @@ module irb_top
       .i_start_max_iter   (core_start_max_iter),
       .i_start_deadline   (core_start_deadline),
       .i_start_info       (core_start_info),
-      .i_start_chan_par   (core_start_chan_par),
+      .i_slot_chan        (slot_chan),
       .i_go_valid         (core_go_valid),
       .i_go_ctx           (core_go_ctx),
       .i_abort_valid      (core_abort_valid),

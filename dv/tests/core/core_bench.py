@@ -233,6 +233,7 @@ class Bench:
         self.load_gap_rate = 0.1
         self.sched = None
         self.jobs_by_slot = {}
+        self.slot_chan = 0
 
     # Reset and hierarchy
 
@@ -242,7 +243,7 @@ class Bench:
 
         dut = self.dut
         for name in ("i_start_valid", "i_start_ctx", "i_start_slot", "i_start_par", "i_start_max_iter",
-                     "i_start_deadline", "i_start_info", "i_start_chan_par", "i_go_valid", "i_go_ctx",
+                     "i_start_deadline", "i_start_info", "i_slot_chan", "i_go_valid", "i_go_ctx",
                      "i_smp_valid", "i_smp_ctx", "i_smp_bank", "i_smp_addr", "i_smp_data", "i_init_valid",
                      "i_init_ctx", "i_init_col", "i_init_sym", "i_tab_row", "i_tab_cols", "i_pass_ack",
                      "i_pass_rvalid", "i_pass_row", "i_pass_cols", "i_out_ready", "i_stat_ready"):
@@ -321,7 +322,7 @@ class Bench:
             dut.i_start_max_iter.value = job.max_iter
             dut.i_start_deadline.value = job.deadline
             dut.i_start_info.value = job.info_count
-            dut.i_start_chan_par.value = chan_par_word(job.table)
+        dut.i_slot_chan.value = self.slot_chan
 
         # Go, a pulse once the job is started and loaded
         go = self.go_queue.pop(0) if self.go_queue else None
@@ -355,6 +356,12 @@ class Bench:
             self.start_queue.pop(0)
             self.started.append((c, start[0], start[1]))
             self.jobs_by_slot[start[0].slot] = start[0]
+
+            # The slot's channel constants, as irb_code holds them while the slot's jobs run
+            width = CHAN_PARS * (irb_unit.DIST_W + irb_unit.RECIP_W)
+            shift = start[0].slot * width
+            self.slot_chan &= ~(((1 << width) - 1) << shift)
+            self.slot_chan |= chan_par_word(start[0].table) << shift
 
         if irb_unit.bit(dut.o_tab_req):
             self.tab_due[c + TAB_LAT] = (self.job_of_slot(dut.o_tab_slot, "o_tab_slot"),

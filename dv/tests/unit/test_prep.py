@@ -1,4 +1,4 @@
-# irb_prep: prepare events to generator starts, and the flush of events in flight
+# irb_prep: prepare events to generator starts with their slot's channel constants, and the flush
 import random
 
 import cocotb
@@ -11,6 +11,7 @@ from irb_unit import COUNT_W, DIST_W, MBITS_MAX, RECIP_W, SUM_W, T_ROW
 SMP_LAT = 3
 START_LAT = SMP_LAT + 2
 CHAN_PARS = 1 << COUNT_W
+SLOTS = 4
 SAMPLES_W = MBITS_MAX * SUM_W + COUNT_W + 1
 PAR_W = DIST_W + RECIP_W
 
@@ -57,8 +58,9 @@ async def run_flush(dut, pairs, seed):
     assert len(dut.o_pipe_valid) == lay.pipes
     rng = random.Random(seed)
     launches, events, flushes = plan(lay, pairs)
-    tables = {n: [irb_unit.pack_chan_par(rng.getrandbits(DIST_W), rng.getrandbits(RECIP_W))
-                  for _ in range(CHAN_PARS)] for n in range(len(launches))}
+    tables = [[irb_unit.pack_chan_par(rng.getrandbits(DIST_W), rng.getrandbits(RECIP_W)) for _ in range(CHAN_PARS)]
+              for _ in range(SLOTS)]
+    slot_of = {n: rng.randrange(SLOTS) for n in range(len(launches))}
     launch_at = {cycle: n for n, (cycle, _) in enumerate(launches)}
     event_at = {cycle: n for n, (cycle, _, _) in enumerate(events)}
 
@@ -69,7 +71,7 @@ async def run_flush(dut, pairs, seed):
         for m, (launch_cycle, (_, launch_ctx)) in enumerate(launches):
             if launch_cycle <= cycle and launch_ctx == ctx:
                 current[ctx] = m
-        table_of[n] = tables[current[ctx]]
+        table_of[n] = tables[slot_of[current[ctx]]]
 
     dropped = {n for n, (cycle, _, _) in enumerate(events) if any(cycle <= f < cycle + START_LAT for f in flushes)}
     assert dropped and len(dropped) < len(events)
@@ -81,6 +83,7 @@ async def run_flush(dut, pairs, seed):
     samples = {n: [random_samples(rng) for _ in range(lay.dc_max)] for n in range(len(events))}
 
     dut.i_start_valid.value = 0
+    dut.i_slot_chan.value = pack([pack(table, PAR_W) for table in tables], CHAN_PARS * PAR_W)
     dut.i_prep_valid.value = 0
     dut.i_smp_rd_valid.value = 0
     await irb_unit.start(dut)
@@ -126,7 +129,7 @@ async def run_flush(dut, pairs, seed):
             dut.i_start_valid.value = 1
             dut.i_start_ctx.value = ctx
             dut.i_start_field.value = irb_unit.FIELD_CODE[field]
-            dut.i_start_chan_par.value = pack(tables[n], PAR_W)
+            dut.i_start_slot.value = slot_of[n]
         else:
             dut.i_start_valid.value = 0
         if cycle in event_at:
