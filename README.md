@@ -167,7 +167,7 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 * A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but irb_harq runs its sample stage to the end: its remaining reads are still requested and a HARQ_EN job still writes its record back, holding the process lock until then (doc/interface.rst, Deadlines of waiting jobs). Stopping it needs an expire input for memory-source jobs in irb_harq_job.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
 * Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle, so its timing and area after that change have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
-* Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
+* Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), and irb_harq_acc its running sums (49,152 bits in the large build). The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. On the landed RTL it measured 98.0 % of procedural lines (4,523 of 4,614), 99.0 % of branch arms (1,826 of 1,844) and 10 of 10 cover points, in 26 minutes on four cores. Most of the missed points are in functions evaluated only at elaboration (irb_ram_array's macro choice, irb_cnu's bank count, irb_dma_wr's queue mask) or are function return arms that Verilator 5.052 never counts, and the rest are untested paths such as refused doorbell writes in irb_host_regs, the interrupt counters' saturation in irb_host_irq, skipping the packet of a job that died in irb_host_stream and the last half beat of an odd-length GF(64) code in irb_harq_wb.
 * Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and the same bench with the abc pdr engine did not finish in 1,800 s), so it runs only with `make formal-known`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
