@@ -536,6 +536,9 @@ o_list       out    list_t           normalized channel list
 o_hd         out    sym_t            hard decision
 ===========  =====  ===============  ==============================================
 
+irb_prep gives each generator the constants of its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
+A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
+
 irb_vnu_front
 ~~~~~~~~~~~~~
 
