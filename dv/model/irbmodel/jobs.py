@@ -84,57 +84,6 @@ def last_writebacks(table, pipes, iterations, offset=0):
     return plan(table, pipes, offset, iterations, row_latency(table), T_ROW[table.q]).last_wb
 
 
-def first_iteration_cost(table, pipes, other_row_lat=0):
-    """C_1 when rows of the other context with a larger L_row are in flight at the job's start.
-
-    The first iteration runs at the larger L_row, and the next iteration's first row waits until its
-    write-back falls after that of the job's last row of the first iteration.
-    """
-    own = row_latency(table)
-    longer = max(own, other_row_lat)
-    worst = 0
-    for offset in range(pipes):
-        timing = plan(table, pipes, offset, 1, longer, T_ROW[table.q])
-        cost = timing.cost[0]
-        if longer > own:
-            cost = max(cost, timing.issue[0][-1] + longer - own + 1 - timing.first_issue[0])
-        worst = max(worst, cost)
-    return worst
-
-
-def switch_writebacks(table, pipes, offset, iterations, longer):
-    """W_t of a job that starts while rows of L_row `longer` are in flight, in cycles from its first issue.
-
-    The first iteration runs at the longer L_row, which holds when the other context's rows have written
-    back before it ends, and the next iteration's first row waits until its write-back falls after the
-    job's previous one.
-    """
-    own = row_latency(table)
-    t_row = T_ROW[table.q]
-    column_free = {}
-    pipe_last = [None] * pipes
-    previous = -1
-    last_wb = None
-    writebacks = []
-    for t in range(iterations):
-        latency = max(longer, own) if t == 0 else own
-        for i, row in enumerate(table.rows):
-            pipe = (i + offset) % pipes
-            earliest = previous + 1
-            if pipe_last[pipe] is not None:
-                earliest = max(earliest, pipe_last[pipe] + t_row)
-            if t == 1 and i == 0:
-                earliest = max(earliest, last_wb - own + 1)
-            cycle = max([earliest] + [column_free.get(col, 0) for col in row.cols])
-            for col in row.cols:
-                column_free[col] = cycle + latency
-            pipe_last[pipe] = cycle
-            previous = cycle
-            last_wb = cycle + latency
-        writebacks.append(last_wb)
-    return writebacks
-
-
 def latency_bound(iterations, cost, first_cost, row_lat, queued=0, start=64, output=64):
     """Last input beat offered to last output beat: T = Q + 64 + C_1 + (I - 1) C + L_row + 64."""
     if iterations == 0:

@@ -35,39 +35,23 @@ class Flush:
         return 0 if self.kept_issue is None else self.cycle - self.kept_issue
 
 
-@dataclass(frozen=True)
-class Flight:
-    """A row of the other context: its issue cycle and the latency it actually runs at."""
-
-    issue: int
-    l_row: int
-
-    @property
-    def wb(self):
-        return self.issue + self.l_row
-
-
 class JobPlanner:
-    """One job's rows in order under the issue rule and the row latency rule at a job switch.
+    """One job's rows in order under the issue rule.
 
-    The pipelines and the issue slot are shared with the other context, so their state can be
-    handed in (pipe_free, previous) together with the other context's rows (foreign). A job
-    resumed after a suspension is planned by the same object, given the other context's rows
-    that issued meanwhile (suspend, resume).
+    The pipelines and the issue slot are shared with the other context, so their state can be handed in
+    (pipe_free, previous). A job resumed after a suspension or a flush is planned by the same object, which
+    other_issued tells of the other context's rows meanwhile.
     """
 
-    def __init__(self, row_cols, pipes, offset, l_row, t_row, pipe_free=None, previous=-1, foreign=()):
+    def __init__(self, row_cols, pipes, offset, l_row, t_row, pipe_free=None, previous=-1):
         self.row_cols = row_cols
         self.pipes = pipes
         self.offset = offset
-        self.own = l_row
         self.t_row = t_row
         self.l_row = l_row
         self.pipe_free = list(pipe_free) if pipe_free is not None else [0] * pipes
         self.previous = previous
-        self.foreign = list(foreign)
         self.column_free = {}
-        self.last_issue = None
         self.iteration = 0
         self.position = 0
         self.not_before = 0
@@ -92,19 +76,7 @@ class JobPlanner:
         cycle = earliest
         for col in self.row_cols[position]:
             cycle = max(cycle, self.column_free.get(col, 0))
-
-        # Back to the own L_row at the first boundary with the other context drained.
-        # The first row must then write back after the job's previous row.
-        l_row = self.l_row
-        if position == 0 and l_row != self.own and all(row.wb <= cycle for row in self.foreign):
-            cycle = max(cycle, self.last_issue + l_row - self.own + 1)
-            l_row = self.own
-
-        # Longer rows of the other context still in flight
-        longer = [row.l_row for row in self.foreign if row.issue < cycle < row.wb]
-        if longer and max(longer) > l_row:
-            l_row = max(longer)
-        return cycle, earliest, l_row
+        return cycle, earliest, self.l_row
 
     def issue(self, cycle=None):
         """Issues the next row at its planned cycle, or at a given later cycle (a resumed row)."""
@@ -124,8 +96,6 @@ class JobPlanner:
             self.column_free[col] = cycle + l_row
         self.pipe_free[pipe] = cycle + self.t_row
         self.previous = cycle
-        self.last_issue = cycle
-        self.l_row = l_row
         self.position += 1
         if self.position == self.m:
             self.position = 0
@@ -158,29 +128,23 @@ class JobPlanner:
             kept_issue = None
         self.column_free = {}
         self.pipe_free = [0] * self.pipes
-        self.foreign = []
-        self.l_row = self.own
         self.previous = cycle
-        self.last_issue = None
         self.not_before = max(self.not_before, cycle + FLUSH_CLEAR)
         return Flush(cycle, (self.iteration, self.position), len(dropped), kept_issue)
 
-    def other_issued(self, cycle, pipe, t_row, l_row):
+    def other_issued(self, cycle, pipe, t_row):
         """Records a row of the other context on the shared pipelines."""
         self.pipe_free[pipe] = cycle + t_row
         self.previous = max(self.previous, cycle)
-        self.foreign.append(Flight(cycle, l_row))
 
     def hold(self, cycle):
         """No row of this job issues before cycle (the job is suspended or not yet started)."""
         self.not_before = max(self.not_before, cycle)
 
     def copy(self):
-        other = JobPlanner(self.row_cols, self.pipes, self.offset, self.own, self.t_row, self.pipe_free,
-                           self.previous, self.foreign)
-        other.l_row = self.l_row
+        other = JobPlanner(self.row_cols, self.pipes, self.offset, self.l_row, self.t_row, self.pipe_free,
+                           self.previous)
         other.column_free = dict(self.column_free)
-        other.last_issue = self.last_issue
         other.iteration = self.iteration
         other.position = self.position
         other.not_before = self.not_before
@@ -191,7 +155,7 @@ class JobPlanner:
         """Planned last write-back of the current iteration if the job resumes at cycle resume.
 
         At an iteration boundary the whole next iteration is planned. Returns (last_wb, cost),
-        where cost is last_wb - resume, switch wait included.
+        where cost is last_wb - resume.
         """
         trial = self.copy()
         trial.hold(resume)
@@ -221,16 +185,15 @@ class JobPlanner:
         return Plan(issue, wb, stall, first_issue, last_wb, cost, latency, pipe)
 
 
-def plan_rows(row_cols, pipes, offset, iterations, l_row, t_row, pipe_free=None, previous=-1, foreign=()):
+def plan_rows(row_cols, pipes, offset, iterations, l_row, t_row, pipe_free=None, previous=-1):
     """Plan rows given as column lists in host order.
 
     Iterations are counted from 0 here, so first_issue[0] is I_1 of the
     specification. stall[t][i] counts the cycles that row i waited after its
-    pipeline and the in-order rule would have let it go. foreign lists the
-    other context's rows still in flight at the job's start, and pipe_free
+    pipeline and the in-order rule would have let it go, and pipe_free gives
     the first cycle each pipeline can take a row.
     """
-    planner = JobPlanner(row_cols, pipes, offset, l_row, t_row, pipe_free, previous, foreign)
+    planner = JobPlanner(row_cols, pipes, offset, l_row, t_row, pipe_free, previous)
     return planner.plan(iterations)
 
 

@@ -108,63 +108,33 @@ def test_plan_follows_the_issue_rule(name):
         previous = cycle
 
 
-# Row latency at a job switch
-
-def test_longer_rows_in_flight_stretch_the_first_iteration():
-    plan = planner.plan_rows([[0], [1], [2]], pipes=2, offset=0, iterations=2, l_row=5, t_row=4,
-                             foreign=[planner.Flight(-2, 10)])
-    assert plan.issue == [[0, 1, 4], [10, 11, 14]]
-    assert plan.wb == [[10, 11, 14], [15, 16, 19]]
-    assert plan.latency == [[10, 10, 10], [5, 5, 5]]
-    assert plan.cost == [10, 8]
-
-
-def test_first_row_after_the_switch_writes_back_after_the_previous_row():
-    rows = [[0], [1], [2], [3], [4]]
-    plan = planner.plan_rows(rows, pipes=5, offset=0, iterations=2, l_row=3, t_row=2,
-                             foreign=[planner.Flight(-1, 20)])
-    assert plan.issue == [[0, 1, 2, 3, 4], [22, 23, 24, 25, 26]]
-    assert plan.wb[0][-1] == 24 and plan.wb[1][0] == 25
-    assert plan.stall[1][0] == 17
-    assert plan.cost == [22, 5]
-
-
-def test_shorter_rows_in_flight_change_nothing():
-    rows = [[0, 1], [2], [1]]
-    alone = planner.plan_rows(rows, pipes=2, offset=0, iterations=2, l_row=6, t_row=4)
-    behind = planner.plan_rows(rows, pipes=2, offset=0, iterations=2, l_row=6, t_row=4,
-                               foreign=[planner.Flight(-3, 5), planner.Flight(-1, 4)])
-    assert behind.issue == alone.issue
-    assert behind.latency == [[6, 6, 6], [6, 6, 6]]
-
+# Suspension
 
 def suspended_job():
-    # Rows 0 and 1 issue, then the other context takes cycles 2 and 3 with L_row 10
+    # Rows 0 and 1 issue, then the other context takes cycles 2 and 3
     job = planner.JobPlanner([[0], [1], [2], [3]], pipes=2, offset=0, l_row=3, t_row=2)
     job.issue()
     job.issue()
-    job.other_issued(2, pipe=0, t_row=2, l_row=10)
-    job.other_issued(3, pipe=1, t_row=2, l_row=10)
+    job.other_issued(2, pipe=0, t_row=2)
+    job.other_issued(3, pipe=1, t_row=2)
     return job
 
 
-def test_resumed_job_keeps_the_longer_rows_past_an_early_boundary():
+def test_resumed_job_waits_for_its_pipelines():
     job = suspended_job()
-    job.hold(6)
-    issued = [job.issue() for _ in range(8)]
-    assert [cycle for cycle, _, _ in issued] == [6, 7, 8, 9, 16, 17, 25, 26]
-    assert [l_row for _, _, l_row in issued] == [10, 10, 10, 10, 10, 10, 3, 3]
-    assert [pipe for _, pipe, _ in issued] == [0, 1, 0, 1, 0, 1, 0, 1]
+    issued = [job.issue() for _ in range(4)]
+    assert [cycle for cycle, _, _ in issued] == [4, 5, 6, 7]
+    assert [pipe for _, pipe, _ in issued] == [0, 1, 0, 1]
 
 
 def test_rest_of_a_suspended_iteration():
     job = suspended_job()
-    assert job.rest_of_iteration(6) == (17, 11)
+    assert job.rest_of_iteration(6) == (10, 4)
     assert job.rest_of_iteration(20) == (24, 4)
 
     # Planning the rest does not move the job
     assert (job.iteration, job.position) == (0, 2)
-    assert job.issue() == (4, 0, 10)
+    assert job.issue() == (4, 0, 3)
 
 
 def test_rest_of_iteration_at_a_boundary_is_the_next_iteration():
@@ -178,41 +148,6 @@ def test_resume_before_the_rule_allows_is_refused():
     job = suspended_job()
     with pytest.raises(AssertionError):
         job.issue(3)
-
-
-@pytest.mark.parametrize("offset", [0, 1, 2, 3])
-def test_gf64_job_behind_gf256_rows(offset):
-    # The last four GF(256) rows of a bulk iteration are in flight on the four pipelines
-    bulk = codes.load_table(CODE_DIR / "c256_106_large.json")
-    urgent = codes.load_table(CODE_DIR / "c64_142_large.json")
-    pipes = codes.BUILDS["large"].pipes
-    long_row, short_row = params.l_row(bulk.q, bulk.dc_max), params.l_row(urgent.q, urgent.dc_max)
-    assert long_row > short_row
-    t_bulk, t_urgent = params.T_ROW[bulk.q], params.T_ROW[urgent.q]
-    foreign = [planner.Flight(-4 + n, long_row) for n in range(pipes)]
-    pipe_free = [-4 + n + t_bulk for n in range(pipes)]
-
-    alone = planner.plan(urgent, pipes, offset, 4, short_row, t_urgent)
-    behind = planner.plan(urgent, pipes, offset, 4, short_row, t_urgent, pipe_free=pipe_free, previous=-1,
-                          foreign=foreign)
-
-    # The first iteration runs at the longer L_row, later ones at the own one
-    assert {lat for lat in behind.latency[0]} == {long_row}
-    assert {lat for rows in behind.latency[1:] for lat in rows} == {short_row}
-    assert behind.cost[0] > alone.cost[0]
-    assert behind.cost[1:] == alone.cost[1:]
-
-    # No row overtakes an earlier row of either context
-    rows = [(row.issue, row.wb) for row in foreign]
-    rows += [(i, w) for it_i, it_w in zip(behind.issue, behind.wb) for i, w in zip(it_i, it_w)]
-    rows.sort()
-    assert all(a[1] < b[1] for a, b in zip(rows, rows[1:]))
-
-    # Each pipeline still waits T_row after its previous row, whatever its field
-    for pipe in range(pipes):
-        cycles = [i for it_i, it_p in zip(behind.issue, behind.pipe) for i, p in zip(it_i, it_p) if p == pipe]
-        assert cycles[0] >= pipe_free[pipe]
-        assert all(b - a >= t_urgent for a, b in zip(cycles, cycles[1:]))
 
 
 @pytest.mark.parametrize("name", TABLE_NAMES)

@@ -264,7 +264,9 @@ class Bench:
         # Every unit sees its flush in the same cycle, so irb_dec's input gives the flush cycle when the
         # core has no flush output of its own
         self.dec = dut if hasattr(dut, "o_flush") else find_instance(dut, ("i_flush", "i_init_dec"))
-        self.flush_port = None if self.dec is None else getattr(self.dec, "o_flush", None) or self.dec.i_flush
+        self.flush_port = None
+        if self.dec is not None:
+            self.flush_port = self.dec.o_flush if self.dec is dut else self.dec.i_flush
         self.iss_ctx_port = getattr(dut, "o_iss_ctx", None)
         self.plan_ctx_port = getattr(dut, "o_plan_ctx", None)
 

@@ -12,7 +12,7 @@ from core_bench import NOW_BASE, OUT_W, Bench, code_table, describe, make_job, u
 from irbmodel.decoder import decode
 from irbmodel.jobs import progress_gap
 from irbmodel.params import MBITS, NM, T_ROW, l_row
-from irbmodel.planner import FLUSH_CLEAR, Flight, JobPlanner
+from irbmodel.planner import FLUSH_CLEAR, JobPlanner
 
 URGENT_START = 64
 OUTPUT_AFTER_STOP = 64
@@ -305,7 +305,6 @@ class Scenario:
         current = {0: None, 1: None}
         pipe_free = [0] * pipes
         previous = -1
-        flights = []
         per_pipe = {pipe: [] for pipe in range(pipes)}
         last_ctx = None
         last_issue = {0: -1, 1: -1}
@@ -314,7 +313,7 @@ class Scenario:
         self.flushes = []
 
         def take_flush(cycle):
-            nonlocal previous, flights, pipe_free
+            nonlocal previous, pipe_free
             for ctx in (0, 1):
                 if current[ctx] is None:
                     continue
@@ -326,7 +325,6 @@ class Scenario:
                 self.flushes.append((cycle, run, result))
             for rows in per_pipe.values():
                 rows[:] = [row for row in rows if row[0] + row[1] <= cycle]
-            flights = []
             pipe_free = [cycle + FLUSH_CLEAR] * pipes
             previous = max(previous, cycle + FLUSH_CLEAR - 1)
 
@@ -345,7 +343,7 @@ class Scenario:
                 table = run.job.table
                 offset = (pipe - pos) % pipes
                 planner = JobPlanner([row.cols for row in table.rows], pipes, offset, l_row(table.q, table.dc_max),
-                                     T_ROW[table.q], pipe_free, previous, flights)
+                                     T_ROW[table.q], pipe_free, previous)
                 state = current[ctx] = (run, planner)
                 free = True
             elif state is None:
@@ -373,10 +371,9 @@ class Scenario:
             t_row = T_ROW[run.job.table.q]
             other = current[1 - ctx]
             if other is not None:
-                other[1].other_issued(cycle, pipe, t_row, latency)
+                other[1].other_issued(cycle, pipe, t_row)
             pipe_free[pipe] = cycle + t_row
             previous = cycle
-            flights.append(Flight(cycle, latency))
             per_pipe[pipe].append((cycle, latency, run))
             last_ctx = ctx
             last_issue[ctx] = cycle

@@ -269,14 +269,13 @@ async def switch_from_longer_rows(dut):
     bench, slots = await urgent_bench(dut, 804)
     assert bench.build == "large", "only the large build has rows of two fields"
 
-    # GF(256) rows of weight 8 (L_row 160) are in flight when the GF(64) urgent job of weight 4 (L_row 104) starts
+    # GF(256) rows of weight 8 (L_row 160) are in flight when the GF(64) urgent job of weight 4 (L_row 104) goes
     name = "c256_w8_large"
     long_slot = 3
     await bench.run_jobs([bench.load_job(f"load {name} into slot {long_slot}", long_slot,
                                          top_bench.irb_image.read_hex(name))])
     long_table = top_bench.code_table(name)
     table, slot = slots["c64_142"]
-    longer = top_bench.job_model.row_latency(long_table)
     bulk = bench.decode_job("GF(256) bulk job of row weight 8", long_table, long_slot, 0.5, 4)
     urgent = bench.decode_job("GF(64) urgent job behind it", table, slot, 0.5, 3, queue="urgent",
                               from_stream=True)
@@ -292,15 +291,17 @@ async def switch_from_longer_rows(dut):
     await bench.check_all([bulk, urgent])
     figures = bench.urgent_figures(urgent)
 
-    # The urgent job's first iteration runs at the longer L_row, which the planner includes
+    # The flush empties the pipelines, so the urgent job runs exactly as it does alone
     if urgent.record and bulk.record:
         bench.expect(urgent, top_bench.ts_later(urgent.record.start, bulk.record.start),
                      "started before the bulk job, so no longer rows were in flight")
+        bench.expect(urgent, top_bench.ts_later(bulk.record.stop, urgent.record.start),
+                     "started after the bulk job stopped, so it preempted nothing")
         cost = ts_diff(urgent.record.stop, urgent.record.start)
-        planned = [top_bench.job_model.switch_writebacks(table, bench.pipes, offset, 3, longer)[-1]
+        planned = [top_bench.job_model.last_writebacks(table, bench.pipes, 3, offset)[-1]
                    for offset in range(bench.pipes)]
         bench.expect(urgent, cost in planned,
-                     f"STOP_TS - START_TS is {cost}, the switch rule plans one of {sorted(set(planned))}")
+                     f"STOP_TS - START_TS is {cost}, the job alone plans one of {sorted(set(planned))}")
         bench.log.info("start latency %s, STOP_TS - START_TS %d, planned %s", figures and figures["start"], cost,
                        sorted(set(planned)))
     bench.finish()
