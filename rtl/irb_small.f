@@ -6,9 +6,14 @@ rtl/models/fakeram7_2048x39.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_256x32.sv
 rtl/models/fakeram7_64x256.sv
+rtl/models/fakeregfile_128x64.sv
+rtl/models/fakeregfile_32x46.sv
+rtl/models/fakeregfile_64x64.sv
 rtl/irb_ram_array.sv
 rtl/irb_ram_macro_tile.sv
 rtl/irb_ram_sp.sv
+rtl/irb_ram_ff.sv
+rtl/irb_ram_1r1w.sv
 rtl/irb_trow_check.sv
 rtl/irb_flush_check.sv
 rtl/irb_chan_merge.sv
@@ -35,7 +40,6 @@ rtl/irb_post_store.sv
 rtl/irb_prep.sv
 rtl/irb_pipe.sv
 rtl/irb_core.sv
-rtl/irb_ram_ff.sv
 rtl/irb_dma_pkg.sv
 rtl/irb_host_pkg.sv
 rtl/irb_rm_pkg.sv
@@ -67,9 +71,9 @@ rtl/irb_enc.sv
 rtl/irb_harq_walk.sv
 rtl/irb_harq_acc.sv
 rtl/irb_harq_wb.sv
-rtl/irb_harq_map.sv
 rtl/irb_harq_src.sv
 rtl/irb_harq_load.sv
+rtl/irb_harq_rd.sv
 rtl/irb_harq_job.sv
 rtl/irb_harq.sv
 rtl/irb_recip_div.sv
