@@ -65,10 +65,13 @@ module irb_pipe
   localparam int unsigned TAG_DEPTH = 8;
   localparam int unsigned TAG_W = $clog2(TAG_DEPTH);
   localparam int unsigned INFLIGHT_W = $clog2(META_DEPTH + 1);
+  localparam int unsigned OLD_DEPTH = 8;
+  localparam int unsigned OLD_W = $clog2(OLD_DEPTH);
 
   typedef logic [META_W-1:0] meta_ptr_t;
   typedef logic [EXT_W-1:0] ext_ptr_t;
   typedef logic [EDGE_AW-1:0] edge_addr_t;
+  typedef logic [OLD_W-1:0] old_ptr_t;
 
   typedef struct packed {
     ctx_t              ctx;
@@ -334,26 +337,38 @@ module irb_pipe
   end
 
   // Fetch select
-  logic      select_valid_r;
-  ctx_t      select_ctx_r;
-  meta_ptr_t select_slot_r;
+  logic select_valid_r;
+  ctx_t select_ctx_r;
 
   always_ff @(posedge i_clk) begin
-    if (select_fire) begin
-      select_ctx_r  <= meta_select.ctx;
-      select_slot_r <= meta_select_r;
-    end
+    if (select_fire) select_ctx_r <= meta_select.ctx;
   end
 
-  // Each column's decision before the row, taken from the posterior the row reads, waits beside the
-  // row record for the decision output. irb_dec compares it with the new one instead of reading its
-  // own store per lane.
-  sym_t [DC_MAX-1:0] old_dec_q[META_DEPTH];
+  // Each column's decision before the row, taken from the posterior the row reads, waits in a small
+  // ring for the decision output. irb_dec compares it with the new one instead of reading its own
+  // store per lane. From the fetch select to the decisions a row spends at most
+  // L_row - FETCH_LAT - WRITE_LAT cycles (122 for GF(64) and 146 for GF(256)), so at most 7 rows wait.
+  sym_t     [DC_MAX-1:0] old_dec_q   [OLD_DEPTH];
+  old_ptr_t              old_wr_r;
+  old_ptr_t              old_rd_r;
+  logic     [   OLD_W:0] old_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      old_wr_r    <= '0;
+      old_rd_r    <= '0;
+      old_count_r <= '0;
+    end else begin
+      if (select_valid_r) old_wr_r <= old_wr_r + 1'b1;
+      if (back_out_valid) old_rd_r <= old_rd_r + 1'b1;
+      old_count_r <= old_count_r + (OLD_W + 1)'(select_valid_r) - (OLD_W + 1)'(back_out_valid);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (select_valid_r) begin
       for (int lane = 0; lane < DC_MAX; lane++) begin
-        old_dec_q[select_slot_r][lane] <=
+        old_dec_q[old_wr_r][lane] <=
             decision_of(front_post_r[lane].floor_val, front_post_r[lane].entry[0].sym, i_field);
       end
     end
@@ -503,7 +518,7 @@ module irb_pipe
   assign o_dec_row = meta_wb.row;
   assign o_dec_cols = meta_wb.cols;
   assign o_dec_sym = back_dec;
-  assign o_dec_old = old_dec_q[meta_wb_r];
+  assign o_dec_old = old_dec_q[old_rd_r];
 
   assign o_wb_valid = wb2_valid_r;
   assign o_wb_ctx = wb2_meta_r.ctx;
@@ -579,6 +594,11 @@ module irb_pipe
 
   c_flush_behind_write_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && (wb1_valid_r || o_dec_valid));
+
+  // The previous decisions wait for their row's decision output
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      old_count_r < (OLD_W + 1)'(OLD_DEPTH) || !select_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_out_valid |-> old_count_r != '0);
 
   // A channel list's decision is its hard decision, so a first touch carries the one the store holds
   for (genvar lane = 0; lane < DC_MAX; lane++) begin : g_chan_checks
