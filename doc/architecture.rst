@@ -619,7 +619,7 @@ The row check also needs each column's decision from before the row, and there i
 The pipeline takes that decision from the posterior the row reads at its fetch select: 0 when the posterior's floor is VMAX and its first symbol otherwise, which is how the VNU back decides.
 The column interlock makes the fetch read the posterior of the column's previous writer, so this is the decision that writer stored.
 At a first touch the posterior is the channel list, whose decision is the channel hard decision that the store was loaded with, and an assertion in irb_pipe checks this on every generated list.
-Each pipeline keeps them in a ring of eight rows of DC_MAX symbols until the row's decision output and sends them to irb_dec with the new ones.
+Each pipeline keeps the previous decisions in a ring of eight rows of DC_MAX symbols until the row's decision output and sends them to irb_dec with the new ones.
 A row that a flush drops has written neither posterior nor decision, so its replay reads the same ones again.
 
 The store stays in flip-flops because the passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle.
