@@ -480,6 +480,30 @@ Unit contracts
 Each unit below has one clock ``i_clk`` and a synchronous active-low reset ``i_rst_n``.
 Latencies count from the cycle in which ``i_valid`` is high to the cycle in which ``o_valid`` is high.
 
+Flush
+~~~~~
+
+The stage units (irb_chan, irb_vnu_front, irb_cnu with every ECN in it, irb_vnu_back) and irb_pipe, irb_prep and irb_dec also take ``i_flush``, a one-cycle pulse that every one of them sees in the same cycle f.
+A flush clears a unit's valid and sequencing state at the end of cycle f, like a synchronous reset of those registers, so it is a clear of flip-flops and never a path through the datapath.
+An output in cycle f still leaves, and nothing of a row that was in the unit at f leaves after it.
+No input comes in f + 1 or f + 2, and from f + 3 on a unit takes rows of either field and any row weight, also less than T_row after a row it dropped.
+Data registers, the ECN output banks and the list sorters keep what they hold, because the next row overwrites everything it reads.
+Every unit instantiates ``irb_flush_check``, which asserts that no input comes in f + 1 and f + 2 and no output comes before a row entering in f + 3 could leave.
+The T_row checks of the units restart at a flush.
+
+The flush must come straight from a flip-flop, because each pipeline fans it out to a few hundred valid bits.
+irb_core gives each unit its own copy.
+
+In irb_pipe the flush empties the issue delay line, the row ring, the extrinsic ring's pointers, the check-node tap line, the fetch select and both write-back registers, along with every stage unit.
+The write-back registers hold the rows that would write back in f + 1 and f + 2, so the last write-back before a flush is the one in f, and the edge memory and the posterior store see nothing of a dropped row.
+The channel list generators, their queued lists and the announcement tags are emptied too, because at a flush every list on its way belongs to a dropped row or to an announcement that the scheduler drops with it.
+irb_prep drops its prepare events, its held generator starts and its sample reads in flight.
+The sample buffer still answers those reads, so irb_prep keeps its own valid bit beside each read and ignores data that arrives without one.
+
+A row's decisions reach irb_dec WRITE_LAT cycles before its write-back, so at a flush irb_dec already holds the decisions of the two rows that would write back in f + 1 and f + 2.
+It drops their row checks, which would otherwise update the run counter and the decision store in those cycles.
+The row check of the row writing back in f completes.
+
 irb_gf_mul
 ~~~~~~~~~~
 
@@ -503,6 +527,7 @@ It accepts a symbol at most every T_row cycles and answers ``CHAN_LAT = n_m + 20
 ===========  =====  ===============  ==============================================
 Port         Dir    Type             Meaning
 ===========  =====  ===============  ==============================================
+i_flush      in     logic            drop every symbol in flight
 i_valid      in     logic            start a symbol
 i_field      in     field_e
 i_samples    in     sym_samples_t    sums, count and shortened flag
@@ -512,6 +537,9 @@ o_list       out    list_t           normalized channel list
 o_hd         out    sym_t            hard decision
 ===========  =====  ===============  ==============================================
 
+irb_prep gives each generator the constants of its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
+A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
+
 irb_vnu_front
 ~~~~~~~~~~~~~
 
@@ -520,6 +548,7 @@ One lane of the VNU front, latency n_m + 12, a new edge every T_row cycles.
 ===========  =====  ===========  ==============================================
 Port         Dir    Type         Meaning
 ===========  =====  ===========  ==============================================
+i_flush      in     logic        drop every edge in flight
 i_valid      in     logic        an edge enters
 i_field      in     field_e
 i_post       in     list_t       posterior, or channel list on first touch
@@ -540,6 +569,7 @@ The check node of one pipeline, latency ``cnu_lat_of(field, dc_max)``, a new row
 ===========  =====  =======================  ==================================
 Port         Dir    Type                     Meaning
 ===========  =====  =======================  ==================================
+i_flush      in     logic                    drop every row in flight
 i_valid      in     logic                    a row enters
 i_field      in     field_e
 i_dc         in     dc_t                     row weight, 3 to DC_MAX
@@ -558,6 +588,7 @@ One lane of the VNU back, latency n_m + 10, a new edge every T_row cycles.
 ===========  =====  ===========  ==============================================
 Port         Dir    Type         Meaning
 ===========  =====  ===========  ==============================================
+i_flush      in     logic        drop every edge in flight
 i_valid      in     logic
 i_field      in     field_e
 i_ext        in     list_t       full extrinsic from the FIFO
@@ -568,6 +599,31 @@ o_post       out    list_t       new posterior
 o_msg        out    list_t       new message, unpermuted, for the edge memory
 o_dec        out    sym_t        decision
 ===========  =====  ===========  ==============================================
+
+Decision store
+~~~~~~~~~~~~~~
+
+irb_dec keeps each context's decisions in flip-flops indexed by column, in two halves of N_MAX symbols (4,608 bits on the small build and 12,288 on the large build in all).
+One half belongs to the running job and the other is loaded with the next job's channel hard decisions.
+
+===================  =====================================================================
+Port of the store    Use
+===================  =====================================================================
+Hard decisions       INIT_LANES (3) column writes per cycle into a context's load half
+Row write-back       DC_MAX column writes of one kept row, in its write-back cycle
+Syndrome pass        a whole half, read by irb_dec_pass
+Packer               a whole half, read by irb_dec_pack
+===================  =====================================================================
+
+The row check also needs each column's decision from before the row, and there is no read port for it.
+The pipeline takes that decision from the posterior the row reads at its fetch select: 0 when the posterior's floor is VMAX and its first symbol otherwise, which is how the VNU back decides.
+The column interlock makes the fetch read the posterior of the column's previous writer, so this is the decision that writer stored.
+At a first touch the posterior is the channel list, whose decision is the channel hard decision that the store was loaded with, and an assertion in irb_pipe checks this on every generated list.
+Each pipeline keeps the previous decisions in a ring of eight rows of DC_MAX symbols until the row's decision output and sends them to irb_dec with the new ones.
+A row that a flush drops has written neither posterior nor decision, so its replay reads the same ones again.
+
+The store stays in flip-flops because the passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle.
+A RAM would need a bank per lane and a column-to-bank map for the pass and the packer.
 
 RAM wrappers
 ~~~~~~~~~~~~
@@ -613,14 +669,14 @@ irb_harq
 
 irb_harq has one de-rate-matching engine per decoding context.
 Bulk decode jobs go to engine 0 and urgent ones to engine 1, so an urgent job never waits behind a bulk job's sample read or HARQ write-back.
-Each engine owns its running sums and counts (N_MAX records in flip-flops), its copy of the column map, one read client and one write client of irb_dma.
+Each engine owns its running sums and counts (N_MAX records in four RAM banks), one read client and one write client of irb_dma.
 Engine 0 reads on ARID 2 and writes through the bulk queue, and engine 1 reads on ARID 4 and writes through the urgent queue.
 
 An engine runs a job in these steps:
 
 1. It checks the job (FIELD, then LENGTH) and ends it at once when a check fails.
 2. It waits until the core can take hard decisions for the context, and a job that combines then requests its stored HARQ record.
-3. It sweeps the column map and writes every column to the core with its starting record (the stored record or zero).
+3. It sweeps the column map of irb_code and writes every column to the core with its starting record (the stored record or zero) and the column's place in the core's sample buffer.
 4. It takes the samples, from memory or from the input stream, up to three transmitted symbols per cycle (``SMP_LANES``), adds each into its column's record and writes the column to the core again. The core keeps the last write of a column.
 5. Once every write has reached the core it asserts ``o_go`` for the context.
 6. With HARQ_EN it writes all N records back, and it reports the result after the last write's B response.
@@ -655,12 +711,22 @@ Sample rate
   irb_harq_walk gives the columns of the next three transmitted symbols, and the walk, the source and the accumulator all step by the number of symbols taken.
 
 Accumulator banks
-  The running records are held in four flip-flop banks by the column's two low bits, each read, added and written in one cycle.
+  The running records are held in four banks by the column's two low bits, each an ``irb_ram_1r1w`` of N_MAX / 4 records.
+  With the record and its place (93 bits in the large build, 72 in the small) each bank maps to two register-file macros, 128x64 in the large build and 64x64 in the small.
   Three symbols are added in one cycle only if their columns are in three different banks.
   Consecutive positions of the circular buffer are consecutive columns, except where the buffer skips the shortened columns or wraps, so a cycle takes fewer symbols only there.
   For example, with K = 71 and S = 11 the positions 59, 60 and 61 are the columns 59, 71 and 72, and columns 59 and 71 share bank 3, so that cycle takes one symbol.
   A repeated column always meets itself in its bank, so a circular buffer shorter than three symbols is walked at one or two symbols per cycle.
   Each record also holds its column's bank and address in the core's sample buffer, written with the starting record in step 3, so the updated columns carry their place without another lookup.
+
+Read-modify-write
+  The accumulator reads a bank in the cycle of the operation, and the record comes back two cycles later.
+  The sum is formed and written back in that cycle and goes on to the core writes or the write-back, so an operation's result leaves two cycles after it was issued, as it did when the banks were flip-flops.
+  A column that comes up again one or two operations later is read before its previous write has landed, because the RAM returns the old word for a write in the cycle of the read and cannot see one made in the cycle after.
+  Each bank therefore keeps its last two writes (address and record), and an operation takes the newer matching one instead of the RAM's word.
+  Three operations or more apart the RAM already holds the write.
+  For example, a circular buffer of two positions (S = K - 1 and PN = M - 1) adds its two columns in every operation, and each operation takes both records from the write one operation ahead.
+  ``dv/tests/unit/test_harq.py::column_repeats`` walks buffers of 2 to 12 positions from memory and from the stream, at full rate and with stalls, in both fields and with combining, and the cover properties ``c_repeat_next_*`` and ``c_repeat_second_*`` of irb_harq_acc mark the two forwarding distances.
 
 Core writes
   The core's sample buffer is banked like the posterior store, and consecutive columns can share a bank (in the C64[142,71] table of the small build, 46 of 140 column triples do).
