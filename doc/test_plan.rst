@@ -135,7 +135,7 @@ With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and
 The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
-The cover properties are the corner cases of the requirements, each in the unit where the condition is visible:
+The cover properties are the corner cases of the requirements and the phases of a flush, each in the unit where the condition is visible:
 
 ==============================================  ===================  ==========================================
 Corner                                          Unit                 Cover properties
@@ -150,6 +150,15 @@ a deadline expiring as an iteration starts      irb_sched            ``c_deadlin
                                                                      ``c_deadline_at_launch`` (each context)
 a column updated again within two operations    irb_harq_acc         ``c_repeat_next_gf64``, ``_gf256``,
                                                                      ``c_repeat_second_gf64``, ``_gf256``
+a flush at every phase of a bulk job            irb_sched            ``c_flush_in_first_iteration``,
+                                                                     ``c_flush_mid_iteration``,
+                                                                     ``c_flush_at_iteration_boundary``,
+                                                                     ``c_flush_after_last_row``,
+                                                                     ``c_flush_after_boundary_cut``,
+                                                                     ``c_flush_with_write_back``,
+                                                                     ``c_flush_at_convergence``,
+                                                                     ``c_converging_write_back_in_flush_cycle``,
+                                                                     ``c_kept_row_in_previous_iteration``
 ==============================================  ===================  ==========================================
 
 Formal proofs

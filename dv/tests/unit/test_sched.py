@@ -622,9 +622,11 @@ def test_irb_sched(build):
     irb_unit.run("irb_sched", build, "test_sched")
 
 
-async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
+async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bulk_deadline=None, end=None):
     """Bulk job on context 0 and an urgent job of one iteration whose go rises offset cycles after the
-    anchor: the bulk start's acceptance, its launch or its first row (I_1).
+    anchor: the bulk start's acceptance, its launch or its first row (I_1). With end "cut" the bulk job's deadline (bulk_deadline) cuts it at an
+    iteration boundary before the go and again at its resume, and with end "converged" the bulk row
+    written back in the flush cycle converges.
 
     The flush drops the bulk rows that write back after the flush cycle, and the bulk job resumes at
     the oldest of them once the urgent job has stopped. Every check is against the planner and our
@@ -633,7 +635,7 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
     m, t_row, lrow = table.m, T_ROW[table.q], l_row(table.q, table.dc_max)
     bulk_offset, urgent_offset = 1 % lay.pipes, 0
     bench.table, bench.slot, bench.l_row = table, bench.rng.randrange(4), lrow
-    bench.slot_span = first_span(table, lay.pipes)
+    bench.slot_span = bench.span if bench.span is not None else first_span(table, lay.pipes)
     bench.conv_at, bench.conv = None, None
     bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
     bench.flushes, bench.launches = [], []
@@ -641,8 +643,9 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
     # Starts of both jobs, the bulk go at once
     for ctx, iters, start_offset in ((0, bulk_iters, bulk_offset), (1, 1, urgent_offset)):
         bench.accepted = None
+        deadline = bulk_deadline(NOW_BASE + bench.cycle + 1) & 0xFFFFFFFF if ctx == 0 and bulk_deadline else 0
         bench.start_req = dict(ctx=ctx, slot=bench.slot, table=table, max_iter=iters, offset=start_offset,
-                               deadline=0)
+                               deadline=deadline)
         while bench.accepted is None:
             await bench.step()
         bench.go[0] = 1
@@ -655,6 +658,8 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
         if go is None and marks and bench.cycle + 1 >= marks[0] + offset:
             go = bench.cycle + 1
             bench.go[1] = 1
+        if end == "converged" and bench.flushes and bench.conv is None:
+            bench.conv = (bench.flushes[0] + 1, 0)
         await bench.step()
         if len(bench.dones) == 2:
             break
@@ -689,7 +694,10 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
     dropped = before[len(kept):]
     assert all(issue["cycle"] + lrow > f for issue in dropped), f"{where}: write-backs out of order"
     effective = kept + after
-    assert len(effective) == m * bulk_iters, f"{where}: {len(effective)} bulk rows kept"
+    if end is not None:
+        assert dropped and not after, f"{where}: {len(dropped)} rows dropped, {len(after)} issued after the go"
+    else:
+        assert len(effective) == m * bulk_iters, f"{where}: {len(effective)} bulk rows kept"
     for n, issue in enumerate(effective):
         t, i = divmod(n, m)
         assert (issue["pos"], issue["iter"]) == (i, t + 1), (
@@ -739,8 +747,18 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label):
         touched |= set(cols)
 
     done = dones[0]
-    assert (done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
-        (bulk_iters, 0, 0, m * bulk_iters, 0), f"{where}: bulk done record {done}"
+    if end == "cut":
+        # Iteration 3's first row would have issued before the go, so the cut came first
+        assert len(before) == 2 * m, f"{where}: {len(before)} bulk rows before the go, the cut not taken"
+        iters = dropped[0]["iter"] - (dropped[0]["pos"] == 0)
+        assert (done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
+            (iters, 0, 1, len(kept), 0), f"{where}: bulk done record {done}, {len(kept)} rows kept"
+    elif end == "converged":
+        assert (done["converged"], done["cut"], done["rows"], done["discarded"]) == (1, 0, len(kept), 0), \
+            f"{where}: bulk done record {done}, {len(kept)} rows kept"
+    else:
+        assert (done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
+            (bulk_iters, 0, 0, m * bulk_iters, 0), f"{where}: bulk done record {done}"
     # With its span ready, the urgent job launches once its first row is in the head register
     urgent_launch = [c for c, ctx in bench.launches if ctx == 1]
     if go >= urgent_accepted + 4:
@@ -783,3 +801,33 @@ async def preempt_phases(dut, bench, lay, table, every):
                       "after the go")
         dropped_any += dropped
     assert dropped_any, "no case dropped a bulk row"
+
+
+@cocotb.test()
+async def preempt_ends(dut):
+    # An urgent go after a bulk job's deadline cut it at an iteration boundary: the cut rolls back with
+    # the dropped rows, and the job is cut again while suspended. Then an urgent go whose flush cycle
+    # is the converging write-back's: the job stops as converged with the rows written back by then.
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    lrow = l_row(table.q, table.dc_max)
+    expected = plan(table, lay.pipes, 1 % lay.pipes, 3, lrow, T_ROW[table.q])
+    bench = Bench(dut, lay, random.Random(23))
+    await reset(dut, bench)
+    # A loose span, so the deadline job launches on its plan like the reference job
+    bench.span = table.m * lrow
+    w1 = expected.last_wb[0] - expected.first_issue[0]
+    issues, _, _, accepted = await bench.job(table, 0, 1 % lay.pipes, 1,
+                                             deadline=lambda stamp: stamp + 3 * w1 + 1000)
+    lead = issues[0]["cycle"] - accepted
+    w2 = expected.last_wb[1] - expected.first_issue[0]
+    # The go comes two cycles after the cut, which is the planned issue of iteration 3's first row, and
+    # the flush still drops iteration 2's last row
+    origin = expected.issue[0][0]
+    cut_at = expected.issue[2][0] - origin
+    assert cut_at + 4 < expected.issue[1][-1] - origin + lrow, "iteration 3 starts too late for this test"
+    await preempt_case(bench, table, lay, 3, "first", cut_at + 2, "cut at the second boundary",
+                       bulk_deadline=lambda stamp: stamp + lead + w2, end="cut")
+    bench.span = None
+    await preempt_case(bench, table, lay, 3, "first", table.m + 20, "converging in the flush cycle",
+                       end="converged")
