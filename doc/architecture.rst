@@ -312,6 +312,7 @@ Launch
 
   * the context is chosen by the issuer (see Preemption) and its go has been seen,
   * the plan of the iteration that holds the next row is ready (see Planner), or the job has not launched since its start and the launch fits its deadline on the slot's span (see Deadline),
+  * for a job that resumes in mid-iteration before its last iteration, the plan of the iteration after that one is ready as well, because the rest of its launch iteration can be too short for the planner to catch up,
   * no row of either context is in flight,
   * the launch cycle is at least f + 2 for the last flush f, so its first announcement comes at f + 3 or later,
   * the launch row is in the issuer's head register, and at least ``min(P, launch rows)`` of the rows to announce are queued or on their way from the table (the head counts),
@@ -430,7 +431,7 @@ Planner
   The planner of a new job starts when the job is started, so its first plan is usually made while the samples load.
   It needs about M + 11 cycles and shares the table port with the issuer, which reads first, except that a launch that waits for its plan lets its own planner read first.
   A new job that launches on its bound reports the plan of its first iteration after I_1, but always before the iteration's last row issues, because an iteration costs at least ceil(M/P) T_row.
-  After a flush the planner of the rolled-back job starts over from the kept row in f + 1.
+  After a flush the planner of the job whose rows it dropped starts over from the kept row in f + 1, and no other planner starts over.
   Every launch has empty pipelines (no row of either context in flight) and free pipelines START_LAT later, so the empty-pipeline plan is exact, and an assertion compares the issued cost with the plan at every iteration boundary and at the last row of every iteration.
 
   The replay cost of a flush is what the planner counts for the resumed job.

@@ -183,9 +183,13 @@ module irb_sched
   logic flush_f_r;
   logic flush_f1_r;
   logic flush_block;
+  ctx_t flush_ctx;
+  ctx_t flush_ctx_d1_r;
+  ctx_t flush_ctx_f_r;
 
   assign flush_go  = leave && preempt && (state_r == ISS_LAUNCH || state_r == ISS_RUN);
   assign flush_req = flush_go || (stop_conv & flight_left) != '0;
+  assign flush_ctx = flush_go ? act_r : ctx_t'((stop_conv & flight_left) == CTX_N'(1 << URGENT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,6 +201,12 @@ module irb_sched
       flush_f_r  <= flush_d1_r;
       flush_f1_r <= flush_f_r;
     end
+  end
+
+  // The job whose rows the flush drops, which alone plans again
+  always_ff @(posedge i_clk) begin
+    flush_ctx_d1_r <= flush_ctx;
+    flush_ctx_f_r  <= flush_ctx_d1_r;
   end
 
   assign o_flush = flush_d1_r;
@@ -373,6 +383,14 @@ module irb_sched
       .o_prep_pos        (o_prep_pos)
   );
 
+  // A resumed job in mid-iteration also waits for the plan of its next iteration, because the rest of
+  // its launch iteration may be too short for its planner to catch up
+  logic next_plan_ok;
+
+  assign next_plan_ok = !launched[act_r] || next_pos[act_r] == '0 ||
+      next_iter[act_r] >= act_job.max_iter ||
+      (plan_ready[act_r] && plan_iter[act_r] > next_iter[act_r]);
+
   // Launch. Only P rows need to be queued or on their way from the table, because a row whose read
   // is in flight reaches the queue before its announcement, the issuer's reads go first from here on,
   // and the rows after them are announced T_row later.
@@ -382,7 +400,7 @@ module irb_sched
 
   always_comb begin
     launch_ok = state_r == ISS_WAIT && !leave && (launch_ready[act_r] || bound_ready[act_r]) &&
-        i_go[act_r] && flight == '0 && !flush_block && gens_free && head_valid &&
+        i_go[act_r] && flight == '0 && !flush_block && gens_free && head_valid && next_plan_ok &&
         (ROW_W + 1)'(pending) >= launch_queued;
   end
 
@@ -547,6 +565,7 @@ module irb_sched
         .i_wb            (wb_here),
         .i_conv          (i_conv_valid && i_conv_ctx == ctx_t'(c)),
         .i_flush         (flush_f_r),
+        .i_flush_own     (flush_f_r && flush_ctx_f_r == ctx_t'(c)),
         .i_kept_valid    (kept_valid && kept_ctx == ctx_t'(c)),
         .i_kept_pos      (kept_pos),
         .i_kept_iter     (kept_iter),

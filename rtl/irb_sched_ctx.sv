@@ -49,6 +49,7 @@ module irb_sched_ctx
 
     // Flush cycle and the oldest row of ours that writes back after it
     input logic     i_flush,
+    input logic     i_flush_own,
     input logic     i_kept_valid,
     input row_idx_t i_kept_pos,
     input iter_t    i_kept_iter,
@@ -167,7 +168,7 @@ module irb_sched_ctx
       ended_r    <= 1'b0;
       replan_r   <= 1'b0;
     end else begin
-      replan_r <= i_flush && present_r && !stopped_r && !o_stop && launched_r && !fresh_r;
+      replan_r <= i_flush_own && present_r && !stopped_r && !o_stop && launched_r && !fresh_r;
       if (i_start) begin
         next_pos_r  <= '0;
         next_iter_r <= iter_t'(1);
