@@ -463,17 +463,17 @@ Start and status
   irb_core keeps the kept-row count and the timestamps of two jobs per context, and the statuses of a context leave in job order.
   A third job's done waits until the oldest status of its context has been taken, so no record is overwritten.
 
-===================  ================================================================
-Quantity             Value
-===================  ================================================================
-START_LAT            n_m + 16: 32 for GF(64), 40 for GF(256)
-Preemption point     no bulk row issues from the cycle after the urgent go g
-Flush at a go        decided in g + 1, ``o_flush`` in g + 2, flush cycle f = g + 3
-Flush at convergence decided in w + 1, ``o_flush`` in w + 2, f = w + 3 (w: converging write-back)
-After a flush        first announcement at f + 3 or later, launch at f + 2 or later
-Planning             starts at the job's start, about M + 11 cycles
-Launch bound         the slot's span ``W_1 - I_1`` from irb_code, for a new job's first iteration
-===================  ================================================================
+======================  ================================================================
+Quantity                Value
+======================  ================================================================
+START_LAT               n_m + 16: 32 for GF(64), 40 for GF(256)
+Preemption point        no bulk row issues from the cycle after the urgent go g
+Flush at a go           decided in g + 1, ``o_flush`` in g + 2, flush cycle f = g + 3
+Flush at convergence    decided in w + 1, ``o_flush`` in w + 2, f = w + 3 (w: converging write-back)
+After a flush           first announcement at f + 3 or later, launch at f + 2 or later
+Planning                starts at the job's start, about M + 11 cycles
+Launch bound            the slot's span ``W_1 - I_1`` from irb_code, for a new job's first iteration
+======================  ================================================================
 
 Unit contracts
 --------------
