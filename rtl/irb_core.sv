@@ -11,22 +11,26 @@ module irb_core
     localparam int unsigned ROWS_W = 16,
     localparam int unsigned VT_W = 16,
     localparam int unsigned WEIGHT_W = ROW_W + 1,
-    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1,
+    localparam int unsigned SLOTS = 1 << SLOT_W,
+    localparam int unsigned SPAN_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input ts_t  i_now,
 
     // Job start
-    input  logic                      i_start_valid,
-    output logic      [    CTX_N-1:0] o_start_ready,
-    input  ctx_t                      i_start_ctx,
-    input  slot_t                     i_start_slot,
-    input  code_par_t                 i_start_par,
-    input  iter_t                     i_start_max_iter,
-    input  ts_t                       i_start_deadline,
-    input  logic      [      COL_W:0] i_start_info,
-    input  chan_par_t [CHAN_PARS-1:0] i_start_chan_par,
+    input  logic                  i_start_valid,
+    output logic      [CTX_N-1:0] o_start_ready,
+    input  ctx_t                  i_start_ctx,
+    input  slot_t                 i_start_slot,
+    input  code_par_t             i_start_par,
+    input  iter_t                 i_start_max_iter,
+    input  ts_t                   i_start_deadline,
+    input  logic      [  COL_W:0] i_start_info,
+
+    // Channel constants of every table slot, from irb_code
+    input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
 
     // Samples and hard decisions of the started job are in
     input logic i_go_valid,
@@ -50,6 +54,9 @@ module irb_core
     input  ctx_t                 i_init_ctx,
     input  col_t [SMP_LANES-1:0] i_init_col,
     input  sym_t [SMP_LANES-1:0] i_init_sym,
+
+    // First-iteration span of each table slot
+    input logic [SLOTS-1:0][SPAN_W-1:0] i_slot_span,
 
     // Code table rows for the scheduler
     output logic                  o_tab_req,
@@ -97,7 +104,8 @@ module irb_core
     output pipe_t                o_iss_pipe,
     output row_idx_t             o_iss_pos,
     output iter_t                o_iss_iter,
-    output logic     [CTX_N-1:0] o_busy
+    output logic     [CTX_N-1:0] o_busy,
+    output logic                 o_flush
 );
 
   // Ports stay closed in the cycle reset ends
@@ -205,13 +213,12 @@ module irb_core
 
   // Pipeline constants of the launched job. Field and largest row weight set the pipelines' stage
   // timing, so they are reset and change only at a launch.
-  logic                                 launch_valid;
-  ctx_t                                 launch_ctx;
-  field_e                               pipe_field_r;
-  dc_t                                  pipe_dc_max_r;
-  offset_t   [CTX_N-1:0]                ctx_offset;
-  scale_t    [CTX_N-1:0]                ctx_scale;
-  chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_par_r;
+  logic                launch_valid;
+  ctx_t                launch_ctx;
+  field_e              pipe_field_r;
+  dc_t                 pipe_dc_max_r;
+  offset_t [CTX_N-1:0] ctx_offset;
+  scale_t  [CTX_N-1:0] ctx_scale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,12 +235,6 @@ module irb_core
       ctx_offset[c] = job_par_r[c].offset;
       ctx_scale[c]  = job_par_r[c].scale;
     end
-  end
-
-  // The preparation unit takes a job's channel constants and field at its launch, because its
-  // generator spacing follows the field of the rows it is preparing
-  always_ff @(posedge i_clk) begin
-    if (start_fire) chan_par_r[i_start_ctx] <= i_start_chan_par;
   end
 
   // Scheduler
@@ -264,9 +265,8 @@ module irb_core
   logic     [ROWS_W-1:0] done_rows;
   logic     [ROWS_W-1:0] done_discarded;
   logic     [ CTX_N-1:0] busy;
-  logic                  flush_valid;
+  logic                  sched_flush;
   logic     [ CTX_N-1:0] sched_stop;
-  ctx_t                  flush_ctx;
 
   irb_sched #(
       .CTX_N (CTX_N),
@@ -286,6 +286,7 @@ module irb_core
       .i_start_offset     ('0),
       .i_go               (go_r),
       .i_abort            (abort),
+      .i_slot_span        (i_slot_span),
       .o_tab_req          (o_tab_req),
       .o_tab_slot         (o_tab_slot),
       .o_tab_pos          (o_tab_pos),
@@ -299,8 +300,7 @@ module irb_core
       .o_prep_row         (prep_row),
       .o_prep_cols        (prep_cols),
       .o_prep_pos         (prep_pos),
-      .o_flush_valid      (flush_valid),
-      .o_flush_ctx        (flush_ctx),
+      .o_flush            (sched_flush),
       .o_iss_valid        (iss_valid),
       .o_iss_pipe         (iss_pipe),
       .o_iss_ctx          (iss_ctx),
@@ -340,6 +340,25 @@ module irb_core
   assign o_iss_iter  = iss_iter;
   assign o_busy      = busy;
 
+  // Flush fan-out. Every unit takes its flush from a register of its own, all in the same cycle.
+  logic             flush_prep_r;
+  logic             flush_dec_r;
+  logic [PIPES-1:0] flush_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_prep_r <= 1'b0;
+      flush_dec_r  <= 1'b0;
+      flush_pipe_r <= '0;
+    end else begin
+      flush_prep_r <= sched_flush;
+      flush_dec_r  <= sched_flush;
+      flush_pipe_r <= {PIPES{sched_flush}};
+    end
+  end
+
+  assign o_flush = flush_dec_r;
+
   // Sample buffer and channel list preparation
   logic                                  smp_rd_valid;
   ctx_t                                  smp_rd_ctx;
@@ -374,10 +393,12 @@ module irb_core
   irb_prep u_prep (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_flush         (flush_prep_r),
       .i_start_valid   (launch_valid),
       .i_start_ctx     (launch_ctx),
       .i_start_field   (job_par_r[launch_ctx].field),
-      .i_start_chan_par(chan_par_r[launch_ctx]),
+      .i_start_slot    (job_slot_r[launch_ctx]),
+      .i_slot_chan     (i_slot_chan),
       .i_prep_valid    (prep_valid),
       .i_prep_pipe     (prep_pipe),
       .i_prep_ctx      (prep_ctx),
@@ -401,6 +422,7 @@ module irb_core
   row_t  [ PIPES-1:0]             dec_row;
   col_t  [ PIPES-1:0][DC_MAX-1:0] dec_cols;
   sym_t  [ PIPES-1:0][DC_MAX-1:0] dec_sym;
+  sym_t  [ PIPES-1:0][DC_MAX-1:0] dec_old;
   list_t [ PIPES-1:0][DC_MAX-1:0] wb_post;
   logic  [ PIPES-1:0]             wb_drop;
   logic  [ PIPES-1:0]             wb_keep;
@@ -425,8 +447,7 @@ module irb_core
         .i_issue_first_touch(iss_first_touch),
         .i_ann_valid        (prep_valid && prep_pipe == pipe_t'(p)),
         .i_ann_ctx          (prep_ctx),
-        .i_flush_valid      (flush_valid),
-        .i_flush_ctx        (flush_ctx),
+        .i_flush            (flush_pipe_r[p]),
         .i_prep_valid       (chan_start[p]),
         .i_prep_samples     (chan_samples[p]),
         .i_prep_par         (chan_par[p]),
@@ -436,6 +457,7 @@ module irb_core
         .o_dec_row          (dec_row[p]),
         .o_dec_cols         (dec_cols[p]),
         .o_dec_sym          (dec_sym[p]),
+        .o_dec_old          (dec_old[p]),
         .o_wb_valid         (wb_valid[p]),
         .o_wb_ctx           (wb_ctx[p]),
         .o_wb_row           (wb_row[p]),
@@ -470,6 +492,7 @@ module irb_core
   ) u_dec (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_flush            (flush_dec_r),
       .o_init_ready       (dec_init_ready),
       .i_init_valid       (init_write),
       .i_init_ctx         (i_init_ctx),
@@ -485,6 +508,7 @@ module irb_core
       .i_row_row          (dec_row),
       .i_row_cols         (dec_cols),
       .i_row_dec          (dec_sym),
+      .i_row_old          (dec_old),
       .o_discard          (discard),
       .o_conv_valid       (conv_valid),
       .o_conv_ctx         (conv_ctx),
@@ -536,9 +560,11 @@ module irb_core
   assign o_stat_rows = rows_r[o_stat_ctx][rec_rd_r[o_stat_ctx]];
 
   // Record timestamps: the first issue and the last kept write-back of each context's job, or its
-  // stop when it issued nothing
+  // stop when it issued nothing. A job's first row can be dropped by a flush and issued again, and
+  // the job started at its first issue.
 
   logic                  first_issue;
+  logic [CTX_N-1:0]      first_seen_r;
   logic [CTX_N-1:0]      wb_keep_ctx;
   ts_t  [CTX_N-1:0]      first_issue_ts_r;
   ts_t  [CTX_N-1:0]      last_keep_ts_r;
@@ -546,7 +572,14 @@ module irb_core
   ts_t  [CTX_N-1:0][1:0] stop_ts_r;
   ts_t  [CTX_N-1:0]      cut_ts_r;
 
-  assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0;
+  assign first_issue = iss_valid && iss_iter == iter_t'(1) && iss_pos == '0 && !first_seen_r[iss_ctx];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!i_rst_n || (start_fire && i_start_ctx == ctx_t'(c))) first_seen_r[c] <= 1'b0;
+      else if (first_issue && iss_ctx == ctx_t'(c)) first_seen_r[c] <= 1'b1;
+    end
+  end
 
   always_comb begin
     wb_keep_ctx = '0;
@@ -602,11 +635,14 @@ module irb_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stat_valid |-> owed_r[o_stat_ctx] != '0);
 
-  // Decisions come two cycles ahead of the write-back, one pipeline at a time
+  // Decisions come two cycles ahead of the write-back, one pipeline at a time. A flush in the cycle
+  // of the decisions or the one after drops the row before its write-back.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_valid));
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dec_valid[p] |-> ##WRITE_LAT wb_valid[p]);
+        dec_valid[p] && !flush_dec_r && !sched_flush |-> ##WRITE_LAT wb_valid[p]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dec_valid[p] && (flush_dec_r || sched_flush) |-> ##WRITE_LAT !wb_valid[p]);
   end
 
   // No hard decision is taken in the cycle of its context's go

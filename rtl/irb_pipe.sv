@@ -10,6 +10,7 @@ module irb_pipe
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     // Constants of the launched job, and the list constants of each context
     input field_e              i_field,
@@ -26,12 +27,9 @@ module irb_pipe
     input logic               i_issue_first_iter,
     input logic  [DC_MAX-1:0] i_issue_first_touch,
 
-    // Channel list preparation: announcements to this pipeline, generator starts and the flush of a
-    // context's lists
+    // Channel list preparation: announcements to this pipeline and generator starts
     input logic                      i_ann_valid,
     input ctx_t                      i_ann_ctx,
-    input logic                      i_flush_valid,
-    input ctx_t                      i_flush_ctx,
     input logic                      i_prep_valid,
     input sym_samples_t [DC_MAX-1:0] i_prep_samples,
     input chan_par_t    [DC_MAX-1:0] i_prep_par,
@@ -39,12 +37,13 @@ module irb_pipe
     // Posteriors, FETCH_LAT - 1 cycles after issue
     input list_t [DC_MAX-1:0] i_post,
 
-    // Decisions, WRITE_LAT cycles ahead of the write-back
+    // Decisions, WRITE_LAT cycles ahead of the write-back, and each column's decision before the row
     output logic              o_dec_valid,
     output ctx_t              o_dec_ctx,
     output row_t              o_dec_row,
     output col_t [DC_MAX-1:0] o_dec_cols,
     output sym_t [DC_MAX-1:0] o_dec_sym,
+    output sym_t [DC_MAX-1:0] o_dec_old,
 
     // Write-back, L_row cycles after issue; a dropped row writes no message
     output logic               o_wb_valid,
@@ -66,10 +65,13 @@ module irb_pipe
   localparam int unsigned TAG_DEPTH = 8;
   localparam int unsigned TAG_W = $clog2(TAG_DEPTH);
   localparam int unsigned INFLIGHT_W = $clog2(META_DEPTH + 1);
+  localparam int unsigned OLD_DEPTH = 8;
+  localparam int unsigned OLD_W = $clog2(OLD_DEPTH);
 
   typedef logic [META_W-1:0] meta_ptr_t;
   typedef logic [EXT_W-1:0] ext_ptr_t;
   typedef logic [EDGE_AW-1:0] edge_addr_t;
+  typedef logic [OLD_W-1:0] old_ptr_t;
 
   typedef struct packed {
     ctx_t              ctx;
@@ -93,6 +95,11 @@ module irb_pipe
 
   localparam list_t EMPTY_LIST = '0;
 
+  // Decision of a posterior as the VNU back makes it, so also of a channel list
+  function automatic sym_t decision_of(val_t floor_val, sym_t top_sym, field_e field);
+    return floor_val == val_t'(vmax_of(field)) ? '0 : top_sym;
+  endfunction
+
   // Row ring
   meta_t                      meta_q        [META_DEPTH];
   meta_ptr_t                  meta_wr_r;
@@ -112,7 +119,7 @@ module irb_pipe
   assign select_fire = issue_sr_r[FETCH_LAT-2];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       issue_sr_r <= '0;
     end else begin
       issue_sr_r <= {issue_sr_r[FETCH_LAT-2:0], i_issue_valid};
@@ -143,7 +150,7 @@ module irb_pipe
   assign back_out_valid  = back_out_valid_lane[0];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       meta_wr_r     <= '0;
       meta_read_r   <= '0;
       meta_select_r <= '0;
@@ -211,36 +218,22 @@ module irb_pipe
   logic                      chan_push;
   logic                      chan_pop;
 
-  // Context tags of the announcements whose lists are on the way, in announcement order. A flush marks
-  // the context's tags dead, and a list with a dead tag is not queued.
+  // Context tags of the announcements whose lists are on the way, in announcement order
   ctx_t     [ TAG_DEPTH-1:0] tag_ctx_r;
-  logic     [ TAG_DEPTH-1:0] tag_live_r;
   logic     [     TAG_W-1:0] tag_wr_r;
   logic     [     TAG_W-1:0] tag_rd_r;
   logic     [       TAG_W:0] tag_count_r;
   logic                      tag_pop;
-  logic                      tag_head_live;
 
   assign tag_pop = chan_valid[0];
-  assign tag_head_live = tag_live_r[tag_rd_r] &&
-      !(i_flush_valid && tag_ctx_r[tag_rd_r] == i_flush_ctx);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       tag_wr_r    <= '0;
       tag_rd_r    <= '0;
       tag_count_r <= '0;
-      tag_live_r  <= '0;
     end else begin
-      if (i_flush_valid) begin
-        for (int t = 0; t < TAG_DEPTH; t++) begin
-          if (tag_ctx_r[t] == i_flush_ctx) tag_live_r[t] <= 1'b0;
-        end
-      end
-      if (i_ann_valid) begin
-        tag_live_r[tag_wr_r] <= 1'b1;
-        tag_wr_r <= tag_wr_r + 1'b1;
-      end
+      if (i_ann_valid) tag_wr_r <= tag_wr_r + 1'b1;
       if (tag_pop) tag_rd_r <= tag_rd_r + 1'b1;
       tag_count_r <= tag_count_r + (TAG_W + 1)'(i_ann_valid) - (TAG_W + 1)'(tag_pop);
     end
@@ -250,11 +243,11 @@ module irb_pipe
     if (i_ann_valid) tag_ctx_r[tag_wr_r] <= i_ann_ctx;
   end
 
-  assign chan_push = chan_valid[0] && tag_head_live;
+  assign chan_push = chan_valid[0];
   assign chan_pop  = select_fire && meta_select.first_iter;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush_valid) begin
+    if (!i_rst_n || i_flush) begin
       chan_queue_valid_r <= '0;
     end else begin
       unique case ({
@@ -332,7 +325,7 @@ module irb_pipe
   assign ext_read_fire = cnu_sr_r[ext_tap_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       cnu_sr_r <= '0;
       ext_wr_r <= '0;
       ext_rd_r <= '0;
@@ -351,8 +344,38 @@ module irb_pipe
     if (select_fire) select_ctx_r <= meta_select.ctx;
   end
 
+  // Each column's decision before the row, taken from the posterior the row reads, waits in a small
+  // ring for the decision output. irb_dec compares it with the new one instead of reading its own
+  // store per lane. From the fetch select to the decisions a row spends at most
+  // L_row - FETCH_LAT - WRITE_LAT cycles (122 for GF(64) and 146 for GF(256)), so at most 7 rows wait.
+  sym_t     [DC_MAX-1:0] old_dec_q   [OLD_DEPTH];
+  old_ptr_t              old_wr_r;
+  old_ptr_t              old_rd_r;
+  logic     [   OLD_W:0] old_count_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
+      old_wr_r    <= '0;
+      old_rd_r    <= '0;
+      old_count_r <= '0;
+    end else begin
+      if (select_valid_r) old_wr_r <= old_wr_r + 1'b1;
+      if (back_out_valid) old_rd_r <= old_rd_r + 1'b1;
+      old_count_r <= old_count_r + (OLD_W + 1)'(select_valid_r) - (OLD_W + 1)'(back_out_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (select_valid_r) begin
+      for (int lane = 0; lane < DC_MAX; lane++) begin
+        old_dec_q[old_wr_r][lane] <=
+            decision_of(front_post_r[lane].floor_val, front_post_r[lane].entry[0].sym, i_field);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
       select_valid_r <= 1'b0;
     end else begin
       select_valid_r <= select_fire;
@@ -387,6 +410,7 @@ module irb_pipe
     irb_chan u_chan (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
+        .i_flush  (i_flush),
         .i_valid  (i_prep_valid),
         .i_field  (i_field),
         .i_samples(i_prep_samples[lane]),
@@ -407,6 +431,7 @@ module irb_pipe
     irb_vnu_front u_front (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
+        .i_flush (i_flush),
         .i_valid (select_valid_r),
         .i_field (i_field),
         .i_post  (front_post_r[lane]),
@@ -436,6 +461,7 @@ module irb_pipe
     irb_vnu_back u_back (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(cnu_out_valid),
         .i_field(i_field),
         .i_ext  (ext_rd_data[lane]),
@@ -452,6 +478,7 @@ module irb_pipe
   irb_cnu u_cnu (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_flush (i_flush),
       .i_valid (front_out_valid),
       .i_field (i_field),
       .i_dc    (meta_cnu.row.dc),
@@ -464,7 +491,7 @@ module irb_pipe
 
   // Write-back
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       wb1_valid_r <= 1'b0;
       wb2_valid_r <= 1'b0;
     end else begin
@@ -491,21 +518,25 @@ module irb_pipe
   assign o_dec_row = meta_wb.row;
   assign o_dec_cols = meta_wb.cols;
   assign o_dec_sym = back_dec;
+  assign o_dec_old = old_dec_q[old_rd_r];
 
   assign o_wb_valid = wb2_valid_r;
   assign o_wb_ctx = wb2_meta_r.ctx;
   assign o_wb_row = wb2_meta_r.row;
   assign o_wb_post = wb2_post_r;
 
-  // The hard decisions reach the decision store through the sample loader, not from here
+  // The hard decisions reach the decision store through the sample loader. Here they only serve the
+  // check that a channel list's decision equals them.
+  /* verilator lint_off UNUSEDSIGNAL */
   sym_t [DC_MAX-1:0] unused_chan_hd;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign unused_chan_hd = chan_hd;
 
   // Occupancy of the extrinsic ring, for the checks below
   logic [EXT_W:0] ext_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       ext_count_r <= '0;
     end else begin
       ext_count_r <= ext_count_r + (EXT_W + 1)'(front_out_valid) - (EXT_W + 1)'(ext_read_fire);
@@ -524,16 +555,56 @@ module irb_pipe
       back_out_valid_lane == {DC_MAX{back_out_valid}});
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid == {DC_MAX{chan_valid[0]}});
 
-  // Tags follow the generators, and a flush meets only its own context's lists
+  // Tags follow the generators
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tag_count_r < (TAG_W + 1)'(TAG_DEPTH) || !i_ann_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_pop |-> tag_count_r != '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |-> !chan_pop);
+
+  // Nothing of a flushed row leaves, and no list of a flushed announcement is queued
+  irb_flush_check #(
+      .UNIT   ("irb_pipe"),
+      .LAT_MIN(l_row_of(FIELD_GF64, DC_MIN) - WRITE_LAT)
+  ) u_flush_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_issue_valid || i_ann_valid),
+      .i_out_valid(o_dec_valid || o_wb_valid)
+  );
+
+  irb_flush_check #(
+      .UNIT   ("irb_pipe lists"),
+      .LAT_MIN(CHAN_EXTRA)
+  ) u_flush_list_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (i_prep_valid),
+      .i_out_valid(chan_push)
+  );
+
+  c_flush_first_iter :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && chan_queue_valid_r != '0);
+
+  c_flush_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && inflight_r >= INFLIGHT_W'(3));
+
+  c_flush_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && o_wb_valid);
+
+  c_flush_behind_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && (wb1_valid_r || o_dec_valid));
+
+  // The previous decisions wait for their row's decision output
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_flush_valid && chan_valid[0] |-> tag_ctx_r[tag_rd_r] == i_flush_ctx);
-  for (genvar q = 0; q < CHAN_QUEUE; q++) begin : g_flush_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_flush_valid && chan_queue_valid_r[q] |-> chan_queue_ctx_r[q] == i_flush_ctx);
+      old_count_r < (OLD_W + 1)'(OLD_DEPTH) || !select_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_out_valid |-> old_count_r != '0);
+
+  // A channel list's decision is its hard decision, so a first touch carries the one the store holds
+  for (genvar lane = 0; lane < DC_MAX; lane++) begin : g_chan_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_valid[lane] |-> decision_of(
+        chan_list[lane].floor_val, chan_list[lane].entry[0].sym, i_field
+    ) == chan_hd[lane]);
   end
 
   // Every first-iteration fetch finds its channel lists ready
@@ -545,7 +616,8 @@ module irb_pipe
 
   // The extrinsic read leads the check node output by the RAM latency
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ext_tap_r) < CNU_LAT_MAX);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_read_fire |-> ##2 cnu_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ext_read_fire |-> ##2 cnu_out_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cnu_out_valid |-> $past(
       ext_read_fire, 2
   ));
@@ -560,7 +632,7 @@ module irb_pipe
       .UNIT("irb_pipe")
   ) u_trow_check (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_rst_n && !i_flush),
       .i_valid(i_issue_valid),
       .i_field(i_field)
   );

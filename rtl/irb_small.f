@@ -15,6 +15,7 @@ rtl/irb_ram_sp.sv
 rtl/irb_ram_ff.sv
 rtl/irb_ram_1r1w.sv
 rtl/irb_trow_check.sv
+rtl/irb_flush_check.sv
 rtl/irb_chan_merge.sv
 rtl/irb_chan.sv
 rtl/irb_list_sorter.sv
@@ -23,7 +24,13 @@ rtl/irb_vnu_back.sv
 rtl/irb_cnu_scale.sv
 rtl/irb_ecn.sv
 rtl/irb_cnu.sv
+rtl/irb_sched_pkg.sv
 rtl/irb_planner.sv
+rtl/irb_sched_record.sv
+rtl/irb_sched_ctx.sv
+rtl/irb_sched_plan.sv
+rtl/irb_sched_fetch.sv
+rtl/irb_sched_ann.sv
 rtl/irb_sched.sv
 rtl/irb_dec_pass.sv
 rtl/irb_dec_pack.sv

@@ -261,7 +261,6 @@ module irb_top
   iter_t                                       core_start_max_iter;
   ts_t                                         core_start_deadline;
   logic         [      COL_W:0]                core_start_info;
-  chan_par_t    [CHAN_PARS-1:0]                core_start_chan_par;
   logic                                        core_go_valid;
   ctx_t                                        core_go_ctx;
   logic                                        core_abort_valid;
@@ -292,6 +291,7 @@ module irb_top
   pipe_t                                       iss_pipe;
   row_idx_t                                    iss_pos;
   iter_t                                       iss_iter;
+  logic                                        core_flush;
 
   // Core output beats and output jobs
   logic                                        beat_valid;
@@ -381,7 +381,6 @@ module irb_top
       .i_dma_busy              (dma_busy),
       .i_slot_valid            (slot_valid),
       .i_slot_par              (slot_par),
-      .i_slot_chan             (slot_chan),
       .o_load_valid            (load_valid),
       .i_load_ready            (load_ready),
       .o_load_slot             (load_slot),
@@ -445,7 +444,6 @@ module irb_top
       .o_core_start_max_iter   (core_start_max_iter),
       .o_core_start_deadline   (core_start_deadline),
       .o_core_start_info       (core_start_info),
-      .o_core_start_chan_par   (core_start_chan_par),
       .o_core_go_valid         (core_go_valid),
       .o_core_go_ctx           (core_go_ctx),
       .o_core_abort_valid      (core_abort_valid),
@@ -761,7 +759,7 @@ module irb_top
       .i_start_max_iter   (core_start_max_iter),
       .i_start_deadline   (core_start_deadline),
       .i_start_info       (core_start_info),
-      .i_start_chan_par   (core_start_chan_par),
+      .i_slot_chan        (slot_chan),
       .i_go_valid         (core_go_valid),
       .i_go_ctx           (core_go_ctx),
       .i_abort_valid      (core_abort_valid),
@@ -777,6 +775,7 @@ module irb_top
       .i_init_ctx         (init_ctx),
       .i_init_col         (init_col),
       .i_init_sym         (init_sym),
+      .i_slot_span        (slot_span),
       .o_tab_req          (tab_req),
       .o_tab_slot         (tab_slot),
       .o_tab_pos          (tab_pos),
@@ -814,7 +813,8 @@ module irb_top
       .o_iss_pipe         (iss_pipe),
       .o_iss_pos          (iss_pos),
       .o_iss_iter         (iss_iter),
-      .o_busy             (core_busy)
+      .o_busy             (core_busy),
+      .o_flush            (core_flush)
   );
 
   // Decoder output
@@ -885,7 +885,7 @@ module irb_top
     iss_pipe,
     iss_pos,
     iss_iter,
-    slot_span
+    core_flush
   };
 
 `ifndef SYNTHESIS

@@ -108,63 +108,33 @@ def test_plan_follows_the_issue_rule(name):
         previous = cycle
 
 
-# Row latency at a job switch
-
-def test_longer_rows_in_flight_stretch_the_first_iteration():
-    plan = planner.plan_rows([[0], [1], [2]], pipes=2, offset=0, iterations=2, l_row=5, t_row=4,
-                             foreign=[planner.Flight(-2, 10)])
-    assert plan.issue == [[0, 1, 4], [10, 11, 14]]
-    assert plan.wb == [[10, 11, 14], [15, 16, 19]]
-    assert plan.latency == [[10, 10, 10], [5, 5, 5]]
-    assert plan.cost == [10, 8]
-
-
-def test_first_row_after_the_switch_writes_back_after_the_previous_row():
-    rows = [[0], [1], [2], [3], [4]]
-    plan = planner.plan_rows(rows, pipes=5, offset=0, iterations=2, l_row=3, t_row=2,
-                             foreign=[planner.Flight(-1, 20)])
-    assert plan.issue == [[0, 1, 2, 3, 4], [22, 23, 24, 25, 26]]
-    assert plan.wb[0][-1] == 24 and plan.wb[1][0] == 25
-    assert plan.stall[1][0] == 17
-    assert plan.cost == [22, 5]
-
-
-def test_shorter_rows_in_flight_change_nothing():
-    rows = [[0, 1], [2], [1]]
-    alone = planner.plan_rows(rows, pipes=2, offset=0, iterations=2, l_row=6, t_row=4)
-    behind = planner.plan_rows(rows, pipes=2, offset=0, iterations=2, l_row=6, t_row=4,
-                               foreign=[planner.Flight(-3, 5), planner.Flight(-1, 4)])
-    assert behind.issue == alone.issue
-    assert behind.latency == [[6, 6, 6], [6, 6, 6]]
-
+# Suspension
 
 def suspended_job():
-    # Rows 0 and 1 issue, then the other context takes cycles 2 and 3 with L_row 10
+    # Rows 0 and 1 issue, then the other context takes cycles 2 and 3
     job = planner.JobPlanner([[0], [1], [2], [3]], pipes=2, offset=0, l_row=3, t_row=2)
     job.issue()
     job.issue()
-    job.other_issued(2, pipe=0, t_row=2, l_row=10)
-    job.other_issued(3, pipe=1, t_row=2, l_row=10)
+    job.other_issued(2, pipe=0, t_row=2)
+    job.other_issued(3, pipe=1, t_row=2)
     return job
 
 
-def test_resumed_job_keeps_the_longer_rows_past_an_early_boundary():
+def test_resumed_job_waits_for_its_pipelines():
     job = suspended_job()
-    job.hold(6)
-    issued = [job.issue() for _ in range(8)]
-    assert [cycle for cycle, _, _ in issued] == [6, 7, 8, 9, 16, 17, 25, 26]
-    assert [l_row for _, _, l_row in issued] == [10, 10, 10, 10, 10, 10, 3, 3]
-    assert [pipe for _, pipe, _ in issued] == [0, 1, 0, 1, 0, 1, 0, 1]
+    issued = [job.issue() for _ in range(4)]
+    assert [cycle for cycle, _, _ in issued] == [4, 5, 6, 7]
+    assert [pipe for _, pipe, _ in issued] == [0, 1, 0, 1]
 
 
 def test_rest_of_a_suspended_iteration():
     job = suspended_job()
-    assert job.rest_of_iteration(6) == (17, 11)
+    assert job.rest_of_iteration(6) == (10, 4)
     assert job.rest_of_iteration(20) == (24, 4)
 
     # Planning the rest does not move the job
     assert (job.iteration, job.position) == (0, 2)
-    assert job.issue() == (4, 0, 10)
+    assert job.issue() == (4, 0, 3)
 
 
 def test_rest_of_iteration_at_a_boundary_is_the_next_iteration():
@@ -178,41 +148,6 @@ def test_resume_before_the_rule_allows_is_refused():
     job = suspended_job()
     with pytest.raises(AssertionError):
         job.issue(3)
-
-
-@pytest.mark.parametrize("offset", [0, 1, 2, 3])
-def test_gf64_job_behind_gf256_rows(offset):
-    # The last four GF(256) rows of a bulk iteration are in flight on the four pipelines
-    bulk = codes.load_table(CODE_DIR / "c256_106_large.json")
-    urgent = codes.load_table(CODE_DIR / "c64_142_large.json")
-    pipes = codes.BUILDS["large"].pipes
-    long_row, short_row = params.l_row(bulk.q, bulk.dc_max), params.l_row(urgent.q, urgent.dc_max)
-    assert long_row > short_row
-    t_bulk, t_urgent = params.T_ROW[bulk.q], params.T_ROW[urgent.q]
-    foreign = [planner.Flight(-4 + n, long_row) for n in range(pipes)]
-    pipe_free = [-4 + n + t_bulk for n in range(pipes)]
-
-    alone = planner.plan(urgent, pipes, offset, 4, short_row, t_urgent)
-    behind = planner.plan(urgent, pipes, offset, 4, short_row, t_urgent, pipe_free=pipe_free, previous=-1,
-                          foreign=foreign)
-
-    # The first iteration runs at the longer L_row, later ones at the own one
-    assert {lat for lat in behind.latency[0]} == {long_row}
-    assert {lat for rows in behind.latency[1:] for lat in rows} == {short_row}
-    assert behind.cost[0] > alone.cost[0]
-    assert behind.cost[1:] == alone.cost[1:]
-
-    # No row overtakes an earlier row of either context
-    rows = [(row.issue, row.wb) for row in foreign]
-    rows += [(i, w) for it_i, it_w in zip(behind.issue, behind.wb) for i, w in zip(it_i, it_w)]
-    rows.sort()
-    assert all(a[1] < b[1] for a, b in zip(rows, rows[1:]))
-
-    # Each pipeline still waits T_row after its previous row, whatever its field
-    for pipe in range(pipes):
-        cycles = [i for it_i, it_p in zip(behind.issue, behind.pipe) for i, p in zip(it_i, it_p) if p == pipe]
-        assert cycles[0] >= pipe_free[pipe]
-        assert all(b - a >= t_urgent for a, b in zip(cycles, cycles[1:]))
 
 
 @pytest.mark.parametrize("name", TABLE_NAMES)
@@ -231,3 +166,114 @@ def test_rest_of_iteration_after_a_drain_is_the_empty_pipeline_plan(name):
     fresh = planner.JobPlanner(rest, build.pipes, (1 + kept) % build.pipes, l_row, t_row).plan(1)
     assert cost == fresh.last_wb[0] - fresh.first_issue[0]
     assert last_wb == resume + cost
+
+
+# Flush and replay
+
+def running_job(rows, pipes, l_row, t_row, issued):
+    job = planner.JobPlanner(rows, pipes, 0, l_row, t_row)
+    for _ in range(issued):
+        job.issue()
+    return job
+
+
+def test_flush_keeps_rows_written_back_by_the_flush_cycle():
+    # Rows issue at 0, 1, 4, 5 and write back 10 cycles later
+    job = running_job([[0], [1], [2], [3]], pipes=2, l_row=10, t_row=4, issued=4)
+    assert [row[3] for row in job.issued_rows()] == [10, 11, 14, 15]
+
+    # The row that writes back in the flush cycle completes
+    flush = job.copy().flush(11)
+    assert flush.kept == (0, 2) and flush.dropped == 2
+    assert flush.kept_issue == 4 and flush.lost == 7
+
+    flush = job.flush(10)
+    assert flush.kept == (0, 1) and flush.dropped == 3
+    assert (job.iteration, job.position) == (0, 1)
+    assert [(t, i) for t, i, _, _ in job.issued_rows()] == [(0, 0)]
+
+
+def test_flush_with_nothing_in_flight_keeps_the_next_row():
+    job = running_job([[0], [1], [2]], pipes=2, l_row=3, t_row=4, issued=2)
+    flush = job.flush(20)
+    assert flush.kept == (0, 2) and flush.dropped == 0 and flush.lost == 0
+
+
+def test_kept_row_in_the_previous_iteration():
+    # The last row of iteration 1 and the first of iteration 2 are in flight
+    job = running_job([[0], [1], [2]], pipes=3, l_row=6, t_row=2, issued=4)
+    assert [(t, i, c) for t, i, c, _ in job.issued_rows()] == [(0, 0, 0), (0, 1, 1), (0, 2, 2), (1, 0, 6)]
+    flush = job.flush(7)
+    assert flush.kept == (0, 2) and flush.dropped == 2
+    assert (job.iteration, job.position) == (0, 2)
+    assert len(job.rows) == 1
+
+
+def test_flush_at_a_boundary_row_rolls_back_to_position_zero():
+    job = running_job([[0], [1], [2]], pipes=3, l_row=6, t_row=2, issued=4)
+    flush = job.flush(8)
+    assert flush.kept == (1, 0) and flush.dropped == 1
+    assert (job.iteration, job.position) == (1, 0)
+    assert len(job.rows) == 1
+    cycle, pipe, _ = job.issue()
+    assert cycle == 8 + planner.FLUSH_CLEAR and pipe == 0
+    assert len(job.rows) == 2
+
+
+def test_replay_after_a_flush_is_the_empty_pipeline_plan_of_the_kept_row():
+    rows = [[0, 1], [1, 2], [2, 3], [3, 0]]
+    job = running_job(rows, pipes=2, l_row=9, t_row=4, issued=6)
+    job.flush(job.issued_rows()[3][3])
+    assert (job.iteration, job.position) == (1, 0)
+    job.hold(100)
+    replay = [job.issue()[0] - 100 for _ in range(4)]
+    fresh = planner.plan_rows(rows, pipes=2, offset=0, iterations=1, l_row=9, t_row=4)
+    assert replay == fresh.issue[0]
+
+
+def test_resume_before_the_pipelines_clear_is_refused():
+    job = running_job([[0], [1]], pipes=2, l_row=5, t_row=4, issued=2)
+    job.flush(3)
+    with pytest.raises(AssertionError):
+        job.issue(3 + planner.FLUSH_CLEAR - 1)
+
+
+@pytest.mark.parametrize("name", TABLE_NAMES)
+def test_flush_costs_no_more_than_its_delay(name):
+    # Every row after the kept row issues no later, relative to it, than in the plan it was dropped from,
+    # for a flush at every cycle of the second iteration, so the job ends late by at most the delay
+    table, build, t_row, l_row, _ = table_plan(name)
+    rows = [row.cols for row in table.rows]
+    alone = planner.plan_rows(rows, build.pipes, 1, 3, l_row, t_row)
+    end = alone.last_wb[-1]
+    start, stop = alone.first_issue[1], alone.first_issue[2]
+    step = max(1, (stop - start) // 60)
+    for cycle in range(start, stop + l_row, step):
+        job = planner.JobPlanner(rows, build.pipes, 1, l_row, t_row)
+        while job.next_row()[0] <= cycle:
+            job.issue()
+        flush = job.flush(cycle)
+        assert flush.lost < l_row
+        resume = cycle + 500
+        job.hold(resume)
+        while job.iteration < 3:
+            job.issue()
+        replayed_end = max(row[3] for row in job.issued_rows())
+        kept_then = flush.kept_issue if flush.kept_issue is not None else cycle
+        assert replayed_end - end <= resume - kept_then
+
+
+@pytest.mark.parametrize("name", TABLE_NAMES)
+def test_slot_span_is_the_first_iteration_of_the_plan(name):
+    table, build, t_row, l_row, plan = table_plan(name)
+    span = planner.slot_span([row.cols for row in table.rows], build.pipes, l_row, t_row)
+    assert span == plan.last_wb[0] - plan.first_issue[0]
+    assert span <= table.m * l_row
+    assert span < 2**16
+
+
+def test_slot_span_takes_the_largest_offset():
+    # Offsets only rename empty pipelines, so every offset gives the same span
+    rows = [[0, 1], [2], [1, 3], [4], [0]]
+    spans = [planner.plan_rows(rows, 3, offset, 1, 7, 4) for offset in range(3)]
+    assert {s.last_wb[0] for s in spans} == {planner.slot_span(rows, 3, 7, 4)}

@@ -227,12 +227,15 @@ class Bench:
         self.plan_log = []
         self.plan_ctx = []
         self.wb_log = []
+        self.flush_log = []
         self.out_hold = None
         self.out_ready_rate = 0.7
         self.stat_ready_rate = 0.5
         self.load_gap_rate = 0.1
         self.sched = None
+        self.dec = None
         self.jobs_by_slot = {}
+        self.slot_chan = 0
 
     # Reset and hierarchy
 
@@ -242,7 +245,7 @@ class Bench:
 
         dut = self.dut
         for name in ("i_start_valid", "i_start_ctx", "i_start_slot", "i_start_par", "i_start_max_iter",
-                     "i_start_deadline", "i_start_info", "i_start_chan_par", "i_go_valid", "i_go_ctx",
+                     "i_start_deadline", "i_start_info", "i_slot_chan", "i_go_valid", "i_go_ctx",
                      "i_smp_valid", "i_smp_ctx", "i_smp_bank", "i_smp_addr", "i_smp_data", "i_init_valid",
                      "i_init_ctx", "i_init_col", "i_init_sym", "i_tab_row", "i_tab_cols", "i_pass_ack",
                      "i_pass_rvalid", "i_pass_row", "i_pass_cols", "i_out_ready", "i_stat_ready"):
@@ -258,6 +261,13 @@ class Bench:
             dut.i_now.value = (NOW_BASE - cycles + n) & 0xFFFFFFFF
         dut.i_rst_n.value = 1
         self.sched = find_instance(dut, ("i_wb_valid", "o_iss_valid", "o_plan_valid"))
+
+        # Every unit sees its flush in the same cycle, so irb_dec's input gives the flush cycle when the
+        # core has no flush output of its own
+        self.dec = dut if hasattr(dut, "o_flush") else find_instance(dut, ("i_flush", "i_init_dec"))
+        self.flush_port = None
+        if self.dec is not None:
+            self.flush_port = self.dec.o_flush if self.dec is dut else self.dec.i_flush
         self.iss_ctx_port = getattr(dut, "o_iss_ctx", None)
         self.plan_ctx_port = getattr(dut, "o_plan_ctx", None)
 
@@ -321,7 +331,7 @@ class Bench:
             dut.i_start_max_iter.value = job.max_iter
             dut.i_start_deadline.value = job.deadline
             dut.i_start_info.value = job.info_count
-            dut.i_start_chan_par.value = chan_par_word(job.table)
+        dut.i_slot_chan.value = self.slot_chan
 
         # Go, a pulse once the job is started and loaded
         go = self.go_queue.pop(0) if self.go_queue else None
@@ -356,6 +366,12 @@ class Bench:
             self.started.append((c, start[0], start[1]))
             self.jobs_by_slot[start[0].slot] = start[0]
 
+            # The slot's channel constants, as irb_code holds them while the slot's jobs run
+            width = CHAN_PARS * (irb_unit.DIST_W + irb_unit.RECIP_W)
+            shift = start[0].slot * width
+            self.slot_chan &= ~(((1 << width) - 1) << shift)
+            self.slot_chan |= chan_par_word(start[0].table) << shift
+
         if irb_unit.bit(dut.o_tab_req):
             self.tab_due[c + TAB_LAT] = (self.job_of_slot(dut.o_tab_slot, "o_tab_slot"),
                                          dut.o_tab_pos.value.to_unsigned())
@@ -377,6 +393,8 @@ class Bench:
             for pipe in range(lay.pipes):
                 if (wb >> pipe) & 1:
                     self.wb_log.append((c, pipe))
+        if self.flush_port is not None and irb_unit.bit(self.flush_port):
+            self.flush_log.append(c)
 
         self.sample_output(c, out_ready)
         if irb_unit.bit(dut.o_stat_valid) and stat_ready:
@@ -473,7 +491,7 @@ class Bench:
 
     def mark(self):
         return dict(issues=len(self.issue_log), plans=len(self.plan_log), wbs=len(self.wb_log),
-                    statuses=len(self.statuses), packets=len(self.packets), started=len(self.started))
+                    flushes=len(self.flush_log), statuses=len(self.statuses), packets=len(self.packets), started=len(self.started))
 
     async def run_job(self, job, ctx=0, start_first=False):
         """Loads, starts and finishes one job alone, returning what the ports showed.
