@@ -39,6 +39,12 @@ irb_ecn             Random, streamed and adversarial lists, duplicates in one bu
 irb_cnu             Every row weight from 3 to DC_MAX under every dc_max, back-to-back rows, exact latency
 irb_vnu_front/back  Random posteriors and messages, empty old messages, one-entry lists from the mu rule,
                     all-equal lists, exact latency, back-to-back edges
+irb_prep            Prepare events on every pipeline, each lane's constants from its slot's table and its
+                    receive count, sample reads answered after a flush
+Flush               In irb_chan, irb_ecn (both variants), irb_cnu, irb_vnu_front, irb_vnu_back and irb_prep: a
+                    row behind another of its kind, flushed at every cycle from its entry to its output, then
+                    two rows of the other field (other row weight for irb_cnu, other context for irb_prep)
+                    from three cycles after the flush; no output of a flushed row, the rest equal the model
 irb_sched           Issue cycles equal to the planner for the three codes in their orders and in shuffled
                     orders, the interlock, row binding, first-touch bits, deadline at, before and after W_t,
                     convergence stop, zero-iteration jobs, reset in mid-job
@@ -150,6 +156,10 @@ a deadline expiring as an iteration starts      irb_sched            ``c_deadlin
                                                                      ``c_deadline_at_launch`` (each context)
 a column updated again within two operations    irb_harq_acc         ``c_repeat_next_gf64``, ``_gf256``,
                                                                      ``c_repeat_second_gf64``, ``_gf256``
+a flush meeting a row in each phase of a stage  irb_chan, irb_ecn,   ``c_flush_*`` (each unit)
+                                                irb_cnu, irb_vnu_*,
+                                                irb_pipe, irb_prep,
+                                                irb_dec
 ==============================================  ===================  ==========================================
 
 Formal proofs

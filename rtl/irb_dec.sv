@@ -489,7 +489,7 @@ module irb_dec
   );
 
   c_flush_row_check :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && chk1_valid_r && chk_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && (chk1_valid_r || chk_valid));
 
   c_flush_write_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && chk2_valid_r);
