@@ -1148,8 +1148,10 @@ async def cut_with_own_rows_in_flight(dut):
 
 @cocotb.test()
 async def suspended_after_last_iteration(dut):
-    """A bulk job suspended after its last row issued, at max iterations and after converging, with a
-    deadline that no further iteration fits. It must stop as it would alone, never be cut."""
+    """A bulk job preempted after its last row issued, at max iterations and after converging, with a deadline
+    that no further iteration fits. A flush before its last write-back drops the rows not written back, and
+    the job, checked again against its deadline at the resume, is cut with the rows it kept. A flush at or
+    after that write-back finds it stopped as it would be alone."""
     bench = Bench(dut, 31)
     plan = cases()
     await bench.reset()
@@ -1157,7 +1159,9 @@ async def suspended_after_last_iteration(dut):
     for role_case, label in (("last_iteration", "max iterations"), ("bulk_converging", "converged")):
         probe = frame("bulk", plan[role_case], 0, f"bulk probe, {label}", 0)
         offset = await idle_offset(bench, probe, 0)
-        for n, delay in enumerate(plan["after_last_row"]):
+        lrow = l_row(probe.table.q, probe.table.dc_max)
+        delays = plan["after_last_row"] + [lrow - FLUSH_AFTER_GO - 1, lrow - FLUSH_AFTER_GO, lrow + 10]
+        for n, delay in enumerate(delays):
             bulk = frame("bulk", plan[role_case], 1 + n, f"bulk {label}, urgent {delay} after", 0)
             urgent = frame("urgent", plan["urgent_short"], 300 + n, f"urgent {delay} after bulk {label}", 1)
             result = bulk.expected
@@ -1169,7 +1173,7 @@ async def suspended_after_last_iteration(dut):
             deadline = job_plan.last_wb[result.iterations - 1] - job_plan.first_issue[0]
             scenario = Scenario(bench, f"{label}, urgent {delay} after")
             await scenario.ready(urgent, 1)
-            go_cycle = await scenario.ready(bulk, 0, deadline_of=lambda go: go + offset + deadline, expect_cut=False)
+            go_cycle = await scenario.ready(bulk, 0, deadline_of=lambda go: go + offset + deadline)
             await scenario.go_at(bulk, go_cycle)
             await bench.step()
             limit = bench.limit_for(bulk) + bench.limit_for(urgent)
@@ -1177,6 +1181,17 @@ async def suspended_after_last_iteration(dut):
             last = scenario.run_of(bulk).cycles[bulk.kept_rows - 1]
             await scenario.go_at(urgent, last + delay)
             await scenario.finish(limit)
+
+            # Cut exactly when the flush came before the last kept write-back
+            run = scenario.run_of(bulk)
+            flush = last + delay + FLUSH_AFTER_GO
+            if run.status is not None:
+                dropped = flush < last + lrow
+                seen = (run.status["deadline_cut"], run.status["rows"] if dropped else None)
+                want = (int(dropped), written_by(run, flush) if dropped else None)
+                if seen != want:
+                    scenario.fail(f"{bulk.label}: (deadline_cut, rows) {seen}, expected {want} with the flush at "
+                                  f"{flush} and the last write-back at {last + lrow}")
             scenarios.append(scenario)
 
     problems = [p for s in scenarios for p in s.problems]

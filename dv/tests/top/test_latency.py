@@ -215,8 +215,9 @@ async def ten_iteration_frame_latency(dut):
 
 @cocotb.test()
 async def urgent_deadline_launch(dut):
-    """Urgent jobs with a deadline far enough off launch as fast as the same jobs without one, on an idle
-    context and queued behind another urgent job, from the stream and from memory."""
+    """Urgent jobs with a deadline that their decode meets but M L_row would not launch as fast as the same
+    jobs without one, on an idle context and queued behind another urgent job, from the stream and from
+    memory."""
     bench, slots = await urgent_bench(dut, 605)
     lines = ["job  deadline  start"]
     for shape, (table, slot) in slots.items():
@@ -224,7 +225,12 @@ async def urgent_deadline_launch(dut):
             starts = {}
             for with_deadline in (False, True):
                 now = await bench.read("TIMESTAMP")
-                deadline = (now + 30000) % 2**32 if with_deadline else 0
+                # Room for the job and one ahead of it, well under the M L_row of each code
+                bound = top_bench.job_model.latency_bound(3, top_bench.job_model.iteration_cost(table, bench.pipes),
+                                                          top_bench.job_model.iteration_cost(table, bench.pipes),
+                                                          top_bench.job_model.row_latency(table))
+                assert 2 * bound + 300 < table.m * top_bench.job_model.row_latency(table)
+                deadline = (now + 2 * bound + 300) % 2**32 if with_deadline else 0
                 name = f"{table.name} from {source}, deadline {'set' if deadline else 'none'}"
 
                 def job_of(label):
