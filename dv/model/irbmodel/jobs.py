@@ -95,6 +95,13 @@ def start_latency(table):
     return NM[table.q] + 16
 
 
+# An urgent go flushes 3 cycles later, and a bulk job relaunches at most 6 cycles after an urgent stop (5
+# after the stop cycle, which follows STOP_TS by one after a convergence). A launch row issues 1 + START_LAT
+# after its launch.
+FLUSH_AFTER_GO = 3
+RESUME_AFTER_STOP = 6
+
+
 def preemption_delay(table, urgent_work):
     """What one preemption adds at most to every later row of the bulk job.
 
@@ -102,39 +109,32 @@ def preemption_delay(table, urgent_work):
     than L_row before the flush, and from empty pipelines no later row of the job issues later, relative
     to the kept row, than it did in the plan it was dropped from.
     """
-    return urgent_work + start_latency(table) + row_latency(table) - 1
+    return urgent_work + 1 + start_latency(table) + row_latency(table) - 1
 
 
-def bulk_bound(own, urgent_works, table):
-    """Latest stop of a bulk job whose own decode takes own cycles, preempted by urgent work of the given
-    lengths (flush to resume launch), each flush replaying at most L_row of its issue."""
-    return own + sum(preemption_delay(table, work) for work in urgent_works)
-
-
-def urgent_work_bound(table, pipes, urgent_span, start=64):
+def urgent_work_bound(table, urgent_span, start=64):
     """Flush to resume launch for an urgent job seen at the ports, from its STOP_TS - START_TS.
 
-    The go comes at most start cycles before START_TS and the flush 3 cycles after the go. The bulk job
-    relaunches at most P + 5 cycles after the urgent stop, and never earlier than its new plan, which an
-    urgent job that issued no row may not cover, so that case is given M + start.
+    The go comes at most start cycles before START_TS. An urgent job that issued no row may not cover the
+    bulk job's new plan, so that case is given M + start.
     """
     if urgent_span == 0:
         return table.m + start
-    return urgent_span + start + pipes + 5
+    return urgent_span + start - FLUSH_AFTER_GO + RESUME_AFTER_STOP
 
 
-def bulk_latency_bound(table, pipes, iterations, urgent_spans, cost, first_cost, start=64, output=64):
+def bulk_latency_bound(table, iterations, urgent_spans, cost, first_cost, start=64, output=64):
     """Last sample read to last output beat of a bulk job, with the STOP_TS - START_TS of every urgent
     job that decoded during its life."""
     own = latency_bound(iterations, cost, first_cost, row_latency(table), start=start, output=output)
-    return own + sum(preemption_delay(table, urgent_work_bound(table, pipes, span, start)) for span in urgent_spans)
+    return own + sum(preemption_delay(table, urgent_work_bound(table, span, start)) for span in urgent_spans)
 
 
 def progress_gap(table, resume_after_stop, flush_after_go):
     """The smallest time from one urgent stop to the next urgent go that lets the resumed bulk job keep a
-    row: its first row issues START_LAT after the resume launch and must write back at or before the
+    row: its first row issues 1 + START_LAT after the resume launch and must write back at or before the
     next flush. With a shorter gap every row it issues is dropped."""
-    return resume_after_stop + start_latency(table) + row_latency(table) - flush_after_go
+    return resume_after_stop + 1 + start_latency(table) + row_latency(table) - flush_after_go
 
 
 # Deadlines of waiting jobs

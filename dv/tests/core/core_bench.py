@@ -625,14 +625,33 @@ def check_issues(job, seen, pipes):
     return expected
 
 
+# A converging write-back in w flushes in w + 3 when a row behind it writes back after w + 1
+FLUSH_AFTER_CONVERGE = 3
+
+
+def kept_by_flush(job, issues):
+    """The issued rows that the convergence flush leaves to write back, for a job decoded alone."""
+    lrow = l_row(job.table.q, job.table.dc_max)
+    kept = job.kept_rows
+    if not job.expected.converged or len(issues) <= kept:
+        return issues
+    converging = issues[kept - 1][0] + lrow
+    if all(row[0] + lrow <= converging + 1 for row in issues[kept:]):
+        return issues
+    return [row for row in issues if row[0] + lrow <= converging + FLUSH_AFTER_CONVERGE]
+
+
 def row_timing(job, seen, pipes):
     """Issue to write-back distances and the smallest issue spacing per pipeline."""
-    issued = {pipe: [c for c, p, _, _ in seen.issues if p == pipe] for pipe in range(pipes)}
+    kept = kept_by_flush(job, seen.issues)
+    issued = {pipe: [c for c, p, _, _ in kept if p == pipe] for pipe in range(pipes)}
     written = {pipe: [c for c, p in seen.wbs if p == pipe] for pipe in range(pipes)}
     latencies, spacings = set(), set()
     for pipe in range(pipes):
-        assert len(written[pipe]) >= len(issued[pipe]), (
-            f"{describe(job)}: pipeline {pipe} wrote back {len(written[pipe])} of {len(issued[pipe])} rows")
+        assert len(written[pipe]) == len(issued[pipe]), (
+            f"{describe(job)}: pipeline {pipe} wrote back {len(written[pipe])} rows, {len(issued[pipe])} were "
+            "issued and not dropped by the convergence flush")
         latencies |= {wb - issue for issue, wb in zip(issued[pipe], written[pipe])}
-        spacings |= {later - now for now, later in zip(issued[pipe], issued[pipe][1:])}
+        every = [c for c, p, _, _ in seen.issues if p == pipe]
+        spacings |= {later - now for now, later in zip(every, every[1:])}
     return latencies, min(spacings)

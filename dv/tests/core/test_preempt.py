@@ -30,7 +30,7 @@ STOP_SLACK = 24
 TS_MASK = 0xFFFFFFFF
 
 # Flush cycle after an urgent go and after a converging write-back, and the bulk job's resume launch
-# after an urgent stop past its first iteration
+# after an urgent stop. A launch row issues 1 + START_LAT after its launch.
 FLUSH_AFTER_GO = 3
 FLUSH_AFTER_CONVERGE = 3
 RESUME_AFTER_STOP = 5
@@ -1043,25 +1043,22 @@ async def urgent_go_in_bulk_relaunch_window(dut):
     scenarios = []
     window = start_lat(frame("bulk_relaunch", plan["bulk_short"], 0, "bulk", 0).table)
 
-    # A first urgent job suspends the bulk job early in its first iteration and is cut by its deadline at
-    # its go, with no row issued, so context 1 is free again long before the bulk job relaunches. The
-    # second urgent job loads from that go, is started once the core takes it and goes at the relaunch
-    # plus k. Its samples must be in by the relaunch, so every job uses the build's code with the longest
-    # rows, whose L_row leaves time to load it, and the loads have no gaps.
+    # A first urgent job of one iteration preempts the bulk job early in its first iteration. The second
+    # urgent job loads from that go, is started once the core takes it and goes at the bulk job's relaunch
+    # after the first one's stop plus k. Every job uses the build's code with the longest rows, and the loads
+    # have no gaps.
     bench.load_gap_rate = 0.0
     relaunch = None
     for k in [None] + list(range(window + 1)):
         name = "relaunch probe" if k is None else f"relaunch +{k}"
         bulk = frame("bulk_relaunch", plan["bulk_short"], 40 + (k or 0), f"bulk {name}", 0)
-        first = frame("urgent_relaunch", plan["urgent_short"], 80 + (k or 0), f"first urgent cut at its go, {name}", 1)
+        first = frame("urgent_relaunch", plan["urgent_short"], 80 + (k or 0), f"first urgent, {name}", 1)
         second = frame("urgent_relaunch", plan["urgent_short"], 120 + (k or 0), f"second urgent at {name}", 1)
         scenario = Scenario(bench, name)
         limit = bench.limit_for(bulk) + 2 * bench.limit_for(second)
 
-        # The first job's deadline comes a little after its go, far too early for its first iteration
         await scenario.ready(bulk, 0)
-        go_cycle = await scenario.ready(first, 1, deadline_of=lambda go: go + plan["relaunch_cut_after"],
-                                        expect_cut=True)
+        go_cycle = await scenario.ready(first, 1)
         await scenario.go_at(bulk, go_cycle)
         await bench.step()
         await scenario.wait_issued(bulk, plan["relaunch_rows"], limit)
@@ -1073,7 +1070,8 @@ async def urgent_go_in_bulk_relaunch_window(dut):
         bench.start(second, 1)
         scenario.runs.append(Run(second, 1))
         if k is None:
-            resumed = lambda: [c for c in scenario.run_of(bulk).cycles if c > first_go]  # noqa: E731
+            stopped = lambda: scenario.run_of(first).cycles[-1:] or [first_go]  # noqa: E731
+            resumed = lambda: [c for c in scenario.run_of(bulk).cycles if c > stopped()[0]]  # noqa: E731
             await bench.run_until(lambda: scenario.issued(bulk) and resumed(), limit, f"{bulk.label} relaunch")
             relaunch = resumed()[0] - window - first_go
             await bench.run_until(lambda: bench.is_started(second), limit, f"{second.label} start")
@@ -1326,7 +1324,7 @@ def planned_issues(bench, job, iterations):
 
 
 def written_by(run, cycle):
-    return sum(1 for row in run.issues if row[0] + row[4] <= cycle)
+    return sum(1 for row in run.kept_issues if row[0] + row[4] <= cycle)
 
 
 @cocotb.test()
@@ -1589,7 +1587,7 @@ async def urgent_spacing(dut):
         kept_between = []
         for stop, (before, result), (after, _) in zip(stops, flushes, flushes[1:]):
             seen = written_by(run, after) - written_by(run, before)
-            first = stop + RESUME_AFTER_STOP + start_lat(table)
+            first = stop + RESUME_AFTER_STOP + 1 + start_lat(table)
             expected = rows_by(table, bench.lay.pipes, result.kept[1], after - first)
             kept_between.append(seen)
             if seen != expected:

@@ -17,7 +17,7 @@ SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
 
 # First row of an urgent GF(64) job after its core go, on an idle context or behind a flushed bulk job
-START_AFTER_GO = {"small": 38, "large": 40}
+START_AFTER_GO = {"small": 39, "large": 39}
 
 # The core's go follows the last input beat's handshake by the engine's 6 or 7 cycles and two more
 GO_AFTER_LAST_BEAT = 9
@@ -215,7 +215,7 @@ def check_bulk_bounds(bench, jobs):
         spans = [ts_diff(other.record.stop, other.record.start) for other in urgent
                  if ts_later(other.record.stop, ready) and ts_later(record.stop, (other.record.start - 64) % 2**32)]
         cost = model.iteration_cost(table, bench.pipes)
-        bound = model.bulk_latency_bound(table, bench.pipes, record.iterations, spans, cost, cost)
+        bound = model.bulk_latency_bound(table, record.iterations, spans, cost, cost)
         total = ts_diff(out, ready)
         bench.expect(job, total <= bound, f"{total} cycles from its last sample read to its last output, bound "
                      f"{bound} with {len(spans)} urgent jobs")

@@ -99,12 +99,13 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
-| Urgent go to first row issue, decoder core | 41 to 46; behind a bulk first iteration 42 (small) and 46 (large); GF(256) behind a GF(256) first iteration 54 to 64 (large) | | `make core` (`test_preempt.py`), `make regress` |
-| Second of two back-to-back urgent jobs, first row after the previous urgent stop (iteration limit), decoder core | 42 (small), 46 (large) | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`) |
-| Urgent first row after the last stream beat | small 49 (50 when preempting); large 53, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
-| Urgent first row after the last sample read, memory source | small 55; large 60, 59 and 67 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_stream.py::urgent_from_memory`, `test_latency.py::urgent_latency`, small), `make known` (large) |
+| Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job and behind rows of another row weight (40 with the previous status held); large not measured since the flush | | `make core` (`test_preempt.py`), `make regress` |
+| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop, 46 after the converging write-back; large not measured since the flush | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
+| Urgent first row after the last stream beat | small 47, also when preempting; large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
+| Urgent first row after the last sample read, memory source | small 53 (43 queued behind another urgent job); large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`, small), `make known` (large) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make top` (`test_latency.py::urgent_latency`, small) |
+| Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the rows of c64_w6_small | small 6,625 to the stream, 6,632 to memory, the same in both cases; large not measured | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
 | END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
