@@ -150,7 +150,8 @@ async def urgent_every_phase(dut):
         "mid-iteration": start_at + (first[1] + first[2]) // 2,
         "iteration boundary": start_at + first[2],
         "drain": stop_at - row_lat // 2,
-        "packing": stop_at + 32,
+        # A go before the bulk job's last write-back would flush its last rows, so packing starts at the stop
+        "packing": stop_at + 56,
     }
     pairs = []
     for phase, urgent_at in targets.items():
