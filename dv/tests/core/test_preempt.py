@@ -419,7 +419,9 @@ class Scenario:
                 cycle = run.go + FLUSH_AFTER_GO
                 cause = f"{run.label}: urgent go at {run.go}"
                 allowed[cycle] = cause
-                if any(row[0] <= cycle < row[0] + row[4] for bulk in bulk_runs for row in bulk.issues):
+                # A row that an earlier flush dropped is no longer in flight
+                if any(row[0] <= cycle < row[0] + row[4] and not any(row[0] <= f < cycle for f in flushes)
+                       for bulk in bulk_runs for row in bulk.issues):
                     required[cycle] = cause
         for run in self.runs:
             status = run.status

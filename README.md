@@ -144,21 +144,21 @@ T_bulk = 64 + C_1 + (I - 1) C + L_row + 64 + sum of D_j
 where the sum runs over the urgent jobs that decode between that start and the bulk job's stop.
 A flush drops only rows that would write back after it, so the kept row was issued less than L_row before the flush.
 The bulk job resumes at the kept row on empty pipelines, and there no later row issues later, relative to the kept row, than it did in the plan it was dropped from.
-Each urgent job j therefore delays every later row of the bulk job by at most
+The resumed launch row issues 1 + START_LAT after its launch, so each urgent job j delays every later row of the bulk job by at most
 
-D_j = U_j + START_LAT + L_row - 1
+D_j = U_j + START_LAT + L_row
 
 with the bulk job's START_LAT and L_row, where U_j runs from the flush to the bulk job's resume launch.
-At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 64 + P + 5 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches at most P + 5 cycles after the urgent stop.
+At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 67 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches 5 cycles after the urgent stop, which follows STOP_TS_j by at most one cycle.
 An urgent job that issues no row leaves the bulk job waiting for its new plan, so U_j is then taken as M + 64.
 The model gives both bounds (`dv/model/irbmodel/jobs.py`, `latency_bound` and `bulk_latency_bound`), and `test_mixed.py` checks every bulk decode of its random runs against T_bulk.
 
 Urgent jobs that follow each other closely can starve a bulk job.
-After an urgent stop past the bulk job's first iteration, the bulk job relaunches 5 cycles later, issues its kept row START_LAT after that and keeps it only if that row writes back by the next flush, 3 cycles after the next urgent go.
-A resumed bulk job therefore makes progress only when the next urgent go comes at least START_LAT + L_row + 2 cycles after the previous urgent stop: 138 cycles for a C64[142,71] bulk job, 170 for C256[106,53] and 202 for GF(256) rows of weight 8.
-In its first iteration the relaunch comes 3 + P cycles after the stop, and the gap is START_LAT + L_row + P.
+After an urgent stop at its iteration limit, the bulk job relaunches 5 cycles later, issues its kept row 1 + START_LAT after that and keeps it only if that row writes back by the next flush, 3 cycles after the next urgent go.
+A resumed bulk job therefore makes progress only when the next urgent go comes at least START_LAT + L_row + 3 cycles after the previous urgent stop: 139 cycles for a C64[142,71] bulk job, 171 for C256[106,53] and 203 for GF(256) rows of weight 8.
 With urgent jobs closer than that, every row the bulk job issues between them is dropped, and its latency grows with each urgent job by D_j without bound.
-`dv/tests/core/test_preempt.py::urgent_spacing` runs chains of urgent jobs one cycle short of that gap, at it and 20 cycles past it, and checks the rows the bulk job keeps between two flushes against the planner (`make core`).
+`dv/tests/core/test_preempt.py::urgent_spacing` runs chains of urgent jobs one cycle short of that gap, at it and 20 cycles past it, and checks the rows the bulk job keeps between two flushes against the planner (`make core`). On the small build it keeps 0, 1 and 4 rows between flushes at gaps of 138, 139 and 159 cycles.
+`dv/tests/top/test_mixed.py::urgent_spacing_run` sends chains of urgent stream jobs as close as the last-beat hold allows and near the gap, and checks the bulk jobs against T_bulk.
 
 ## Known issues
 
