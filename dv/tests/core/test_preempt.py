@@ -1624,15 +1624,10 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
-AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles (small build) and 143 to 153 cycles (large "
-                   "build) after the previous urgent job's converging write-back, limit 64, because context 1 "
-                   "takes its start only once the discarded rows behind the converging row have drained")
 KNOWN = {
-    ("small", "urgent_after_converged_urgent"): AFTER_CONVERGED,
-    ("large", "urgent_after_converged_urgent"): AFTER_CONVERGED,
-    ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
-                                           "of taking their L_row, so its first row comes 161 to 162 cycles "
-                                           "after its go, limit 64"),
+    ("large", "urgent_after_converged_urgent"): (
+        "measured before the flush at 143 to 153 cycles from the converging write-back to the next urgent job's "
+        "first row, limit 64, and not yet passed on the large build since"),
 }
 
 

@@ -12,7 +12,12 @@ TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_pas
          "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go",
          "deadline_mid_read_then_next_job")
 
-KNOWN = {}
+KNOWN = {
+    "deadline_mid_read_then_next_job": (
+        "a memory-source job that ends with DEADLINE_PASSED in mid-read still requests reads after its deadline "
+        "and writes its HARQ record back (small build: reads 26 to 50 cycles after the deadline, the record "
+        "write-back some 220 cycles after it)"),
+}
 
 PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
 

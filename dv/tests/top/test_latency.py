@@ -269,8 +269,8 @@ def test_latency(build, test):
 
 
 URGENT_KNOWN = {
-    "large": ("urgent start latency from memory on C256[106,53]: the first row issues 67 cycles after the last sample "
-              "read, against 64 (C64[142,71] 60, C64[378,197] 59, stream jobs 53 to 61 cycles after their last beat)"),
+    "large": ("measured before the flush, when a C256[106,53] job from memory issued its first row 67 cycles after "
+              "its last sample read, against 64, and not run on the large build since"),
 }
 
 

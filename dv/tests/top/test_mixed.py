@@ -9,9 +9,8 @@ TESTS = ("random_mixed_run", "urgent_spacing_run")
 
 KNOWN = {}
 KNOWN[("large", "random_mixed_run")] = (
-    "urgent decodes 1 and 5 issue their first row 170 and 153 cycles after their samples are in, behind bulk rows of "
-    "another field (the row latency rule at a job switch is not built), urgent decode 11 (C256[106,53], from memory) "
-    "68 cycles after its last sample read, and the run has no bulk job with a deadline (seed 1102)")
+    "measured before the flush, when urgent decodes behind bulk rows of another field waited 153 and 170 cycles, "
+    "and not run on the large build since, with the deadline jobs and bulk bounds it now has")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16

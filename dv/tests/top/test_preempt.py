@@ -11,9 +11,8 @@ TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during
 
 KNOWN = {
     ("large", "switch_from_longer_rows"): (
-        "a GF(64) urgent job behind GF(256) bulk rows of weight 8 issues its first row 92 cycles after its samples "
-        "are in, and its first iteration costs 1,072 cycles against the 1,228 of the switch rule, because the row "
-        "latency rule at a job switch is not built (the launch waits for the bulk rows to drain)"),
+        "measured before the flush, when the urgent job waited 92 cycles for the GF(256) bulk rows to drain, "
+        "and not run on the large build since"),
 }
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly

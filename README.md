@@ -162,10 +162,10 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 ## Known issues
 
-* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, large, `make regress`), 92 cycles after its samples in `dv/tests/top/test_preempt.py::switch_from_longer_rows` (large), and 153 and 170 cycles in the large build's mixed run (`test_mixed.py::random_mixed_run`, large). The rule of the interface specification (Row latency at a job switch) needs every stage of a pipeline to carry rows of two fields or row weights at once, delayed behind the longer rows. The stage latencies depend on the field and the row weight (L_row 104 for GF(64) at weight 4 against 160 for GF(256) at weight 8), so even a switch that only waits until no stage holds an older row would issue the new row about 84 cycles after the last older row (worked out from the stage latencies in `doc/architecture.rst`, Row timing, not built), past the 64-cycle target.
-* The next urgent job after an urgent job that converged waits for the discarded rows behind the converging row to drain before the core takes its start, so its first row issues 135 cycles (small) and 143 to 153 cycles (large) after the converging write-back, against 64 (`dv/tests/core/test_preempt.py::urgent_after_converged_urgent`, `make known`). Meeting 64 cycles needs rows of two jobs of one context in flight at once, with the discard kept apart per job. After a job that stopped at its iteration limit the next one starts 42 (small) and 46 (large) cycles after the stop.
-* A GF(256) urgent job from memory issues its first row 67 cycles after its last sample read on the large build (C256[106,53], `test_latency.py::urgent_latency`, large), against 64. GF(64) jobs from memory take 55 (small) and 59 to 60 (large) cycles, and a GF(256) job's launch takes eight cycles more than a GF(64) job's (START_LAT).
-* A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but irb_harq runs its sample stage to the end: its remaining reads are still requested and a HARQ_EN job still writes its record back, holding the process lock until then (doc/interface.rst, Deadlines of waiting jobs). Stopping it needs an expire input for memory-source jobs in irb_harq_job.
+* The urgent path has been run on the large build since the flush replaced the drain at a job switch only in the decoder core: `switch_from_longer_rows` and `gf256_urgent_behind_gf256_first_iteration` pass there. The large-build top-level tests `test_latency.py::urgent_latency`, `test_preempt.py::switch_from_longer_rows` and `test_mixed.py::random_mixed_run`, which failed before the flush (a GF(256) job from memory started 67 cycles after its last sample read, urgent jobs behind GF(256) bulk rows 92 to 170 cycles after their samples), stay marked as known issues until they are run, and the new large-build top-level tests (`test_latency.py::ten_iteration_frame_latency` and `::urgent_deadline_launch`, `test_mixed.py::urgent_spacing_run`) have not been run.
+* `dv/tests/core/test_preempt.py::urgent_after_converged_urgent` on the large build (`make regress`) failed before the flush (the next urgent job's first row 143 to 153 cycles after the converging write-back, against 64) and has not passed on the large build since. On the small build the first row now comes 46 cycles after the converging write-back.
+* A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but its sample stage does not stop there: with slow read data it still requests reads 26 to 50 cycles after the deadline, and a HARQ_EN job writes its record back some 220 cycles after it (`dv/tests/top/test_deadline.py::deadline_mid_read_then_next_job`, both builds, `make known`). The job right behind it on the same process decodes correctly.
+* The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
 * Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle, so its timing and area after that change have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
