@@ -484,7 +484,8 @@ class Bench:
 
     def mark(self):
         return dict(issues=len(self.issue_log), plans=len(self.plan_log), wbs=len(self.wb_log),
-                    flushes=len(self.flush_log), statuses=len(self.statuses), packets=len(self.packets), started=len(self.started))
+                    flushes=len(self.flush_log), statuses=len(self.statuses), packets=len(self.packets),
+                    started=len(self.started))
 
     async def run_job(self, job, ctx=0, start_first=False):
         """Loads, starts and finishes one job alone, returning what the ports showed.

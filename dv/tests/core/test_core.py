@@ -269,7 +269,8 @@ def build_core(build):
     """Builds the core once per build and session."""
     build_dir = core_bench.ROOT / "build" / "sim" / f"core_{build}"
     if build not in _runners:
-        sim = irb_unit.verilator(public=[("irb_sched", port) for port in SCHED_PORTS] + [("irb_dec", "i_flush")])
+        public = [("irb_sched", port) for port in SCHED_PORTS] + [("irb_dec", "i_flush")]
+        sim = irb_unit.verilator(public=public)
         sim.build(
             sources=[str(path) for path in core_bench.core_sources(build)],
             hdl_toplevel="irb_core",

@@ -1366,8 +1366,8 @@ async def flush_at_write_back(dut):
         scenario = Scenario(bench, f"write-back {shift:+d}")
         m, lrow = bulk.table.m, l_row(bulk.table.q, bulk.table.dc_max)
         row = m + m // 3
-        await bulk_then_urgent(scenario, bulk, urgent,
-                               lambda first: first + planned_issues(bench, bulk, 2)[row] + lrow + shift - FLUSH_AFTER_GO)
+        written = planned_issues(bench, bulk, 2)[row] + lrow
+        await bulk_then_urgent(scenario, bulk, urgent, lambda first: first + written + shift - FLUSH_AFTER_GO)
         run = scenario.run_of(urgent)
         measure.start_latency(scenario, run)
         if run.go is not None and written_by(scenario.run_of(bulk), run.go + FLUSH_AFTER_GO) != row + (shift >= 0):
