@@ -158,7 +158,7 @@ After an urgent stop at its iteration limit, the bulk job relaunches 5 cycles la
 A resumed bulk job therefore makes progress only when the next urgent go comes at least START_LAT + L_row + 3 cycles after the previous urgent stop: 139 cycles for a C64[142,71] bulk job, 171 for C256[106,53] and 203 for GF(256) rows of weight 8.
 With urgent jobs closer than that, every row the bulk job issues between them is dropped, and its latency grows with each urgent job by D_j without bound.
 `dv/tests/core/test_preempt.py::urgent_spacing` runs chains of urgent jobs one cycle short of that gap, at it and 20 cycles past it, and checks the rows the bulk job keeps between two flushes against the planner (`make core`). On the small build it keeps 0, 1 and 4 rows between flushes at gaps of 138, 139 and 159 cycles.
-`dv/tests/top/test_mixed.py::urgent_spacing_run` sends chains of urgent stream jobs as close as the last-beat hold allows and near the gap, and checks the bulk jobs against T_bulk.
+`dv/tests/top/test_mixed.py::urgent_spacing_run` sends chains of urgent stream jobs as close as the last-beat hold allows (11 cycles from one stop to the next go on the small build) and near the gap (133 to 143 cycles), and checks the bulk jobs against T_bulk (`make top`, figures in `build/measure/top_spacing_<build>.txt`).
 
 ## Known issues
 
