@@ -39,6 +39,12 @@ irb_ecn             Random, streamed and adversarial lists, duplicates in one bu
 irb_cnu             Every row weight from 3 to DC_MAX under every dc_max, back-to-back rows, exact latency
 irb_vnu_front/back  Random posteriors and messages, empty old messages, one-entry lists from the mu rule,
                     all-equal lists, exact latency, back-to-back edges
+irb_prep            Prepare events on every pipeline, each lane's constants from its slot's table and its
+                    receive count, sample reads answered after a flush
+Flush               In irb_chan, irb_ecn (both variants), irb_cnu, irb_vnu_front, irb_vnu_back and irb_prep: a
+                    row behind another of its kind, flushed at every cycle from its entry to its output, then
+                    two rows of the other field (other row weight for irb_cnu, other context for irb_prep)
+                    from three cycles after the flush; no output of a flushed row, the rest equal the model
 irb_sched           Issue cycles equal to the planner for the three codes in their orders and in shuffled
                     orders, the interlock, row binding, first-touch bits, deadline at, before and after W_t,
                     convergence stop, zero-iteration jobs, reset in mid-job
@@ -163,6 +169,9 @@ a flush at every phase of a bulk job            irb_sched            ``c_flush_i
                                                                      ``c_flush_at_convergence``,
                                                                      ``c_converging_write_back_in_flush_cycle``,
                                                                      ``c_kept_row_in_previous_iteration``
+                                                irb_cnu, irb_vnu_*,
+                                                irb_pipe, irb_prep,
+                                                irb_dec
 ==============================================  ===================  ==========================================
 
 Formal proofs

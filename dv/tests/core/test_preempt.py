@@ -30,7 +30,7 @@ STOP_SLACK = 24
 TS_MASK = 0xFFFFFFFF
 
 # Flush cycle after an urgent go and after a converging write-back, and the bulk job's resume launch
-# after an urgent stop past its first iteration
+# after an urgent stop. A launch row issues 1 + START_LAT after its launch.
 FLUSH_AFTER_GO = 3
 FLUSH_AFTER_CONVERGE = 3
 RESUME_AFTER_STOP = 5
@@ -419,7 +419,9 @@ class Scenario:
                 cycle = run.go + FLUSH_AFTER_GO
                 cause = f"{run.label}: urgent go at {run.go}"
                 allowed[cycle] = cause
-                if any(row[0] <= cycle < row[0] + row[4] for bulk in bulk_runs for row in bulk.issues):
+                # A row that an earlier flush dropped is no longer in flight
+                if any(row[0] <= cycle < row[0] + row[4] and not any(row[0] <= f < cycle for f in flushes)
+                       for bulk in bulk_runs for row in bulk.issues):
                     required[cycle] = cause
         for run in self.runs:
             status = run.status
@@ -1043,25 +1045,22 @@ async def urgent_go_in_bulk_relaunch_window(dut):
     scenarios = []
     window = start_lat(frame("bulk_relaunch", plan["bulk_short"], 0, "bulk", 0).table)
 
-    # A first urgent job suspends the bulk job early in its first iteration and is cut by its deadline at
-    # its go, with no row issued, so context 1 is free again long before the bulk job relaunches. The
-    # second urgent job loads from that go, is started once the core takes it and goes at the relaunch
-    # plus k. Its samples must be in by the relaunch, so every job uses the build's code with the longest
-    # rows, whose L_row leaves time to load it, and the loads have no gaps.
+    # A first urgent job of one iteration preempts the bulk job early in its first iteration. The second
+    # urgent job loads from that go, is started once the core takes it and goes at the bulk job's relaunch
+    # after the first one's stop plus k. Every job uses the build's code with the longest rows, and the loads
+    # have no gaps.
     bench.load_gap_rate = 0.0
     relaunch = None
     for k in [None] + list(range(window + 1)):
         name = "relaunch probe" if k is None else f"relaunch +{k}"
         bulk = frame("bulk_relaunch", plan["bulk_short"], 40 + (k or 0), f"bulk {name}", 0)
-        first = frame("urgent_relaunch", plan["urgent_short"], 80 + (k or 0), f"first urgent cut at its go, {name}", 1)
+        first = frame("urgent_relaunch", plan["urgent_short"], 80 + (k or 0), f"first urgent, {name}", 1)
         second = frame("urgent_relaunch", plan["urgent_short"], 120 + (k or 0), f"second urgent at {name}", 1)
         scenario = Scenario(bench, name)
         limit = bench.limit_for(bulk) + 2 * bench.limit_for(second)
 
-        # The first job's deadline comes a little after its go, far too early for its first iteration
         await scenario.ready(bulk, 0)
-        go_cycle = await scenario.ready(first, 1, deadline_of=lambda go: go + plan["relaunch_cut_after"],
-                                        expect_cut=True)
+        go_cycle = await scenario.ready(first, 1)
         await scenario.go_at(bulk, go_cycle)
         await bench.step()
         await scenario.wait_issued(bulk, plan["relaunch_rows"], limit)
@@ -1073,7 +1072,8 @@ async def urgent_go_in_bulk_relaunch_window(dut):
         bench.start(second, 1)
         scenario.runs.append(Run(second, 1))
         if k is None:
-            resumed = lambda: [c for c in scenario.run_of(bulk).cycles if c > first_go]  # noqa: E731
+            stopped = lambda: scenario.run_of(first).cycles[-1:] or [first_go]  # noqa: E731
+            resumed = lambda: [c for c in scenario.run_of(bulk).cycles if c > stopped()[0]]  # noqa: E731
             await bench.run_until(lambda: scenario.issued(bulk) and resumed(), limit, f"{bulk.label} relaunch")
             relaunch = resumed()[0] - window - first_go
             await bench.run_until(lambda: bench.is_started(second), limit, f"{second.label} start")
@@ -1148,8 +1148,10 @@ async def cut_with_own_rows_in_flight(dut):
 
 @cocotb.test()
 async def suspended_after_last_iteration(dut):
-    """A bulk job suspended after its last row issued, at max iterations and after converging, with a
-    deadline that no further iteration fits. It must stop as it would alone, never be cut."""
+    """A bulk job preempted after its last row issued, at max iterations and after converging, with a deadline
+    that no further iteration fits. A flush before its last write-back drops the rows not written back, and
+    the job, checked again against its deadline at the resume, is cut with the rows it kept. A flush at or
+    after that write-back finds it stopped as it would be alone."""
     bench = Bench(dut, 31)
     plan = cases()
     await bench.reset()
@@ -1157,7 +1159,9 @@ async def suspended_after_last_iteration(dut):
     for role_case, label in (("last_iteration", "max iterations"), ("bulk_converging", "converged")):
         probe = frame("bulk", plan[role_case], 0, f"bulk probe, {label}", 0)
         offset = await idle_offset(bench, probe, 0)
-        for n, delay in enumerate(plan["after_last_row"]):
+        lrow = l_row(probe.table.q, probe.table.dc_max)
+        delays = plan["after_last_row"] + [lrow - FLUSH_AFTER_GO - 1, lrow - FLUSH_AFTER_GO, lrow + 10]
+        for n, delay in enumerate(delays):
             bulk = frame("bulk", plan[role_case], 1 + n, f"bulk {label}, urgent {delay} after", 0)
             urgent = frame("urgent", plan["urgent_short"], 300 + n, f"urgent {delay} after bulk {label}", 1)
             result = bulk.expected
@@ -1169,7 +1173,7 @@ async def suspended_after_last_iteration(dut):
             deadline = job_plan.last_wb[result.iterations - 1] - job_plan.first_issue[0]
             scenario = Scenario(bench, f"{label}, urgent {delay} after")
             await scenario.ready(urgent, 1)
-            go_cycle = await scenario.ready(bulk, 0, deadline_of=lambda go: go + offset + deadline, expect_cut=False)
+            go_cycle = await scenario.ready(bulk, 0, deadline_of=lambda go: go + offset + deadline)
             await scenario.go_at(bulk, go_cycle)
             await bench.step()
             limit = bench.limit_for(bulk) + bench.limit_for(urgent)
@@ -1177,6 +1181,17 @@ async def suspended_after_last_iteration(dut):
             last = scenario.run_of(bulk).cycles[bulk.kept_rows - 1]
             await scenario.go_at(urgent, last + delay)
             await scenario.finish(limit)
+
+            # Cut exactly when the flush came before the last kept write-back
+            run = scenario.run_of(bulk)
+            flush = last + delay + FLUSH_AFTER_GO
+            if run.status is not None:
+                dropped = flush < last + lrow
+                seen = (run.status["deadline_cut"], run.status["rows"] if dropped else None)
+                want = (int(dropped), written_by(run, flush) if dropped else None)
+                if seen != want:
+                    scenario.fail(f"{bulk.label}: (deadline_cut, rows) {seen}, expected {want} with the flush at "
+                                  f"{flush} and the last write-back at {last + lrow}")
             scenarios.append(scenario)
 
     problems = [p for s in scenarios for p in s.problems]
@@ -1311,7 +1326,7 @@ def planned_issues(bench, job, iterations):
 
 
 def written_by(run, cycle):
-    return sum(1 for row in run.issues if row[0] + row[4] <= cycle)
+    return sum(1 for row in run.kept_issues if row[0] + row[4] <= cycle)
 
 
 @cocotb.test()
@@ -1351,8 +1366,8 @@ async def flush_at_write_back(dut):
         scenario = Scenario(bench, f"write-back {shift:+d}")
         m, lrow = bulk.table.m, l_row(bulk.table.q, bulk.table.dc_max)
         row = m + m // 3
-        await bulk_then_urgent(scenario, bulk, urgent,
-                               lambda first: first + planned_issues(bench, bulk, 2)[row] + lrow + shift - FLUSH_AFTER_GO)
+        written = planned_issues(bench, bulk, 2)[row] + lrow
+        await bulk_then_urgent(scenario, bulk, urgent, lambda first: first + written + shift - FLUSH_AFTER_GO)
         run = scenario.run_of(urgent)
         measure.start_latency(scenario, run)
         if run.go is not None and written_by(scenario.run_of(bulk), run.go + FLUSH_AFTER_GO) != row + (shift >= 0):
@@ -1574,7 +1589,7 @@ async def urgent_spacing(dut):
         kept_between = []
         for stop, (before, result), (after, _) in zip(stops, flushes, flushes[1:]):
             seen = written_by(run, after) - written_by(run, before)
-            first = stop + RESUME_AFTER_STOP + start_lat(table)
+            first = stop + RESUME_AFTER_STOP + 1 + start_lat(table)
             expected = rows_by(table, bench.lay.pipes, result.kept[1], after - first)
             kept_between.append(seen)
             if seen != expected:
@@ -1609,15 +1624,10 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
-AFTER_CONVERGED = ("the next urgent job's first row issues 135 cycles (small build) and 143 to 153 cycles (large "
-                   "build) after the previous urgent job's converging write-back, limit 64, because context 1 "
-                   "takes its start only once the discarded rows behind the converging row have drained")
 KNOWN = {
-    ("small", "urgent_after_converged_urgent"): AFTER_CONVERGED,
-    ("large", "urgent_after_converged_urgent"): AFTER_CONVERGED,
-    ("large", "switch_from_longer_rows"): ("the urgent launch waits for the GF(256) bulk rows to drain instead "
-                                           "of taking their L_row, so its first row comes 161 to 162 cycles "
-                                           "after its go, limit 64"),
+    ("large", "urgent_after_converged_urgent"): (
+        "measured before the flush at 143 to 153 cycles from the converging write-back to the next urgent job's "
+        "first row, limit 64, and not yet passed on the large build since"),
 }
 
 

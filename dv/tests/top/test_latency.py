@@ -215,8 +215,9 @@ async def ten_iteration_frame_latency(dut):
 
 @cocotb.test()
 async def urgent_deadline_launch(dut):
-    """Urgent jobs with a deadline far enough off launch as fast as the same jobs without one, on an idle
-    context and queued behind another urgent job, from the stream and from memory."""
+    """Urgent jobs with a deadline that their decode meets but M L_row would not launch as fast as the same
+    jobs without one, on an idle context and queued behind another urgent job, from the stream and from
+    memory."""
     bench, slots = await urgent_bench(dut, 605)
     lines = ["job  deadline  start"]
     for shape, (table, slot) in slots.items():
@@ -224,7 +225,12 @@ async def urgent_deadline_launch(dut):
             starts = {}
             for with_deadline in (False, True):
                 now = await bench.read("TIMESTAMP")
-                deadline = (now + 30000) % 2**32 if with_deadline else 0
+                # Room for the job and one ahead of it, well under the M L_row of each code
+                bound = top_bench.job_model.latency_bound(3, top_bench.job_model.iteration_cost(table, bench.pipes),
+                                                          top_bench.job_model.iteration_cost(table, bench.pipes),
+                                                          top_bench.job_model.row_latency(table))
+                assert 2 * bound + 300 < table.m * top_bench.job_model.row_latency(table)
+                deadline = (now + 2 * bound + 300) % 2**32 if with_deadline else 0
                 name = f"{table.name} from {source}, deadline {'set' if deadline else 'none'}"
 
                 def job_of(label):
@@ -263,8 +269,8 @@ def test_latency(build, test):
 
 
 URGENT_KNOWN = {
-    "large": ("urgent start latency from memory on C256[106,53]: the first row issues 67 cycles after the last sample "
-              "read, against 64 (C64[142,71] 60, C64[378,197] 59, stream jobs 53 to 61 cycles after their last beat)"),
+    "large": ("measured before the flush, when a C256[106,53] job from memory issued its first row 67 cycles after "
+              "its last sample read, against 64, and not run on the large build since"),
 }
 
 
@@ -280,6 +286,13 @@ def test_ten_iteration_frame(build):
     top_bench.run_top(build, "test_latency", "ten_iteration_frame_latency")
 
 
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+DEADLINE_LAUNCH_KNOWN = ("an urgent job with a deadline that M L_row would miss waits for its plan, because the launch "
+                         "on the table slot's span is not wired: queued behind another urgent job it starts 84 "
+                         "(stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 "
+                         "without a deadline")
+
+
+@pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=DEADLINE_LAUNCH_KNOWN)])
+                                   for build in top_bench.BUILDS])
 def test_urgent_deadline_launch(build):
     top_bench.run_top(build, "test_latency", "urgent_deadline_launch")

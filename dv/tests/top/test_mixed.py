@@ -9,15 +9,14 @@ TESTS = ("random_mixed_run", "urgent_spacing_run")
 
 KNOWN = {}
 KNOWN[("large", "random_mixed_run")] = (
-    "urgent decodes 1 and 5 issue their first row 170 and 153 cycles after their samples are in, behind bulk rows of "
-    "another field (the row latency rule at a job switch is not built), urgent decode 11 (C256[106,53], from memory) "
-    "68 cycles after its last sample read, and the run has no bulk job with a deadline (seed 1102)")
+    "measured before the flush, when urgent decodes behind bulk rows of another field waited 153 and 170 cycles, "
+    "and not run on the large build since, with the deadline jobs and bulk bounds it now has")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16
 
 # First row of an urgent GF(64) job after its core go, on an idle context or behind a flushed bulk job
-START_AFTER_GO = {"small": 38, "large": 40}
+START_AFTER_GO = {"small": 39, "large": 39}
 
 # The core's go follows the last input beat's handshake by the engine's 6 or 7 cycles and two more
 GO_AFTER_LAST_BEAT = 9
@@ -215,7 +214,7 @@ def check_bulk_bounds(bench, jobs):
         spans = [ts_diff(other.record.stop, other.record.start) for other in urgent
                  if ts_later(other.record.stop, ready) and ts_later(record.stop, (other.record.start - 64) % 2**32)]
         cost = model.iteration_cost(table, bench.pipes)
-        bound = model.bulk_latency_bound(table, bench.pipes, record.iterations, spans, cost, cost)
+        bound = model.bulk_latency_bound(table, record.iterations, spans, cost, cost)
         total = ts_diff(out, ready)
         bench.expect(job, total <= bound, f"{total} cycles from its last sample read to its last output, bound "
                      f"{bound} with {len(spans)} urgent jobs")

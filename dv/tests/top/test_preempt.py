@@ -10,10 +10,12 @@ TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during
          "switch_from_longer_rows")
 
 KNOWN = {
+    ("small", "preempt_near_convergence"): (
+        "the scheduler stops the simulation on an assertion (irb_sched.sv) when the urgent job preempts the bulk job "
+        "35 rows before its converging row"),
     ("large", "switch_from_longer_rows"): (
-        "a GF(64) urgent job behind GF(256) bulk rows of weight 8 issues its first row 92 cycles after its samples "
-        "are in, and its first iteration costs 1,072 cycles against the 1,228 of the switch rule, because the row "
-        "latency rule at a job switch is not built (the launch waits for the bulk rows to drain)"),
+        "measured before the flush, when the urgent job waited 92 cycles for the GF(256) bulk rows to drain, "
+        "and not run on the large build since"),
 }
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
@@ -150,7 +152,8 @@ async def urgent_every_phase(dut):
         "mid-iteration": start_at + (first[1] + first[2]) // 2,
         "iteration boundary": start_at + first[2],
         "drain": stop_at - row_lat // 2,
-        "packing": stop_at + 32,
+        # A go before the bulk job's last write-back would flush its last rows, so packing starts at the stop
+        "packing": stop_at + 56,
     }
     pairs = []
     for phase, urgent_at in targets.items():
