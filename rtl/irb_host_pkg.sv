@@ -61,10 +61,10 @@ package irb_host_pkg;
   localparam int unsigned CHAN_PARS = COUNT_MAX + 1;
 
   // Rings
-  localparam int unsigned IDX_W = 12;
+  localparam int unsigned RING_SIZE_MAX = irb_cfg_pkg::RING_SIZE_LIMIT;
+  localparam int unsigned IDX_W = RING_SIZE_MAX;
   localparam int unsigned SIZE_W = 4;
   localparam int unsigned RING_SIZE_MIN = 2;
-  localparam int unsigned RING_SIZE_MAX = 12;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned DESC_SHIFT = 6;
   localparam int unsigned CPL_SHIFT = 5;

@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 12
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS irb_cfg_formal_pkg.sv irb_pkg.sv irb_dma_pkg.sv irb_host_pkg.sv irb_host_fetch.sv irb_fv_fetch.sv --top irb_fv_fetch

@@ -12,17 +12,17 @@ module irb_fv_fetch
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic              i_enable,
-    input logic              i_cfg,
-    input logic              i_db_valid,
-    input ring_idx_t         i_db_end,
-    input seq_t              i_db_seq,
-    input logic              i_req_ready,
-    input logic              i_rsp_valid,
-    input dma_rd_beat_t      i_rsp,
-    input logic              i_pick,
-    input ring_size_t        i_size,
-    input logic       [31:0] i_base
+    input logic                i_enable,
+    input logic                i_cfg,
+    input logic                i_db_valid,
+    input ring_idx_t           i_db_end,
+    input seq_t                i_db_seq,
+    input logic                i_req_ready,
+    input logic                i_rsp_valid,
+    input dma_rd_beat_t        i_rsp,
+    input logic                i_pick,
+    input ring_size_t          i_size,
+    input logic         [31:0] i_base
 );
 
   localparam int unsigned OUT_W = 4;
@@ -46,22 +46,22 @@ module irb_fv_fetch
     end
   end
 
-  ring_idx_t    tail_r;
-  logic         req_valid;
-  dma_req_t     req;
-  logic         rsp_ready;
-  logic         fire;
-  ring_idx_t    fire_idx;
-  seq_t         fire_seq;
-  logic         fill;
-  logic         fill_err;
-  desc_t        fill_desc;
-  ring_idx_t    head;
-  logic         log_full;
-  logic         log_valid;
-  seq_t         log_seq;
-  logic         all_fetched;
-  logic         busy;
+  ring_idx_t tail_r;
+  logic      req_valid;
+  dma_req_t  req;
+  logic      rsp_ready;
+  logic      fire;
+  ring_idx_t fire_idx;
+  seq_t      fire_seq;
+  logic      fill;
+  logic      fill_err;
+  desc_t     fill_desc;
+  ring_idx_t head;
+  logic      log_full;
+  logic      log_valid;
+  seq_t      log_seq;
+  logic      all_fetched;
+  logic      busy;
 
   irb_host_fetch u_fetch (
       .i_clk        (i_clk),
@@ -168,6 +168,13 @@ module irb_fv_fetch
     end
   end
 
+  // Log slot of the watched doorbell
+  logic [DB_LOG_W-1:0] watch_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (watch_start) watch_slot_r <= u_fetch.log_wr_r;
+  end
+
   // Environment
   logic quiet;
   assign quiet = !req_valid && out_r == '0 && !i_enable;
@@ -232,6 +239,57 @@ module irb_fv_fetch
     end
   end
 
+  // The log holds, oldest first, every doorbell whose entries are not all requested. Its ends lie strictly
+  // ahead of the fetch pointer in ring order and the newest one is TAIL. We state this per physical slot to keep
+  // the solver away from indexed reads.
+  logic [DB_LOG_W:0] log_cnt;
+  logic [DB_LOG_W-1:0] log_rd;
+  logic [DB_LOG_W-1:0] log_last;
+  logic [DB_LOG_DEPTH-1:0] kept;
+  ring_idx_t [DB_LOG_DEPTH-1:0] log_dist;
+
+  assign log_cnt  = u_fetch.log_cnt_r;
+  assign log_rd   = u_fetch.log_rd_r;
+  assign log_last = u_fetch.log_wr_r - 1'b1;
+
+  always_comb begin
+    for (int j = 0; j < DB_LOG_DEPTH; j++) begin
+      kept[j] = {1'b0, DB_LOG_W'(j) - log_rd} < log_cnt;
+      log_dist[j] = (u_fetch.log_end_r[j] - next_fire_r) & mask;
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      h_log_cnt : assert (log_cnt <= (DB_LOG_W + 1)'(DB_LOG_DEPTH));
+      h_log_wr : assert (u_fetch.log_wr_r == DB_LOG_W'(log_rd + log_cnt));
+      h_log_empty : assert ((log_cnt == '0) == (posted == '0));
+      if (watch_r) begin
+        h_watch_kept : assert (kept[watch_slot_r]);
+        h_watch_seq : assert (u_fetch.log_seq_r[watch_slot_r] == watch_seq_r);
+        h_watch_ahead :
+        assert (watch_ahead_r == ((watch_slot_r == log_rd) ? '0 : log_dist[watch_slot_r-1'b1]));
+        h_watch_left : assert (watch_left_r == log_dist[watch_slot_r] - watch_ahead_r);
+      end
+    end
+  end
+
+  for (genvar j = 0; j < DB_LOG_DEPTH; j++) begin : g_log
+    always_comb begin
+      if (check && kept[j]) begin
+        h_range : assert ((u_fetch.log_end_r[j] & ~mask) == '0);
+        if (DB_LOG_W'(j) == log_rd) begin
+          h_first : assert (log_dist[j] != '0);
+        end else begin
+          h_rising : assert (log_dist[j] > log_dist[(j+DB_LOG_DEPTH-1)%DB_LOG_DEPTH]);
+        end
+        if (DB_LOG_W'(j) == log_last) begin
+          h_last : assert (log_dist[j] == posted);
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (check) begin
       a_head_range : assert (p_head_range);
@@ -241,9 +299,7 @@ module irb_fv_fetch
       a_fill_order : assert (p_fill_order);
       a_fill_requested : assert (p_fill_requested);
       a_req_addr : assert (p_req_addr);
-`ifdef FV_SEQ
       a_seq : assert (p_seq);
-`endif
       a_all_fetched : assert (p_all_fetched);
     end
   end

@@ -10,4 +10,7 @@ package irb_cfg_pkg;
   localparam int unsigned PIPES = 2;
   localparam int unsigned BANK_DEPTH = 32;
 
+  // Largest ring, 2^RING_SIZE_LIMIT entries
+  localparam int unsigned RING_SIZE_LIMIT = 12;
+
 endpackage

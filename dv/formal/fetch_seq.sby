@@ -1,18 +1,0 @@
-[options]
-mode bmc
-depth 12
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -DFORMAL -DSYNTHESIS -DFV_SEQ irb_cfg_formal_pkg.sv irb_pkg.sv irb_dma_pkg.sv irb_host_pkg.sv irb_host_fetch.sv irb_fv_fetch.sv --top irb_fv_fetch
-prep -top irb_fv_fetch
-
-[files]
-irb_cfg_formal_pkg.sv
-../../rtl/irb_pkg.sv
-../../rtl/irb_dma_pkg.sv
-../../rtl/irb_host_pkg.sv
-../../rtl/irb_host_fetch.sv
-irb_fv_fetch.sv
