@@ -1,0 +1,254 @@
+# sw/irb_regs.h against the register package of the RTL and the tables of doc/interface.rst
+import re
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+HEADER = ROOT / "sw" / "irb_regs.h"
+HOST_PKG = ROOT / "rtl" / "irb_host_pkg.sv"
+INTERFACE = ROOT / "doc" / "interface.rst"
+
+# Release 1.0
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+
+# Doc field names that the header spells differently
+FIELD_NAMES = {
+    ("BUILD", "GF(64) supported"): "GF64",
+    ("BUILD", "GF(256) supported"): "GF256",
+    ("BUILD", "table slots"): "SLOTS",
+    ("LIMITS", "HARQ processes"): "HARQ",
+}
+
+# Descriptor and record words as the header names them
+DESC_WORDS = {"DEADLINE": "DEADLINE", "SRC_ADDR": "SRC_ADDR", "SRC_LEN": "SRC_LEN", "DST_ADDR": "DST_ADDR"}
+CPL_WORDS = {"START_TS": "START_TS", "STOP_TS": "STOP_TS", "END_TS": "END_TS"}
+
+
+def header_defines():
+    values = {}
+    pattern = re.compile(r"^#define\s+IRB_(\w+)\s+\(?(0x[0-9A-Fa-f]+|\d+)u?\)?\s*(/\*.*\*/)?$")
+    for line in HEADER.read_text().splitlines():
+        match = pattern.match(line.strip())
+        if match:
+            values[match.group(1)] = int(match.group(2), 0)
+    return values
+
+
+def sv_number(text):
+    text = text.strip().replace("_", "")
+    match = re.fullmatch(r"(\d+)?'([hdb])([0-9A-Fa-f]+)", text)
+    if match:
+        return int(match.group(3), {"h": 16, "d": 10, "b": 2}[match.group(2)])
+    return int(text, 0)
+
+
+def package_constants():
+    text = HOST_PKG.read_text()
+    values = {}
+    for name, value in re.findall(r"localparam\s+(?:logic\s*\[[^\]]*\]|int unsigned)\s+(\w+)\s*=\s*([0-9][\w']*)\s*;",
+                                  text):
+        values[name] = sv_number(value)
+    for name, value in re.findall(r"^\s*(\w+)\s*=\s*(\d+'[hdb][0-9A-Fa-f_]+|\d+)\s*,?\s*$", text, re.M):
+        values[name] = sv_number(value)
+    return values
+
+
+def rst_tables(text):
+    """Simple tables of an .rst file as lists of rows, each a list of cell strings."""
+    lines = text.splitlines()
+    tables = []
+    i = 0
+    while i < len(lines):
+        if re.fullmatch(r"=+( +=+)+", lines[i].strip()) and lines[i] == lines[i].rstrip():
+            border = lines[i]
+            spans = [(m.start(), m.end()) for m in re.finditer(r"=+", border)]
+            rows = []
+            j = i + 1
+            borders = 1
+            while j < len(lines) and borders < 3:
+                line = lines[j]
+                if line.strip() and set(line.strip()) <= {"=", " "}:
+                    borders += 1
+                elif line.strip():
+                    cells = []
+                    for k, (start, end) in enumerate(spans):
+                        stop = spans[k + 1][0] if k + 1 < len(spans) else len(line)
+                        cells.append(line[start:stop].strip())
+                    if cells[0] == "" and rows:
+                        rows[-1] = [(a + " " + b).strip() for a, b in zip(rows[-1], cells)]
+                    else:
+                        rows.append(cells)
+                j += 1
+            tables.append(rows)
+            i = j
+        else:
+            i += 1
+    return tables
+
+
+def find_table(tables, heading):
+    for rows in tables:
+        if rows and rows[0][: len(heading)] == heading:
+            return rows[1:]
+    raise AssertionError(f"no table with columns {heading} in {INTERFACE.name}")
+
+
+def bits_mask(bits):
+    match = re.fullmatch(r"\[(\d+)(?::(\d+))?\]", bits)
+    assert match, f"unparsed bit range {bits}"
+    high = int(match.group(1))
+    low = int(match.group(2) or high)
+    return low, ((1 << (high + 1)) - 1) & ~((1 << low) - 1)
+
+
+@pytest.fixture(scope="module")
+def header():
+    values = header_defines()
+    assert "REG_ID" in values and "CPL_SEQ_MASK" in values, f"{HEADER.name} did not parse"
+    return values
+
+
+@pytest.fixture(scope="module")
+def package():
+    values = package_constants()
+    assert "REG_ID" in values and "ERR_DEADLINE_PASSED" in values, f"{HOST_PKG.name} did not parse"
+    return values
+
+
+@pytest.fixture(scope="module")
+def tables():
+    return rst_tables(INTERFACE.read_text())
+
+
+# The checks that do not depend on the build run with the small build's unit group
+ONE_BUILD = pytest.mark.parametrize("build", ["small"])
+
+
+def check_field(header, prefix, name, bits):
+    low, mask = bits_mask(bits)
+    key = f"{prefix}_{name}"
+    assert f"{key}_MASK" in header, f"{key}_MASK missing from {HEADER.name}"
+    assert header[f"{key}_MASK"] == mask, f"{key}_MASK is {header[f'{key}_MASK']:#x}, the map says {bits}"
+    assert header[f"{key}_SHIFT"] == low, f"{key}_SHIFT is {header[f'{key}_SHIFT']}, the map says {bits}"
+
+
+@ONE_BUILD
+def test_register_offsets(header, package, tables, build):
+    rows = find_table(tables, ["Offset", "Name", "Access", "Reset", "Meaning"])
+    documented = {}
+    for offset, name, _access, reset, _meaning in rows:
+        if name.startswith("HARQ_BASE"):
+            assert offset == "0x100+4p", f"HARQ_BASE at {offset}"
+            assert package["REG_HARQ_BASE"] == 0x100
+            continue
+        documented[name] = int(offset, 16)
+        if reset.startswith("0x") and f"{name}_VALUE" in header:
+            assert header[f"{name}_VALUE"] == int(reset, 16), f"{name} reset value"
+    in_header = {key[len("REG_"):]: value for key, value in header.items() if key.startswith("REG_")}
+    in_package = {key[len("REG_"):]: value for key, value in package.items()
+                  if key.startswith("REG_") and key not in ("REG_ADDR_W", "REG_DATA_W", "REG_HARQ_BASE")}
+    assert in_header == documented, "header and register map disagree"
+    assert in_package == documented, "irb_host_pkg and register map disagree"
+    assert header["HARQ_PROCESSES"] == package["HARQ_PROCS"]
+
+
+@ONE_BUILD
+def test_identity_and_version(header, package, build):
+    assert header["ID_VALUE"] == package["ID_VALUE"]
+    assert header["VERSION_VALUE"] == package["VERSION_VALUE"]
+    version = header["VERSION_VALUE"]
+    major = (version & header["VERSION_MAJOR_MASK"]) >> header["VERSION_MAJOR_SHIFT"]
+    minor = (version & header["VERSION_MINOR_MASK"]) >> header["VERSION_MINOR_SHIFT"]
+    assert (major, minor) == (VERSION_MAJOR, VERSION_MINOR), f"VERSION reads {major}.{minor}"
+    check_field(header, "VERSION", "MAJOR", "[31:16]")
+    check_field(header, "VERSION", "MINOR", "[15:0]")
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_build_fields(header, tables, build):
+    rows = find_table(tables, ["Register", "Bits", "Field", "Small", "Large"])
+    values = {"BUILD": 0, "SIZES": 0, "LIMITS": 0}
+    for register, bits, field, small, large in rows:
+        name = FIELD_NAMES.get((register, field), field.split(",")[0].strip())
+        check_field(header, register, name, bits)
+        low, mask = bits_mask(bits)
+        value = int(small if build == "small" else large)
+        assert (value << low) & ~mask == 0, f"{register}.{name} value {value} does not fit {bits}"
+        values[register] |= value << low
+    for register, value in values.items():
+        assert header[f"{register}_VALUE_{build.upper()}"] == value, f"{register} on the {build} build"
+
+
+@ONE_BUILD
+def test_control_fields(header, package, tables, build):
+    rows = find_table(tables, ["Register", "Bits", "Field", "Meaning"])
+    seen = set()
+    for register, bits, field, _meaning in rows:
+        check_field(header, register, field, bits)
+        seen.add(f"{register}_{field}")
+        if register == "ERR":
+            low, _mask = bits_mask(bits)
+            assert package[f"ERRB_{field}"] == low, f"ERR.{field} is bit {package[f'ERRB_{field}']} in the RTL"
+    for key in header:
+        for register in ("CTRL", "STATUS", "ERR"):
+            if key.startswith(register + "_") and key.endswith("_MASK"):
+                assert key[: -len("_MASK")] in seen, f"{key} is not in the register map"
+    assert package["ERR_BITS"] == len([s for s in seen if s.startswith("ERR_")])
+
+
+@ONE_BUILD
+def test_descriptor_fields(header, package, tables, build):
+    rows = find_table(tables, ["Word", "Bits", "Field", "Used by", "Meaning"])
+    for word, bits, field, _used, _meaning in rows:
+        if bits == "[31:0]":
+            assert header[f"DESC_W_{DESC_WORDS[field]}"] == int(word), f"descriptor word of {field}"
+        else:
+            check_field(header, "DESC", field, bits)
+    assert header["DESC_W_CTRL"] == 0 and header["DESC_W_RATE"] == 1 and header["DESC_W_E"] == 2
+    for name in ("DECODE", "ENCODE", "LOAD"):
+        assert header[f"JOB_{name}"] == package[f"JOB_{name}"], f"job type {name}"
+
+
+@ONE_BUILD
+def test_record_fields(header, tables, build):
+    rows = find_table(tables, ["Word", "Bits", "Field", "Meaning"])
+    words = {0: "JOB", 1: "STATUS", 2: "RESULT", 6: "SEQ"}
+    for word, bits, field, _meaning in rows:
+        if bits == "[31:0]":
+            assert header[f"CPL_W_{CPL_WORDS[field]}"] == int(word), f"record word of {field}"
+        else:
+            check_field(header, "CPL", field, bits)
+            assert header[f"CPL_W_{words[int(word)]}"] == int(word), f"record word of {field}"
+
+
+@ONE_BUILD
+def test_error_codes(header, package, tables, build):
+    rows = find_table(tables, ["Code", "Name", "Cause and DETAIL"])
+    documented = {name: int(code, 16) for code, name, _cause in rows}
+    in_header = {key[len("ERROR_"):]: value for key, value in header.items() if key.startswith("ERROR_")}
+    in_package = {key[len("ERR_"):]: value for key, value in package.items()
+                  if key.startswith("ERR_") and key != "ERR_BITS"}
+    assert in_header == documented, "header and error table disagree"
+    assert in_package == documented, "irb_host_pkg and error table disagree"
+
+
+@ONE_BUILD
+def test_table_subcodes(header, tables, build):
+    rows = find_table(tables, ["Sub-code", "Name", "The load fails when"])
+    documented = {name: int(code, 16) for code, name, _rule in rows}
+    in_header = {key[len("TABLE_"):]: value for key, value in header.items() if key.startswith("TABLE_")}
+    assert in_header == documented, "header and table sub-codes disagree"
+
+
+@ONE_BUILD
+def test_ring_limits(header, package, build):
+    assert header["RING_SIZE_MIN"] == package["RING_SIZE_MIN"]
+    assert header["RING_SIZE_MAX"] == package["RING_SIZE_MAX"]
+    assert header["RING_INDEX_MASK"] == (1 << package["IDX_W"]) - 1
+    assert header["RING_SIZE_MASK"] == (1 << package["SIZE_W"]) - 1
+    assert header["LOADS_MAX"] == package["LOADS_MAX"]
+    assert header["STREAM_QUEUE_DEPTH"] == package["STREAM_QUEUE"]
+    assert header["RING_BULK_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
+    assert header["RING_CPL_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["CPL_SHIFT"]) - 1)
