@@ -1,6 +1,6 @@
-// Job window of one submission ring, its dispatch and its results
+// One submission ring: its fetch, job window, dispatch and results
 //
-// Fetched descriptors enter a window of JOBS entries in ring order, each with its doorbell's sequence number. A
+// Fetched descriptors enter irb_host_window in ring order, each with its doorbell's sequence number. A
 // two-stage dispatcher hands entries to irb_code, irb_enc or irb_harq. The bulk ring takes the oldest entry that
 // is ready, and the urgent ring the oldest one that no pending load holds, which must be a decode job and, for a
 // stream job, must own the packet on the input stream. Engine results are written back into the window, and
@@ -181,33 +181,26 @@ module irb_host_ring
     input  logic      i_head_pop
 );
 
-  localparam int unsigned JOB_CNT_W = JOB_W + 1;
-  localparam int unsigned QUEUE_CNT_W = JOB_W + 2;
-
   // Job window
-  logic [JOBS-1:0] ent_valid_r;
-  logic [JOBS-1:0] ent_filled_r;
-  logic [JOBS-1:0] ent_checked_r;
-  logic [JOBS-1:0] ent_disp_r;
-  logic [JOBS-1:0] ent_done_r;
-  logic [JOBS-1:0] ent_announced_r;
-  logic [JOBS-1:0] ent_sent_r;
-  logic [JOBS-1:0] ent_packet_r;
-  logic [JOBS-1:0] ent_harq_r;
-  logic [JOBS-1:0] ent_go_r;
-  logic [JOBS-1:0] ent_late_r;
-  logic [JOBS-1:0] ent_core_r;
-  logic [JOBS-1:0] ent_out_r;
-  logic [JOBS-1:0] ent_expired_r;
-  logic [JOBS-1:0] ent_due_r;
-  load_id_t [JOBS-1:0] ent_load_id_r;
-  desc_t [JOBS-1:0] ent_desc_r;
-  ring_idx_t [JOBS-1:0] ent_index_r;
-  seq_t [JOBS-1:0] ent_seq_r;
-  job_idx_t alloc_ptr_r;
-  job_idx_t fill_ptr_r;
-  job_idx_t head_ptr_r;
-  logic [JOB_CNT_W-1:0] ent_cnt_r;
+  logic [JOBS-1:0] ent_valid;
+  logic [JOBS-1:0] ent_filled;
+  logic [JOBS-1:0] ent_checked;
+  logic [JOBS-1:0] ent_disp;
+  logic [JOBS-1:0] ent_done;
+  logic [JOBS-1:0] ent_sent;
+  logic [JOBS-1:0] ent_announced;
+  logic [JOBS-1:0] ent_stream;
+  logic [JOBS-1:0] ent_expired;
+  logic [JOBS-1:0] ent_passed;
+  desc_t [JOBS-1:0] ent_desc;
+  ring_idx_t [JOBS-1:0] ent_index;
+  seq_t [JOBS-1:0] ent_seq;
+  load_id_t [JOBS-1:0] ent_load_id;
+  job_idx_t alloc_ptr;
+  job_idx_t fill_ptr;
+  job_idx_t head_ptr;
+  logic window_full;
+  logic window_empty;
 
   // Dispatch
   logic cand_valid;
@@ -233,8 +226,6 @@ module irb_host_ring
   desc_t fill_desc;
   logic all_fetched;
   logic fetch_busy;
-  logic [QUEUE_CNT_W-1:0] queue_count;
-  logic [QUEUE_CNT_W-1:0] queue_load;
   logic queue_full;
   logic queue_busy;
 
@@ -269,30 +260,14 @@ module irb_host_ring
       .o_busy       (fetch_busy)
   );
 
-  // Stream jobs in the window and descriptors in flight together stay within the stream queue
-  always_comb begin
-    queue_count = '0;
-    queue_load  = '0;
-    for (int i = 0; i < JOBS; i++) begin
-      queue_count = queue_count + QUEUE_CNT_W'(o_queued[i]);
-      queue_load = queue_load + QUEUE_CNT_W'(o_queued[i]) +
-          QUEUE_CNT_W'(ent_valid_r[i] && !ent_filled_r[i]);
-    end
-  end
-
-  assign queue_full = (queue_count == QUEUE_CNT_W'(STREAM_QUEUE));
-  assign queue_busy = (queue_load >= QUEUE_CNT_W'(STREAM_QUEUE));
-  assign fetch_enable = i_ctrl_en && !i_fatal && (ent_cnt_r != JOB_CNT_W'(JOBS)) && !(URGENT && queue_busy);
+  assign fetch_enable = i_ctrl_en && !i_fatal && !window_full && !(URGENT && queue_busy);
   assign o_fetch_fire = fetch_fire;
-  assign o_fetch_idx = fetch_idx;
+  assign o_fetch_idx  = fetch_idx;
 
   // Checks made on the descriptor alone
-  job_idx_t fill_ptr;
   logic [7:0] fill_error;
   logic [7:0] fill_detail;
   logic fill_host_err;
-
-  assign fill_ptr = fill_ptr_r;
 
   always_comb begin
     fill_error  = ERR_NONE;
@@ -304,13 +279,13 @@ module irb_host_ring
                  (URGENT && (fill_desc.job_type != JOB_DECODE))) begin
       fill_error  = ERR_JOB_TYPE;
       fill_detail = 8'(fill_desc.job_type);
-    end else if (ent_announced_r[fill_ptr] && (fill_desc.job_type != JOB_LOAD)) begin
+    end else if (ent_announced[fill_ptr] && (fill_desc.job_type != JOB_LOAD)) begin
       fill_error  = ERR_LOAD_DOORBELL;
       fill_detail = DETAIL_LOAD_NOT_LOAD;
-    end else if (ent_announced_r[fill_ptr] && (fill_desc.slot != i_pl_slot[ent_load_id_r[fill_ptr]])) begin
+    end else if (ent_announced[fill_ptr] && (fill_desc.slot != i_pl_slot[ent_load_id[fill_ptr]])) begin
       fill_error  = ERR_LOAD_DOORBELL;
       fill_detail = DETAIL_LOAD_OTHER_SLOT;
-    end else if (!ent_announced_r[fill_ptr] && (fill_desc.job_type == JOB_LOAD)) begin
+    end else if (!ent_announced[fill_ptr] && (fill_desc.job_type == JOB_LOAD)) begin
       fill_error  = ERR_LOAD_DOORBELL;
       fill_detail = DETAIL_LOAD_BY_TAIL;
     end
@@ -319,55 +294,90 @@ module irb_host_ring
   assign fill_host_err = (fill_error != ERR_NONE);
 
   // ------------------------------------------------------------------
-  // Window state
+  // Window
   // ------------------------------------------------------------------
 
-  logic [JOBS-1:0] ent_done;
-  logic [JOBS-1:0] ent_is_stream;
-  logic [JOBS-1:0] ent_deadline;
-  logic [JOBS-1:0] ent_expired;
-  logic [JOBS-1:0] ent_waiting;
-  logic [JOBS-1:0] ent_passed;
+  logic load_done;
+  logic enc_done;
+  logic harq_done;
+  logic harq_done_go;
+  logic harq_done_passed;
+  logic loaded_passed;
+  job_idx_t harq_idx;
+  logic harq_go;
+  logic core_stat;
+  job_idx_t core_head;
+  logic out_done;
+  job_idx_t out_head;
+  logic disp_fire;
+  logic disp_slot_err;
+  logic disp_harq;
+
+  irb_host_window #(
+      .URGENT(URGENT)
+  ) u_window (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_now            (i_now),
+      .i_alloc          (fetch_fire),
+      .i_alloc_index    (fetch_idx),
+      .i_alloc_seq      (fetch_seq),
+      .i_alloc_announced(!URGENT && i_pl_fetch_hit),
+      .i_alloc_load_id  (i_pl_fetch_id),
+      .i_fill           (rsp_last),
+      .i_fill_err       (fill_host_err),
+      .i_fill_desc      (fill_desc),
+      .i_disp           (disp_fire),
+      .i_disp_harq      (disp_harq),
+      .i_disp_slot_err  (disp_slot_err),
+      .i_disp_idx       (cand_idx),
+      .i_load_done      (load_done),
+      .i_load_idx       (load_idx),
+      .i_enc_done       (enc_done),
+      .i_enc_idx        (enc_idx),
+      .i_harq_done      (harq_done),
+      .i_harq_go        (harq_go),
+      .i_harq_passed    (loaded_passed),
+      .i_harq_idx       (harq_idx),
+      .i_core_stat      (core_stat),
+      .i_core_idx       (core_head),
+      .i_out_done       (out_done),
+      .i_out_idx        (out_head),
+      .i_match          (i_match),
+      .i_match_idx      (i_match_idx),
+      .i_missing        (i_missing),
+      .i_head_pop       (i_head_pop),
+      .o_valid          (ent_valid),
+      .o_filled         (ent_filled),
+      .o_checked        (ent_checked),
+      .o_disp           (ent_disp),
+      .o_done           (ent_done),
+      .o_sent           (ent_sent),
+      .o_announced      (ent_announced),
+      .o_stream         (ent_stream),
+      .o_queued         (o_queued),
+      .o_expired        (ent_expired),
+      .o_passed         (ent_passed),
+      .o_desc           (ent_desc),
+      .o_index          (ent_index),
+      .o_seq            (ent_seq),
+      .o_load_id        (ent_load_id),
+      .o_alloc_ptr      (alloc_ptr),
+      .o_fill_ptr       (fill_ptr),
+      .o_head_ptr       (head_ptr),
+      .o_full           (window_full),
+      .o_empty          (window_empty),
+      .o_queue_full     (queue_full),
+      .o_queue_busy     (queue_busy)
+  );
 
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
-      ent_done[i] = ent_done_r[i] || ((ent_desc_r[i].job_type == JOB_DECODE) && ent_harq_r[i] &&
-          (!ent_go_r[i] || ent_late_r[i] || (ent_core_r[i] && ent_out_r[i])));
-      ent_is_stream[i] = URGENT && ent_desc_r[i].src_stream;
-      o_queued[i] = ent_valid_r[i] && ent_filled_r[i] && !ent_done[i] && ent_is_stream[i] &&
-          !ent_packet_r[i];
-      o_queued_tag[i] = ent_desc_r[i].tag;
-
-      // A stream job whose packet has not reached irb_harq ends at its deadline. The compare is registered,
-      // and the entry is checked again when the result is used.
-      ent_deadline[i] = ent_valid_r[i] && ent_filled_r[i] && ent_is_stream[i] &&
-          (ent_desc_r[i].deadline != '0) && ts_later(i_now, ent_desc_r[i].deadline);
-      ent_expired[i] = ent_expired_r[i] && ent_valid_r[i] && !ent_done[i] && !ent_sent_r[i];
-
-      // Any other decode job ends in the cycle its deadline is reached, if it has not been dispatched by then
-      ent_waiting[i] = ent_valid_r[i] && ent_checked_r[i] && !ent_done[i] && !ent_disp_r[i] &&
-          (ent_desc_r[i].job_type == JOB_DECODE) && !ent_is_stream[i];
-      ent_passed[i] = ent_waiting[i] && ent_due_r[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ent_expired_r <= '0;
-    end else begin
-      ent_expired_r <= ent_deadline;
-    end
-    for (int i = 0; i < JOBS; i++) begin
-      ent_due_r[i] <= ts_due_next(ent_desc_r[i].deadline, i_now);
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < JOBS; i++) begin
-      o_live[i]  = ent_valid_r[i] && !ent_done[i];
-      o_known[i] = ent_filled_r[i];
-      o_bank[i]  = ent_desc_r[i].slot[BANK_BIT];
-      o_seq[i]   = ent_seq_r[i];
+      o_live[i] = ent_valid[i] && !ent_done[i];
+      o_known[i] = ent_filled[i];
+      o_bank[i] = ent_desc[i].slot[BANK_BIT];
+      o_seq[i] = ent_seq[i];
+      o_queued_tag[i] = ent_desc[i].tag;
     end
   end
 
@@ -375,23 +385,21 @@ module irb_host_ring
   // Dispatch, stage 1: the oldest entry, or the oldest not held on the bulk ring
   // ------------------------------------------------------------------
 
-  logic disp_fire;
-
   irb_host_pick #(
       .URGENT(URGENT)
   ) u_pick (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_head_ptr       (head_ptr_r),
-      .i_valid          (ent_valid_r),
-      .i_filled         (ent_filled_r),
-      .i_checked        (ent_checked_r),
-      .i_disp           (ent_disp_r),
+      .i_head_ptr       (head_ptr),
+      .i_valid          (ent_valid),
+      .i_filled         (ent_filled),
+      .i_checked        (ent_checked),
+      .i_disp           (ent_disp),
       .i_done           (ent_done),
-      .i_stream         (ent_is_stream),
+      .i_stream         (ent_stream),
       .i_ending         (ent_expired | ent_passed),
-      .i_desc           (ent_desc_r),
-      .i_seq            (ent_seq_r),
+      .i_desc           (ent_desc),
+      .i_seq            (ent_seq),
       .i_other_live     (i_other_live),
       .i_other_known    (i_other_known),
       .i_other_bank     (i_other_bank),
@@ -416,10 +424,8 @@ module irb_host_ring
 
   logic cand_slot_bad;
   logic cand_live;
-  logic disp_slot_err;
   logic disp_load;
   logic disp_enc;
-  logic disp_harq;
   logic harq_free;
   logic [HARQ_PROCS-1:0] lock;
 
@@ -447,18 +453,15 @@ module irb_host_ring
     end
   end
 
-  assign disp_fire   = disp_slot_err || disp_load || disp_enc || disp_harq;
+  assign disp_fire = disp_slot_err || disp_load || disp_enc || disp_harq;
   assign o_harq_disp = disp_harq;
 
   // ------------------------------------------------------------------
   // Load and encode engines
   // ------------------------------------------------------------------
 
-  logic load_done;
-  logic enc_done;
-
   assign load_done = i_load_done_valid;
-  assign enc_done  = i_enc_done_valid;
+  assign enc_done = i_enc_done_valid;
 
   irb_host_engine u_engine (
       .i_clk           (i_clk),
@@ -497,17 +500,6 @@ module irb_host_ring
   // ------------------------------------------------------------------
   // Decode jobs
   // ------------------------------------------------------------------
-
-  logic harq_done;
-  logic harq_done_go;
-  logic harq_done_passed;
-  logic loaded_passed;
-  job_idx_t harq_idx;
-  logic harq_go;
-  logic core_stat;
-  job_idx_t core_head;
-  logic out_done;
-  job_idx_t out_head;
 
   irb_host_dec u_dec (
       .i_clk                (i_clk),
@@ -575,17 +567,14 @@ module irb_host_ring
 
   logic desc_in_flight;
 
-  assign o_head_ptr = head_ptr_r;
-  assign desc_in_flight = fetch_busy || (|(ent_valid_r & ~ent_filled_r));
+  assign o_head_ptr = head_ptr;
+  assign desc_in_flight = fetch_busy || (|(ent_valid & ~ent_filled));
   assign o_match_allow = (|o_queued) &&
-      (all_fetched || queue_full || (ent_cnt_r == JOB_CNT_W'(JOBS)) || (!i_ctrl_en && !desc_in_flight));
-  assign o_owner_fwd = ent_sent_r[i_owner_idx];
-  assign o_owner_dead = ent_done[i_owner_idx] && !ent_sent_r[i_owner_idx];
+      (all_fetched || queue_full || window_full || (!i_ctrl_en && !desc_in_flight));
+  assign o_owner_fwd = ent_sent[i_owner_idx];
+  assign o_owner_dead = ent_done[i_owner_idx] && !ent_sent[i_owner_idx];
 
-  // ------------------------------------------------------------------
-  // Window updates
-  // ------------------------------------------------------------------
-
+  // Pending loads that end here
   logic [JOBS-1:0] ent_missing;
 
   assign ent_missing = i_missing | ent_expired;
@@ -593,118 +582,10 @@ module irb_host_ring
   always_comb begin
     o_pl_done_set = '0;
     if (load_done) begin
-      o_pl_done_set[ent_load_id_r[load_idx]] = 1'b1;
+      o_pl_done_set[ent_load_id[load_idx]] = 1'b1;
     end
-    if (rsp_last && ent_announced_r[fill_ptr] && fill_host_err) begin
-      o_pl_done_set[ent_load_id_r[fill_ptr]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ent_valid_r <= '0;
-      ent_filled_r <= '0;
-      ent_checked_r <= '0;
-      ent_disp_r <= '0;
-      ent_done_r <= '0;
-      ent_sent_r <= '0;
-      ent_packet_r <= '0;
-      ent_harq_r <= '0;
-      ent_go_r <= '0;
-      ent_late_r <= '0;
-      ent_core_r <= '0;
-      ent_out_r <= '0;
-      ent_announced_r <= '0;
-      alloc_ptr_r <= '0;
-      fill_ptr_r <= '0;
-      head_ptr_r <= '0;
-      ent_cnt_r <= '0;
-    end else begin
-      ent_checked_r <= ent_valid_r & ent_filled_r;
-
-      // Allocate at the request
-      if (fetch_fire) begin
-        ent_valid_r[alloc_ptr_r] <= 1'b1;
-        ent_filled_r[alloc_ptr_r] <= 1'b0;
-        ent_checked_r[alloc_ptr_r] <= 1'b0;
-        ent_disp_r[alloc_ptr_r] <= 1'b0;
-        ent_done_r[alloc_ptr_r] <= 1'b0;
-        ent_sent_r[alloc_ptr_r] <= 1'b0;
-        ent_packet_r[alloc_ptr_r] <= 1'b0;
-        ent_harq_r[alloc_ptr_r] <= 1'b0;
-        ent_go_r[alloc_ptr_r] <= 1'b0;
-        ent_late_r[alloc_ptr_r] <= 1'b0;
-        ent_core_r[alloc_ptr_r] <= 1'b0;
-        ent_out_r[alloc_ptr_r] <= 1'b0;
-        ent_announced_r[alloc_ptr_r] <= !URGENT && i_pl_fetch_hit;
-        alloc_ptr_r <= alloc_ptr_r + 1'b1;
-      end
-
-      // Fill at the last beat
-      if (rsp_last) begin
-        ent_filled_r[fill_ptr] <= 1'b1;
-        ent_done_r[fill_ptr] <= fill_host_err;
-        fill_ptr_r <= fill_ptr_r + 1'b1;
-      end
-
-      if (disp_fire) begin
-        ent_disp_r[cand_idx] <= 1'b1;
-      end
-      if (disp_harq) begin
-        ent_sent_r[cand_idx] <= 1'b1;
-      end
-      if (disp_slot_err) begin
-        ent_done_r[cand_idx] <= 1'b1;
-      end
-      if (load_done) begin
-        ent_done_r[load_idx] <= 1'b1;
-      end
-      if (enc_done) begin
-        ent_done_r[enc_idx] <= 1'b1;
-      end
-      if (harq_done) begin
-        ent_harq_r[harq_idx] <= 1'b1;
-      end
-      if (harq_go) begin
-        ent_go_r[harq_idx] <= 1'b1;
-      end
-      if (loaded_passed) begin
-        ent_late_r[harq_idx] <= 1'b1;
-      end
-      if (core_stat) begin
-        ent_core_r[core_head] <= 1'b1;
-      end
-      if (out_done) begin
-        ent_out_r[out_head] <= 1'b1;
-      end
-
-      // Stream jobs leave the queue at their packet or end without one
-      if (i_match) begin
-        ent_packet_r[i_match_idx] <= 1'b1;
-      end
-      for (int i = 0; i < JOBS; i++) begin
-        if (ent_missing[i] || ent_passed[i]) begin
-          ent_done_r[i] <= 1'b1;
-        end
-      end
-
-      if (i_head_pop) begin
-        ent_valid_r[head_ptr_r] <= 1'b0;
-        head_ptr_r <= head_ptr_r + 1'b1;
-      end
-      ent_cnt_r <= ent_cnt_r + JOB_CNT_W'(fetch_fire) - JOB_CNT_W'(i_head_pop);
-    end
-  end
-
-  // Window payload
-  always_ff @(posedge i_clk) begin
-    if (fetch_fire) begin
-      ent_load_id_r[alloc_ptr_r] <= i_pl_fetch_id;
-      ent_index_r[alloc_ptr_r] <= fetch_idx;
-      ent_seq_r[alloc_ptr_r] <= fetch_seq;
-    end
-    if (rsp_last) begin
-      ent_desc_r[fill_ptr] <= fill_desc;
+    if (rsp_last && ent_announced[fill_ptr] && fill_host_err) begin
+      o_pl_done_set[ent_load_id[fill_ptr]] = 1'b1;
     end
   end
 
@@ -716,7 +597,7 @@ module irb_host_ring
       .i_clk              (i_clk),
       .i_now              (i_now),
       .i_alloc            (fetch_fire),
-      .i_alloc_idx        (alloc_ptr_r),
+      .i_alloc_idx        (alloc_ptr),
       .i_fill_err         (rsp_last && fill_host_err),
       .i_fill_idx         (fill_ptr),
       .i_fill_error       (fill_error),
@@ -760,30 +641,26 @@ module irb_host_ring
       .i_out_idx          (out_head),
       .i_out_err          (i_out_done_err),
       .i_out_end_ts       (i_out_done_end_ts),
-      .i_rd_idx           (head_ptr_r),
+      .i_rd_idx           (head_ptr),
       .o_result           (head_res),
       .o_out_err          (head_out_err)
   );
 
   // Head of the window for retirement
-  assign o_head_valid = ent_valid_r[head_ptr_r] && ent_filled_r[head_ptr_r] && ent_done[head_ptr_r];
+  assign o_head_valid = ent_valid[head_ptr] && ent_filled[head_ptr] && ent_done[head_ptr];
   assign o_head = '{
-          desc: ent_desc_r[head_ptr_r],
-          index: ent_index_r[head_ptr_r],
-          seq: ent_seq_r[head_ptr_r],
+          desc: ent_desc[head_ptr],
+          index: ent_index[head_ptr],
+          seq: ent_seq[head_ptr],
           urgent: URGENT,
-          announced: ent_announced_r[head_ptr_r],
+          announced: ent_announced[head_ptr],
           out_err: head_out_err,
           result: head_res
       };
 
-  assign o_busy = (ent_cnt_r != '0) || fetch_busy;
+  assign o_busy = !window_empty || fetch_busy;
 
 `ifndef SYNTHESIS
-  a_fill_allocated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_last |-> ent_valid_r[fill_ptr] && !ent_filled_r[fill_ptr]);
-
   a_cfg_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg |-> !o_busy);
 

@@ -39,6 +39,7 @@ rtl/irb_host_dec.sv
 rtl/irb_host_engine.sv
 rtl/irb_host_result.sv
 rtl/irb_host_pick.sv
+rtl/irb_host_window.sv
 rtl/irb_host_ring.sv
 rtl/irb_host_stream.sv
 rtl/irb_host_retire.sv
