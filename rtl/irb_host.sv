@@ -379,6 +379,7 @@ module irb_host
   logic [1:0][15:0] harq_e;
   iter_t [1:0] harq_max_iter;
   logic [1:0] harq_src_stream;
+  logic [1:0] harq_passed;
   logic [1:0][31:0] harq_src_addr;
   logic [1:0][31:0] harq_src_len;
   logic [1:0] harq_harq_en;
@@ -690,6 +691,7 @@ module irb_host
         .o_harq_e                (harq_e[r]),
         .o_harq_max_iter         (harq_max_iter[r]),
         .o_harq_src_stream       (harq_src_stream[r]),
+        .o_harq_passed           (harq_passed[r]),
         .o_harq_src_addr         (harq_src_addr[r]),
         .o_harq_src_len          (harq_src_len[r]),
         .o_harq_harq_en          (harq_harq_en[r]),
@@ -857,8 +859,9 @@ module irb_host
   assign o_core_abort_valid = |abort_sent;
   assign o_core_abort_ctx   = abort_sent[1] ? CTX_URGENT : CTX_BULK;
 
-  // A stream job whose deadline passes before its last beat is in ends in irb_harq. The ring's core start holds
-  // the descriptor of the job in irb_harq from its dispatch on.
+  // A stream job whose deadline passes before its last beat is in ends in irb_harq, and so does the sample stage
+  // of a memory job that the ring ends with DEADLINE_PASSED before its go. The ring's core start holds the
+  // descriptor of the job in irb_harq from its dispatch on.
   logic [1:0] harq_expire_r;
 
   always_ff @(posedge i_clk) begin
@@ -872,7 +875,7 @@ module irb_host
     end
   end
 
-  assign o_harq_expire = harq_expire_r;
+  assign o_harq_expire = harq_expire_r | harq_passed;
 
   // Output writer
   logic out_sel;

@@ -134,6 +134,7 @@ module irb_host_ring
     output logic      [15:0] o_harq_e,
     output iter_t            o_harq_max_iter,
     output logic             o_harq_src_stream,
+    output logic             o_harq_passed,
     output logic      [31:0] o_harq_src_addr,
     output logic      [31:0] o_harq_src_len,
     output logic             o_harq_harq_en,
@@ -560,6 +561,8 @@ module irb_host_ring
       .o_out_tag            (o_out_tag),
       .i_out_done_valid     (i_out_done_valid)
   );
+
+  assign o_harq_passed = harq_done_passed;
 
   // ------------------------------------------------------------------
   // Stream queue
