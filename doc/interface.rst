@@ -705,6 +705,8 @@ With U the value of IRQ_COUNT and A an age counter, it is high when any of these
 U adds one when a record's B response returns and CPL_TAIL advances.
 A write of n to IRQ_ACK subtracts n from U, or clears U when n is larger.
 A counts cycles while U is above 0, and it is cleared while U is 0 and by every IRQ_ACK write.
+U holds at 0xFFFF and A at 2^32 - 1 instead of wrapping.
+A record that arrives in the cycle of an IRQ_ACK write is counted before n is subtracted.
 For example, with IRQ_THRESH 8 and IRQ_TIMER 2,000, o_irq rises after the eighth record, or 2,000 cycles after the first record when fewer than eight arrive.
 Acknowledging some records restarts the timer for the rest.
 
