@@ -44,6 +44,7 @@ rtl/irb_host_ring.sv
 rtl/irb_host_stream.sv
 rtl/irb_host_retire.sv
 rtl/irb_host_irq.sv
+rtl/irb_host_rings.sv
 rtl/irb_host.sv
 rtl/irb_dma_fifo.sv
 rtl/irb_dma_rd.sv
