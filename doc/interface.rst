@@ -222,6 +222,7 @@ Offset       Name                Access  Reset           Meaning
 ===========  ==================  ======  ==============  =====================================================
 
 The ID value reads as the bytes "IRBC" in memory order.
+VERSION reads 0x00010000, which is release 1.0, on both builds.
 The counters saturate at 0xFFFFFFFF.
 When a write clears a counter in the cycle in which it would count, the clear wins and that event is not counted.
 

@@ -7,6 +7,7 @@ import pytest
 ROOT = Path(__file__).resolve().parents[3]
 HEADER = ROOT / "sw" / "irb_regs.h"
 HOST_PKG = ROOT / "rtl" / "irb_host_pkg.sv"
+CFG_PKG = ROOT / "rtl" / "cfg" / "irb_cfg_{build}_pkg.sv"
 INTERFACE = ROOT / "doc" / "interface.rst"
 
 # Release 1.0
@@ -44,8 +45,8 @@ def sv_number(text):
     return int(text, 0)
 
 
-def package_constants():
-    text = HOST_PKG.read_text()
+def package_constants(path=HOST_PKG):
+    text = path.read_text()
     values = {}
     for name, value in re.findall(r"localparam\s+(?:logic\s*\[[^\]]*\]|int unsigned)\s+(\w+)\s*=\s*([0-9][\w']*)\s*;",
                                   text):
@@ -242,13 +243,16 @@ def test_table_subcodes(header, tables, build):
     assert in_header == documented, "header and table sub-codes disagree"
 
 
-@ONE_BUILD
+@pytest.mark.parametrize("build", ["small", "large"])
 def test_ring_limits(header, package, build):
+    config = package_constants(Path(str(CFG_PKG).format(build=build)))
+    assert "irb_cfg_pkg::RING_SIZE_LIMIT" in HOST_PKG.read_text(), "RING_SIZE_MAX no longer comes from the build"
     assert header["RING_SIZE_MIN"] == package["RING_SIZE_MIN"]
-    assert header["RING_SIZE_MAX"] == package["RING_SIZE_MAX"]
-    assert header["RING_INDEX_MASK"] == (1 << package["IDX_W"]) - 1
+    assert header["RING_SIZE_MAX"] == config["RING_SIZE_LIMIT"]
+    assert header["RING_INDEX_MASK"] == (1 << config["RING_SIZE_LIMIT"]) - 1
     assert header["RING_SIZE_MASK"] == (1 << package["SIZE_W"]) - 1
     assert header["LOADS_MAX"] == package["LOADS_MAX"]
     assert header["STREAM_QUEUE_DEPTH"] == package["STREAM_QUEUE"]
     assert header["RING_BULK_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
+    assert header["RING_URG_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
     assert header["RING_CPL_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["CPL_SHIFT"]) - 1)
