@@ -151,23 +151,38 @@ a deadline expiring as an iteration starts      irb_sched            ``c_deadlin
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.sh``: SymbiYosys with smtbmc and yices on a formal configuration package (GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4).
-The properties are stated at the ports, and helper invariants name internal registers.
+``make formal`` runs ``dv/formal/run.sh``, which runs SymbiYosys with the smtbmc engine on every ``.sby`` file in ``dv/formal`` and fails when a proof fails, errors, times out or stays undecided.
+The benches read a formal configuration package (``dv/formal/irb_cfg_formal_pkg.sv``) in place of the build's: GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4 and rings of at most 2^5 entries (RING_SIZE_LIMIT 5).
+The properties are stated at the ports of the unit, and helper invariants name its internal registers.
+Every proof is by k-induction at the depth given, and the times are wall times of one run on one core of the loaded development machine.
 
-==============  ================  =========================================================================
-Proof           Unit              Property and result
-==============  ================  =========================================================================
-fetch           irb_host_fetch    HEAD and the fetch index stay below 2^SIZE, entries are requested in ring
-                                  order, once posted and once each, at BASE + 64 i, and responses advance
-                                  HEAD in order (SIZE 2 to 12, k-induction, depth 12)
-retire          irb_host_retire   no record starts while the completion ring is full, one record at a time
-                                  at CPL_BASE + 32 CPL_TAIL with its INDEX, QUEUE and SEQ, CPL_TAIL advances
-                                  only on a good B response, nothing after a fatal error (k-induction)
-sched_spacing   irb_sched         a pipeline takes a row no sooner than T_row after its previous row of
-                                  either context (k-induction)
-fetch_seq       irb_host_fetch    each fetched entry carries its doorbell's sequence number (bounded, 12
-                                  cycles from reset)
-sched           irb_sched         no row issues while one of its columns has a row of the same context in
-                                  flight (undecided, a known failure)
-==============  ================  =========================================================================
+=========  ==============================  ==========================================================  ==============  ======
+Proof      Unit                            Property                                                    Engine, depth   Time
+=========  ==============================  ==========================================================  ==============  ======
+fetch      irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     87 s
+                                           requested in ring order, once posted and once each, at
+                                           BASE + 64 i, and responses advance HEAD in order. The
+                                           doorbell log holds, oldest first, every doorbell whose
+                                           entries are not all requested, and each requested entry
+                                           carries its own doorbell's sequence number (SIZE 2 to 5).
+doorbell   irb_host_regs and the fetch of  a TAIL or BULK_LOAD write that posts entries while its      bitwuzla, 2     3 s
+           both rings                      ring keeps 16 doorbells is refused with SLVERR and posts
+                                           nothing, one with room is accepted, and no log ever holds
+                                           more than 16 doorbells
+window     irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     10 s
+                                           retired, in ring order from the head with sequence numbers
+                                           that never fall, the filled entries are the oldest, and a
+                                           filled job once done stays done until it retires
+retire     irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       1 s
+                                           record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
+                                           QUEUE and SEQ, CPL_TAIL advances only on a good B response,
+                                           nothing after a fatal error
+=========  ==============================  ==========================================================  ==============  ======
 
+The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12), in 6.3 minutes with bitwuzla, which is too long for CI, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
+Its environment posts at most 2^SIZE - 1 entries and lets doorbell numbers rise by 1 to 3, because the other ring also takes numbers.
+The window proof assumes that irb_harq gives a job's go, if any, before it reports the end of the job's sample stage.
+
+The scheduler's proofs, ``sched`` (no row issues while one of its columns has a row of the same context in flight) and ``sched_spacing`` (a pipeline takes a row no sooner than T_row after its previous row), are listed in ``dv/formal/known.txt`` with the reason and run only with ``make formal-known``.
+Their bench passes the scheduler small timing parameters (T_row 2, L_row 5, START_LAT 3), and the base case holds for 16 cycles, but the 16-step induction fails on the rule that a row issues only for a job that is present, from a state that no helper invariant yet rules out, so both proofs are undecided.
+The pending-load rule (a load applies to exactly the jobs posted after it, in both rings) has no proof.

@@ -45,22 +45,22 @@ module irb_fv_retire
   assign mask = size_mask(size);
 
   // Software's CPL_HEAD
-  ring_idx_t head_r;
+  ring_idx_t                  head_r;
 
-  logic      head_pop;
-  logic      load_retired;
-  logic      req_valid;
-  dma_req_t  req;
-  logic      data_valid;
-  logic [DMA_DATA_W-1:0] data;
-  ring_idx_t tail;
-  logic      full;
-  logic      fatal;
-  logic      busy;
-  logic      record;
-  logic      write_err;
-  logic      job_err;
-  logic      cut;
+  logic                       head_pop;
+  logic                       load_retired;
+  logic                       req_valid;
+  dma_req_t                   req;
+  logic                       data_valid;
+  logic      [DMA_DATA_W-1:0] data;
+  ring_idx_t                  tail;
+  logic                       full;
+  logic                       fatal;
+  logic                       busy;
+  logic                       record;
+  logic                       write_err;
+  logic                       job_err;
+  logic                       cut;
 
   irb_host_retire u_retire (
       .i_clk           (i_clk),
@@ -97,13 +97,13 @@ module irb_fv_retire
   end
 
   // The record in flight: its ring entry, index and number, and how far its write has gone
-  logic      open_r;
-  logic      req_done_r;
-  logic [1:0] beats_r;
-  ring_idx_t entry_r;
-  ring_idx_t index_r;
-  seq_t      seq_r;
-  logic      urgent_r;
+  logic            open_r;
+  logic            req_done_r;
+  logic      [1:0] beats_r;
+  ring_idx_t       entry_r;
+  ring_idx_t       index_r;
+  seq_t            seq_r;
+  logic            urgent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,15 +139,15 @@ module irb_fv_retire
   end
 
   // Properties
-  logic p_not_full;
-  logic p_one_open;
-  logic p_tail_range;
-  logic p_tail_step;
-  logic p_req_addr;
-  logic p_word0;
-  logic p_word6;
-  logic p_no_req_idle;
-  logic p_fatal_quiet;
+  logic      p_not_full;
+  logic      p_one_open;
+  logic      p_tail_range;
+  logic      p_tail_step;
+  logic      p_req_addr;
+  logic      p_word0;
+  logic      p_word6;
+  logic      p_no_req_idle;
+  logic      p_fatal_quiet;
 
   ring_idx_t tail_prev_r;
   logic      good_done_r;
@@ -159,15 +159,15 @@ module irb_fv_retire
     cfg_r       <= i_cpl_cfg || !i_rst_n;
   end
 
-  assign p_not_full    = !head_pop || ((tail + 1'b1) & mask) != head_r;
-  assign p_one_open    = !head_pop || !open_r;
-  assign p_tail_range  = (tail & ~mask) == '0;
+  assign p_not_full = !head_pop || ((tail + 1'b1) & mask) != head_r;
+  assign p_one_open = !head_pop || !open_r;
+  assign p_tail_range = (tail & ~mask) == '0;
   assign p_tail_step   = cfg_r ||
       (good_done_r ? tail == ((tail_prev_r + 1'b1) & mask) : tail == tail_prev_r);
-  assign p_req_addr    = !req_valid || req.addr == base + {entry_r, 5'd0};
+  assign p_req_addr = !req_valid || req.addr == base + {entry_r, 5'd0};
   assign p_word0       = !(data_valid && beats_r == 2'd0) ||
       (data[27:16] == index_r && data[6] == urgent_r);
-  assign p_word6       = !(data_valid && beats_r == 2'd1) || data[79:64] == seq_r;
+  assign p_word6 = !(data_valid && beats_r == 2'd1) || data[79:64] == seq_r;
   assign p_no_req_idle = (!req_valid || (open_r && !req_done_r)) && (!data_valid || (open_r && beats_r < 2'd2));
   assign p_fatal_quiet = !fatal || !head_pop;
 
@@ -178,12 +178,14 @@ module irb_fv_retire
       h_busy : assert (busy == open_r);
       h_range : assert ((head_r & ~mask) == '0);
       h_req : assert (!open_r || u_retire.req_valid_r == !req_done_r);
-      h_beats : assert (!open_r || (beats_r <= 2'd2 && u_retire.data_valid_r == (beats_r < 2'd2) &&
+      h_beats :
+      assert (!open_r || (beats_r <= 2'd2 && u_retire.data_valid_r == (beats_r < 2'd2) &&
                                     (u_retire.beat_r == (beats_r != '0))));
       h_wait : assert (u_retire.state_r != 2'd2 || (req_done_r && beats_r == 2'd2));
       h_send : assert (u_retire.state_r != 2'd1 || !(req_done_r && beats_r == 2'd2));
       h_addr : assert (!open_r || u_retire.addr_r == base + {entry_r, 5'd0});
-      h_record : assert (!open_r || (u_retire.rec_r[0][27:16] == index_r && u_retire.rec_r[0][6] == urgent_r &&
+      h_record :
+      assert (!open_r || (u_retire.rec_r[0][27:16] == index_r && u_retire.rec_r[0][6] == urgent_r &&
                                      u_retire.rec_r[1][79:64] == seq_r));
       h_state : assert (u_retire.state_r != 2'd3);
     end

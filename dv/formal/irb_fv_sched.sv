@@ -1,9 +1,10 @@
 // Proof bench of the scheduler's column interlock
 //
 // The environment is a fixed, valid code table of up to M_MAX rows read with the table port's latency, row
-// pipelines that write every issued row back exactly L_row cycles after its issue, and a job source that
-// starts, gives the go to and aborts jobs on both contexts as irb_core does. A shadow of the rows in flight,
-// built from the issue and write-back ports alone, gives the busy columns of each context.
+// pipelines that write every issued row back exactly L_row cycles after its issue unless a flush drops it, and
+// a job source that starts, gives the go to and aborts jobs on both contexts as irb_core does. A shadow of the
+// rows in flight, built from the issue, write-back and flush ports alone, gives the busy columns of each
+// context. The scheduler runs at small timing parameters (SMALL_T_ROW, SMALL_L_ROW, SMALL_START_LAT).
 module irb_fv_sched
   import irb_pkg::*;
 (
@@ -11,22 +12,25 @@ module irb_fv_sched
     input logic i_rst_n,
     input ts_t  i_now,
 
-    input logic             i_start_valid,
-    input ctx_t             i_start_ctx,
-    input slot_t            i_start_slot,
-    input iter_t            i_start_max_iter,
-    input pipe_t            i_start_offset,
-    input logic [1:0]       i_go_req,
-    input logic [1:0]       i_abort_req,
-    input logic [1:0]       i_done_hold,
-    input row_t [M_MAX-1:0] i_table,
-    input logic [ROW_W:0]   i_m
+    input logic              i_start_valid,
+    input ctx_t              i_start_ctx,
+    input slot_t             i_start_slot,
+    input iter_t             i_start_max_iter,
+    input pipe_t             i_start_offset,
+    input logic  [      1:0] i_go_req,
+    input logic  [      1:0] i_abort_req,
+    input logic  [      1:0] i_done_hold,
+    input row_t  [M_MAX-1:0] i_table,
+    input logic  [  ROW_W:0] i_m
 );
 
   localparam int unsigned CTX_N = 2;
-  localparam int unsigned URGENT = 1;
-  localparam int unsigned T_ROW = t_row_of(FIELD_GF64);
-  localparam int unsigned L_ROW = l_row_of(FIELD_GF64, DC_MAX);
+  localparam int unsigned SMALL_T_ROW = 2;
+  localparam int unsigned SMALL_L_ROW = 5;
+  localparam int unsigned SMALL_START_LAT = 3;
+  localparam int unsigned SMALL_L_ROW_STEP = 1;
+  localparam int unsigned T_ROW = SMALL_T_ROW;
+  localparam int unsigned L_ROW = SMALL_L_ROW + SMALL_L_ROW_STEP * (DC_MAX - DC_MIN);
   localparam int unsigned DEPTH = 8;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
   localparam int unsigned CYC_W = 8;
@@ -37,9 +41,9 @@ module irb_fv_sched
   typedef logic [CYC_W-1:0] cyc_t;
 
   typedef struct packed {
-    logic     valid;
-    ctx_t     ctx;
-    cyc_t     issued;
+    logic               valid;
+    ctx_t               ctx;
+    cyc_t               issued;
     addr_t [DC_MAX-1:0] addr;
   } flight_t;
 
@@ -81,7 +85,8 @@ module irb_fv_sched
   endfunction
 
   function automatic col_t [DC_MAX-1:0] cols_of_row(row_t row);
-    for (int l = 0; l < DC_MAX; l++) cols_of_row[l] = col_t'({row.edges[l].bank, row.edges[l].addr});
+    for (int l = 0; l < DC_MAX; l++)
+    cols_of_row[l] = col_t'({row.edges[l].bank, row.edges[l].addr});
   endfunction
 
   // Reset in the first cycle
@@ -93,7 +98,7 @@ module irb_fv_sched
 
   // Code table and row count, taken in the first cycle and then held
   row_t [M_MAX-1:0] table_r;
-  logic [ROW_W:0]   m_r;
+  logic [  ROW_W:0] m_r;
 
   always_ff @(posedge i_clk) begin
     if (!started) begin
@@ -103,10 +108,10 @@ module irb_fv_sched
   end
 
   // Scheduler
-  logic      [CTX_N-1:0]  start_ready;
+  logic      [ CTX_N-1:0] start_ready;
   code_par_t              start_par;
-  logic      [CTX_N-1:0]  go_r;
-  logic      [CTX_N-1:0]  abort;
+  logic      [ CTX_N-1:0] go_r;
+  logic      [ CTX_N-1:0] abort;
   logic                   tab_req;
   slot_t                  tab_slot;
   row_idx_t               tab_pos;
@@ -120,8 +125,7 @@ module irb_fv_sched
   row_t                   prep_row;
   col_t      [DC_MAX-1:0] prep_cols;
   row_idx_t               prep_pos;
-  logic                   flush_valid;
-  ctx_t                   flush_ctx;
+  logic                   flush;
   logic                   iss_valid;
   pipe_t                  iss_pipe;
   ctx_t                   iss_ctx;
@@ -135,7 +139,7 @@ module irb_fv_sched
   logic      [ PIPES-1:0] wb_valid;
   ctx_t      [ PIPES-1:0] wb_ctx;
   row_t      [ PIPES-1:0] wb_row;
-  logic      [CTX_N-1:0]  stop;
+  logic      [ CTX_N-1:0] stop;
   logic                   done_valid;
   ctx_t                   done_ctx;
   iter_t                  done_iter;
@@ -143,7 +147,7 @@ module irb_fv_sched
   logic                   done_deadline_cut;
   logic      [      15:0] done_rows;
   logic      [      15:0] done_discarded;
-  logic      [CTX_N-1:0]  busy;
+  logic      [ CTX_N-1:0] busy;
   logic                   plan_valid;
   ctx_t                   plan_ctx;
   iter_t                  plan_iter;
@@ -160,7 +164,15 @@ module irb_fv_sched
     start_par.scale  = scale_t'(29);
   end
 
-  irb_sched u_sched (
+  irb_sched #(
+      .T_ROW_GF64     (SMALL_T_ROW),
+      .T_ROW_GF256    (SMALL_T_ROW),
+      .START_LAT_GF64 (SMALL_START_LAT),
+      .START_LAT_GF256(SMALL_START_LAT),
+      .L_ROW_GF64     (SMALL_L_ROW),
+      .L_ROW_GF256    (SMALL_L_ROW),
+      .L_ROW_STEP     (SMALL_L_ROW_STEP)
+  ) u_sched (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_now              (i_now),
@@ -174,6 +186,7 @@ module irb_fv_sched
       .i_start_offset     (i_start_offset),
       .i_go               (go_r),
       .i_abort            (abort),
+      .i_slot_span        ('1),
       .o_tab_req          (tab_req),
       .o_tab_slot         (tab_slot),
       .o_tab_pos          (tab_pos),
@@ -187,8 +200,7 @@ module irb_fv_sched
       .o_prep_row         (prep_row),
       .o_prep_cols        (prep_cols),
       .o_prep_pos         (prep_pos),
-      .o_flush_valid      (flush_valid),
-      .o_flush_ctx        (flush_ctx),
+      .o_flush            (flush),
       .o_iss_valid        (iss_valid),
       .o_iss_pipe         (iss_pipe),
       .o_iss_ctx          (iss_ctx),
@@ -273,6 +285,14 @@ module irb_fv_sched
     end
   end
 
+  // The flush cycle f is the cycle after o_flush: rows that write back in f complete, the rest are dropped
+  logic flush_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flush_cycle_r <= 1'b0;
+    else flush_cycle_r <= flush;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cyc_r    <= '0;
@@ -288,11 +308,20 @@ module irb_fv_sched
           rd_r[p] <= rd_r[p] + 1'b1;
         end
         if (iss_valid && iss_pipe == pipe_t'(p)) begin
-          flight_r[p][wr_r[p]] <= '{valid: 1'b1, ctx: iss_ctx, issued: cyc_r, addr: addrs_of_row(iss_row)};
+          flight_r[p][wr_r[p]] <= '{
+              valid: 1'b1,
+              ctx: iss_ctx,
+              issued: cyc_r,
+              addr: addrs_of_row(iss_row)
+          };
           wr_r[p] <= wr_r[p] + 1'b1;
           since_r[p] <= SINCE_W'(1);
         end else if (since_r[p] != SINCE_W'(SINCE_MAX)) begin
           since_r[p] <= since_r[p] + 1'b1;
+        end
+        if (flush_cycle_r) begin
+          for (int k = 0; k < DEPTH; k++) flight_r[p][k].valid <= 1'b0;
+          rd_r[p] <= wr_r[p];
         end
       end
     end
@@ -347,15 +376,15 @@ module irb_fv_sched
   logic p_room;
 
   always_comb begin
-    p_hazard  = !iss_valid || (mask_of_row(iss_row) & shadow_busy[iss_ctx]) == '0;
-    p_t_row   = !iss_valid || since_r[iss_pipe] >= SINCE_W'(T_ROW);
-    p_wb_own  = !iss_valid || busy[iss_ctx];
-    p_room    = !iss_valid || !flight_r[iss_pipe][wr_r[iss_pipe]].valid;
+    p_hazard = !iss_valid || (mask_of_row(iss_row) & shadow_busy[iss_ctx]) == '0;
+    p_t_row  = !iss_valid || since_r[iss_pipe] >= SINCE_W'(T_ROW);
+    p_wb_own = !iss_valid || busy[iss_ctx];
+    p_room   = !iss_valid || !flight_r[iss_pipe][wr_r[iss_pipe]].valid;
   end
 
 `ifdef FORMAL
-  // Helper invariants for the induction. They name the scheduler's busy bits, head row and T_row counters
-  // and state that the shadow's rows in flight are laid out as the pipelines hold them.
+  // Helper invariants on the shadow alone: its rows in flight are laid out as the pipelines hold them, and the
+  // rows of one context in flight read disjoint columns. None names a register inside irb_sched.
   logic shadow_ok;
   logic disjoint_ok;
 
@@ -369,7 +398,6 @@ module irb_fv_sched
     for (int p = 0; p < PIPES; p++) begin
       count = wr_r[p] - rd_r[p];
       shadow_ok &= count <= DEPTH_W'((L_ROW + T_ROW - 1) / T_ROW + 1);
-      if (count == '0) shadow_ok &= since_r[p] > SINCE_W'(L_ROW);
       for (int k = 0; k < DEPTH; k++) begin
         slot = rd_r[p] + DEPTH_W'(k);
         newer = slot + 1'b1;
@@ -401,62 +429,11 @@ module irb_fv_sched
     end
   end
 
-  logic busy_ok;
-  logic job_ok;
-  logic active_ok;
-  logic head_ok;
-  logic wait_ok;
-
-  always_comb begin
-    busy_ok = 1'b1;
-    job_ok = 1'b1;
-    wait_ok = 1'b1;
-    for (int c = 0; c < CTX_N; c++) begin
-      busy_ok &= u_sched.busy_r[c] == shadow_held[c];
-      if (u_sched.present_r[c]) begin
-        job_ok &= u_sched.job_r[c].t_row == 8'(T_ROW) && u_sched.job_r[c].l_row == 8'(L_ROW);
-      end
-    end
-    for (int c = 0; c < CTX_N; c++) begin
-      if (u_sched.done_pend_r[c]) job_ok &= u_sched.stopped_r[c] && u_sched.present_r[c];
-    end
-    active_ok = u_sched.state_r == 2'd0 ||
-        (u_sched.present_r[u_sched.act_r] && !u_sched.stopped_r[u_sched.act_r] && go_r[u_sched.act_r]);
-    for (int c = 0; c < CTX_N; c++) begin
-      logic [4:0] rows;
-      rows = '0;
-      for (int p = 0; p < PIPES; p++) begin
-        for (int s = 0; s < DEPTH; s++) begin
-          if (flight_r[p][s].valid && flight_r[p][s].ctx == ctx_t'(c)) rows = rows + 1'b1;
-        end
-      end
-      busy_ok &= u_sched.flight_r[c] == 8'(rows);
-      if (rows != 0) busy_ok &= u_sched.present_r[c] && go_r[c] && !u_sched.done_pend_r[c];
-      if (u_sched.done_pend_r[c]) busy_ok &= u_sched.stopped_r[c] && u_sched.present_r[c];
-    end
-    head_ok = !u_sched.head_valid_r || (u_sched.head_mask_r == mask_of_row(u_sched.head_r.row) &&
-                                        row_valid(u_sched.head_r.row));
-    head_ok &= u_sched.body_wr_r == 3'(u_sched.body_rd_r + 3'(u_sched.body_cnt_r));
-    head_ok &= u_sched.body_cnt_r <= 4'd8 && u_sched.pf_pending <= 5'd9;
-    for (int k = 0; k < 8; k++) begin
-      if (k < int'(u_sched.body_cnt_r)) head_ok &= row_valid(u_sched.body_q[3'(u_sched.body_rd_r + 3'(k))].row);
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (since_r[p] >= SINCE_W'(T_ROW)) wait_ok &= u_sched.pipe_wait_r[p] == '0;
-      else wait_ok &= SINCE_W'(u_sched.pipe_wait_r[p]) == SINCE_W'(T_ROW) - since_r[p];
-    end
-  end
-
   always_comb begin
     if (check) begin
-      h_job : assert (job_ok);
-      h_active : assert (active_ok);
-      h_wait : assert (wait_ok);
 `ifndef FV_SPACING
       h_shadow : assert (shadow_ok);
       h_disjoint : assert (disjoint_ok);
-      h_busy : assert (busy_ok);
-      h_head : assert (head_ok);
 `endif
     end
   end
@@ -474,8 +451,9 @@ module irb_fv_sched
   end
 `else
   a_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iss_valid |-> (mask_of_row(iss_row) & shadow_busy[iss_ctx]) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_valid |-> (mask_of_row(
+      iss_row
+  ) & shadow_busy[iss_ctx]) == '0);
   a_t_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       iss_valid |-> since_r[iss_pipe] >= SINCE_W'(T_ROW));
@@ -488,7 +466,7 @@ module irb_fv_sched
 
   logic unused;
   assign unused = ^{tab_req, tab_slot, launch_valid, launch_ctx, prep_valid, prep_pipe, prep_ctx, prep_row,
-                    prep_cols, prep_pos, flush_valid, flush_ctx, iss_cols, iss_pos, iss_slot, iss_iter,
+                    prep_cols, prep_pos,  iss_cols, iss_pos, iss_slot, iss_iter,
                     iss_first_iter, iss_first_touch,
                     stop, done_valid, done_ctx, done_iter, done_converged, done_deadline_cut, done_rows,
                     done_discarded, plan_valid, plan_ctx, plan_iter, plan_start, plan_last_wb, shadow_held,

@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 1
+depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS irb_cfg_formal_pkg.sv irb_pkg.sv irb_planner.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
+read_slang -DFORMAL -DSYNTHESIS irb_cfg_formal_pkg.sv irb_pkg.sv irb_sched_pkg.sv irb_planner.sv irb_sched_record.sv irb_sched_ctx.sv irb_sched_plan.sv irb_sched_fetch.sv irb_sched_ann.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
 prep -top irb_fv_sched
 memory_map
 opt -fast
@@ -14,6 +14,12 @@ opt -fast
 [files]
 irb_cfg_formal_pkg.sv
 ../../rtl/irb_pkg.sv
+../../rtl/irb_sched_pkg.sv
 ../../rtl/irb_planner.sv
+../../rtl/irb_sched_record.sv
+../../rtl/irb_sched_ctx.sv
+../../rtl/irb_sched_plan.sv
+../../rtl/irb_sched_fetch.sv
+../../rtl/irb_sched_ann.sv
 ../../rtl/irb_sched.sv
 irb_fv_sched.sv
