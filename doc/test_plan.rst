@@ -173,6 +173,13 @@ window     irb_host_window                 the window holds exactly the entries 
                                            retired, in ring order from the head with sequence numbers
                                            that never fall, the filled entries are the oldest, and a
                                            filled job once done stays done until it retires
+pick_bulk  irb_host_pick, bulk ring        a decode or encode job is never offered to the engine       bitwuzla, 3     236 s
+                                           checks while a pending load of its bank with a smaller
+                                           number is unfinished, and a load never while an older job
+                                           of its bank in its ring, a job of its bank with a smaller
+                                           number in the other ring or an unfetched doorbell of the
+                                           other ring with a smaller number is unfinished
+pick_urg   irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     217 s
 retire     irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       1 s
                                            record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
                                            QUEUE and SEQ, CPL_TAIL advances only on a good B response,
@@ -183,6 +190,9 @@ The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12), in
 Its environment posts at most 2^SIZE - 1 entries and lets doorbell numbers rise by 1 to 3, because the other ring also takes numbers.
 The window proof assumes that irb_harq gives a job's go, if any, before it reports the end of the job's sample stage.
 
+The pick proofs cover the pending-load rule (a load applies to exactly the jobs posted after it, in both rings) at the first dispatch stage.
+Their environment hands out doorbell numbers in rising order, keeps every number in use within 2^14 of the newest, adds new jobs behind every job in the window and gives a new job of the other ring the number of the oldest doorbell in that ring's log.
+The rule that a job takes no stream samples while a pending load holds it (``irb_host_stream``) has no proof.
+
 The scheduler's proofs, ``sched`` (no row issues while one of its columns has a row of the same context in flight) and ``sched_spacing`` (a pipeline takes a row no sooner than T_row after its previous row), are listed in ``dv/formal/known.txt`` with the reason and run only with ``make formal-known``.
 Their bench passes the scheduler small timing parameters (T_row 2, L_row 5, START_LAT 3), and the base case holds for 16 cycles, but the 16-step induction fails on the rule that a row issues only for a job that is present, from a state that no helper invariant yet rules out, so both proofs are undecided.
-The pending-load rule (a load applies to exactly the jobs posted after it, in both rings) has no proof.
