@@ -1,9 +1,9 @@
 // Host interface: registers, the bulk and urgent rings, the input stream, retirement and interrupt
 //
-// Software posts descriptors to the bulk and urgent rings and rings their doorbells. One irb_host_ring per ring
-// fetches, holds and dispatches its jobs, the bulk ring on context 0 and the urgent ring on context 1, and the two
-// share irb_harq, the core start and the output writer with the urgent ring served first. irb_host_stream matches
-// input packets to the urgent ring's stream jobs, and irb_host_retire writes each ring's records in ring order.
+// Software posts descriptors to the bulk and urgent rings and rings their doorbells. irb_host_rings fetches,
+// holds and dispatches the jobs of both rings, the bulk ring on context 0 and the urgent ring on context 1, and
+// shares irb_harq, the core start and the output writer between them. irb_host_stream matches input packets to
+// the urgent ring's stream jobs, and irb_host_retire writes each ring's records in ring order.
 module irb_host
   import irb_pkg::*;
   import irb_dma_pkg::*;

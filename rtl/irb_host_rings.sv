@@ -2,7 +2,7 @@
 //
 // The bulk ring runs on context 0 and the urgent ring on context 1, each in its own irb_host_ring. They share
 // irb_harq's job port, the core start and the output writer, and the urgent ring is served first at each. We
-// also keep the core abort of a job that ended before its go and the expiry of stream jobs in irb_harq.
+// also raise the core abort of a job that ended before its go, and the expiry of a job in irb_harq.
 module irb_host_rings
   import irb_pkg::*;
   import irb_dma_pkg::*;
