@@ -154,12 +154,12 @@ Formal proofs
 ``make formal`` runs ``dv/formal/run.sh``, which runs SymbiYosys with the smtbmc engine on every ``.sby`` file in ``dv/formal`` and fails when a proof fails, errors, times out or stays undecided.
 The benches read a formal configuration package (``dv/formal/irb_cfg_formal_pkg.sv``) in place of the build's: GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4 and rings of at most 2^5 entries (RING_SIZE_LIMIT 5).
 The properties are stated at the ports of the unit, and helper invariants name its internal registers.
-Every proof is by k-induction at the depth given, and the times are wall times of one run on one core of the loaded development machine.
+Every proof is by k-induction at the depth given, and the times are the wall times of one run of ``make formal`` (377 s in all) on the development machine while other work ran.
 
 =========  ==============================  ==========================================================  ==============  ======
 Proof      Unit                            Property                                                    Engine, depth   Time
 =========  ==============================  ==========================================================  ==============  ======
-fetch      irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     87 s
+fetch      irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     95 s
                                            requested in ring order, once posted and once each, at
                                            BASE + 64 i, and responses advance HEAD in order. The
                                            doorbell log holds, oldest first, every doorbell whose
@@ -169,18 +169,18 @@ doorbell   irb_host_regs and the fetch of  a TAIL or BULK_LOAD write that posts 
            both rings                      ring keeps 16 doorbells is refused with SLVERR and posts
                                            nothing, one with room is accepted, and no log ever holds
                                            more than 16 doorbells
-window     irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     10 s
+window     irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     2 s
                                            retired, in ring order from the head with sequence numbers
                                            that never fall, the filled entries are the oldest, and a
                                            filled job once done stays done until it retires
-pick_bulk  irb_host_pick, bulk ring        a decode or encode job is never offered to the engine       bitwuzla, 3     236 s
+pick_bulk  irb_host_pick, bulk ring        a decode or encode job is never offered to the engine       bitwuzla, 3     139 s
                                            checks while a pending load of its bank with a smaller
                                            number is unfinished, and a load never while an older job
                                            of its bank in its ring, a job of its bank with a smaller
                                            number in the other ring or an unfetched doorbell of the
                                            other ring with a smaller number is unfinished
-pick_urg   irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     217 s
-retire     irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       1 s
+pick_urg   irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     136 s
+retire     irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       2 s
                                            record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
                                            QUEUE and SEQ, CPL_TAIL advances only on a good B response,
                                            nothing after a fatal error
