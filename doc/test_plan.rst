@@ -186,7 +186,7 @@ retire     irb_host_retire                 no record starts while the completion
                                            nothing after a fatal error
 =========  ==============================  ==========================================================  ==============  ======
 
-The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12), in 6.3 minutes with bitwuzla, which is too long for CI, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
+The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
 Its environment posts at most 2^SIZE - 1 entries and lets doorbell numbers rise by 1 to 3, because the other ring also takes numbers.
 The window proof assumes that irb_harq gives a job's go, if any, before it reports the end of the job's sample stage.
 
