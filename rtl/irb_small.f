@@ -50,10 +50,12 @@ rtl/irb_host_dec.sv
 rtl/irb_host_engine.sv
 rtl/irb_host_result.sv
 rtl/irb_host_pick.sv
+rtl/irb_host_window.sv
 rtl/irb_host_ring.sv
 rtl/irb_host_stream.sv
 rtl/irb_host_retire.sv
 rtl/irb_host_irq.sv
+rtl/irb_host_rings.sv
 rtl/irb_host.sv
 rtl/irb_dma_fifo.sv
 rtl/irb_dma_rd.sv
