@@ -1624,11 +1624,7 @@ def build_core(build):
 
 
 # Cases that fail today, each listed in the README's known issues
-KNOWN = {
-    ("large", "urgent_after_converged_urgent"): (
-        "measured before the flush at 143 to 153 cycles from the converging write-back to the next urgent job's "
-        "first row, limit 64, and not yet passed on the large build since"),
-}
+KNOWN = {}
 
 
 def cases_of(build):

@@ -99,10 +99,10 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
-| Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job and behind rows of another row weight (40 with the previous status held); large not measured since the flush | | `make core` (`test_preempt.py`), `make regress` |
-| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop, 46 after the converging write-back; large not measured since the flush | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
+| Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
+| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
-| Urgent first row after the last sample read, memory source | small 53 (43 queued behind another urgent job); large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`, small), `make known` (large) |
+| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`, small), `make known` (large) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make top` (`test_latency.py::urgent_latency`, small) |
 | Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the rows of c64_w6_small | small 6,625 to the stream, 6,632 to memory, the same in both cases; large not measured | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
@@ -162,8 +162,7 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 ## Known issues
 
-* The urgent path has been run on the large build since the flush replaced the drain at a job switch only in the decoder core: `switch_from_longer_rows` and `gf256_urgent_behind_gf256_first_iteration` pass there. The large-build top-level tests `test_latency.py::urgent_latency`, `test_preempt.py::switch_from_longer_rows` and `test_mixed.py::random_mixed_run`, which failed before the flush (a GF(256) job from memory started 67 cycles after its last sample read, urgent jobs behind GF(256) bulk rows 92 to 170 cycles after their samples), stay marked as known issues until they are run, and the new large-build top-level tests (`test_latency.py::ten_iteration_frame_latency` and `::urgent_deadline_launch`, `test_mixed.py::urgent_spacing_run`) have not been run.
-* `dv/tests/core/test_preempt.py::urgent_after_converged_urgent` on the large build (`make regress`) failed before the flush (the next urgent job's first row 143 to 153 cycles after the converging write-back, against 64) and has not passed on the large build since. On the small build the first row now comes 46 cycles after the converging write-back.
+* The urgent path has been run on the large build since the flush replaced the drain at a job switch only in the decoder core, where `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent` and `gf256_urgent_behind_gf256_first_iteration` pass (the other large decoder-core cases were not run). The large-build top-level tests `test_latency.py::urgent_latency`, `test_preempt.py::switch_from_longer_rows` and `test_mixed.py::random_mixed_run`, which failed before the flush (a GF(256) job from memory started 67 cycles after its last sample read, urgent jobs behind GF(256) bulk rows 92 to 170 cycles after their samples), stay marked as known issues until they are run, and the new large-build top-level tests (`test_latency.py::ten_iteration_frame_latency`, `test_mixed.py::urgent_spacing_run`) have not been run.
 * A new job launches on the bound M L_row of its first iteration, not on the table slot's exact span, because the span is not yet wired from irb_code to the scheduler. An urgent job with a realistic deadline that M L_row would miss therefore waits for its plan: queued behind another urgent job it issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 without a deadline and against the 64-cycle target (`dv/tests/top/test_latency.py::urgent_deadline_launch`, `make known`).
 * `dv/tests/top/test_preempt.py::preempt_near_convergence` (small) stops on an assertion of irb_sched when the urgent job preempts the bulk job 35 rows before its converging row. Preemptions at the same distance from convergence passed in the decoder core (`dv/tests/core/test_preempt.py::near_convergence`), on the scheduler before its last launch change.
 * A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but its sample stage does not stop there: with slow read data it still requests reads 26 to 50 cycles after the deadline, and a HARQ_EN job writes its record back some 220 cycles after it (`dv/tests/top/test_deadline.py::deadline_mid_read_then_next_job`, both builds, `make known`). The job right behind it on the same process decodes correctly.
