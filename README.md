@@ -99,7 +99,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
-| Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
+| Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
 | Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
 | Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`, small), `make known` (large) |
@@ -164,7 +164,7 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 * The urgent path has been run on the large build since the flush replaced the drain at a job switch only in the decoder core, where `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent` and `gf256_urgent_behind_gf256_first_iteration` pass (the other large decoder-core cases were not run). The large-build top-level tests `test_latency.py::urgent_latency`, `test_preempt.py::switch_from_longer_rows` and `test_mixed.py::random_mixed_run`, which failed before the flush (a GF(256) job from memory started 67 cycles after its last sample read, urgent jobs behind GF(256) bulk rows 92 to 170 cycles after their samples), stay marked as known issues until they are run, and the new large-build top-level tests (`test_latency.py::ten_iteration_frame_latency`, `test_mixed.py::urgent_spacing_run`) have not been run.
 * A new job launches on the bound M L_row of its first iteration, not on the table slot's exact span, because the span is not yet wired from irb_code to the scheduler. An urgent job with a realistic deadline that M L_row would miss therefore waits for its plan: queued behind another urgent job it issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 without a deadline and against the 64-cycle target (`dv/tests/top/test_latency.py::urgent_deadline_launch`, `make known`).
-* `dv/tests/top/test_preempt.py::preempt_near_convergence` (small) stops on an assertion of irb_sched when the urgent job preempts the bulk job 35 rows before its converging row. Preemptions at the same distance from convergence passed in the decoder core (`dv/tests/core/test_preempt.py::near_convergence`), on the scheduler before its last launch change.
+* `dv/tests/top/test_preempt.py::preempt_near_convergence` (small) stops on an assertion of irb_sched when the urgent job preempts the bulk job 35 rows before its converging row. Preemptions at the same distance from convergence pass in the decoder core (`dv/tests/core/test_preempt.py::near_convergence`, `::flush_at_converging_row`).
 * A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but its sample stage does not stop there: with slow read data, a job whose deadline came between its stored-record read and its sample read still requests the sample read some 110 cycles later, and a HARQ_EN job writes its record back some 330 cycles after the deadline (`dv/tests/top/test_deadline.py::deadline_mid_read_then_next_job`, small build, `make known`). The job right behind it on the same process decodes correctly. irb_host does not yet end such jobs in irb_harq, whose engine has the input for it.
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
