@@ -99,13 +99,16 @@ formal:
 formal-known:
 	$(TIMED) dv/formal/run.sh --known
 
-# Line, branch and cover-point coverage, outside CI. The unit tests of both builds and the small
-# decoder-core and top-level tests run on coverage models under build/coverage/sim, and
-# dv/coverage/report.py merges their data into build/coverage/summary.txt and build/coverage/annotated/.
-COVERAGE_GROUPS := unit-small unit-large core-small top-small
+# Line, branch and cover-point coverage, outside CI. The unit, decoder-core and top-level tests of
+# both builds run on coverage models under build/coverage/sim, longest group first, and
+# dv/coverage/report.py merges each build's data into build/coverage/<build>/summary.txt and annotated/.
+# Both reports are written before the target fails on either.
+COVERAGE_GROUPS := core-large top-large top-small core-small unit-large unit-small
 
 coverage: $(addprefix coverage-,$(COVERAGE_GROUPS))
-	$(PY) dv/coverage/report.py
+	status=0; for build in $(BUILDS); do \
+	  $(PY) dv/coverage/report.py --build $$build || status=1; \
+	done; exit $$status
 
 coverage-clean:
 	rm -rf build/coverage/data

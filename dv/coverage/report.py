@@ -10,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TARGET = 90.0
+BUILDS = ("small", "large")
 
 # The coverage kinds of a --coverage-line --coverage-user build, by the page prefix of a point
 KINDS = {"v_line": "line", "v_branch": "branch", "v_user": "user"}
@@ -21,8 +22,17 @@ class CoverageError(Exception):
     pass
 
 
-def modules_in_scope(exclude_files):
-    """Modules of the shipped file lists, less the exclusions (module and reason per line)."""
+def modules_of(build):
+    declared = set()
+    for entry in (ROOT / "rtl" / f"irb_{build}.f").read_text().splitlines():
+        entry = entry.split("//")[0].strip()
+        if entry and not entry.startswith(("+", "-")):
+            declared |= set(re.findall(r"^\s*module\s+(\w+)", (ROOT / entry).read_text(), re.MULTILINE))
+    return declared
+
+
+def modules_in_scope(exclude_files, builds=BUILDS):
+    """Modules of the builds' file lists, less the exclusions (module and reason per line)."""
     excluded = {}
     for exclude_file in exclude_files:
         for number, line in enumerate(exclude_file.read_text().splitlines(), 1):
@@ -34,17 +44,11 @@ def modules_in_scope(exclude_files):
                 raise CoverageError(f"{exclude_file.name}:{number}: exclusion of {name} gives no reason")
             excluded[name] = reason.strip()
 
-    declared = set()
-    for build in ("small", "large"):
-        for entry in (ROOT / "rtl" / f"irb_{build}.f").read_text().splitlines():
-            entry = entry.split("//")[0].strip()
-            if not entry or entry.startswith(("+", "-")):
-                continue
-            declared |= set(re.findall(r"^\s*module\s+(\w+)", (ROOT / entry).read_text(), re.MULTILINE))
-
-    unknown = sorted(set(excluded) - declared)
+    unknown = sorted(set(excluded) - set().union(*map(modules_of, BUILDS)))
     if unknown:
         raise CoverageError(f"the exclusions name modules the file lists do not hold: {', '.join(unknown)}")
+    declared = set().union(*map(modules_of, builds))
+    excluded = {name: reason for name, reason in excluded.items() if name in declared}
     return sorted(declared - set(excluded)), excluded
 
 
@@ -156,11 +160,12 @@ def missed_returns(points):
     return missed
 
 
-def write_summary(path, figures, in_scope, excluded, sources, returns):
+def write_summary(path, figures, in_scope, excluded, sources, returns, build=None):
     counted = [figures[m] for m in figures if m in in_scope]
     total = {kind: [sum(f[kind][0] for f in counted), sum(f[kind][1] for f in counted)]
              for kind in ("line", "branch", "user")}
-    rows = [f"Coverage of {len(sources)} simulation runs",
+    which = f" of the {build} build" if build else " of both builds"
+    rows = [f"Coverage of {len(sources)} simulation runs{which}",
             f"Line and branch target {TARGET:.0f} %. Lines are those of procedural code, the only code that "
             "Verilator gives line points, and a line counts as hit when every point spanning it was hit.",
             "",
@@ -192,8 +197,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", type=Path, default=ROOT / "build" / "coverage" / "data",
                         help="folder of the runs' coverage data files")
-    parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage",
-                        help="folder for merged.dat, summary.txt and annotated/")
+    parser.add_argument("--build", choices=BUILDS,
+                        help="only the runs of this build, against its own file list (default both, merged)")
+    parser.add_argument("--out", type=Path,
+                        help="folder for merged.dat, summary.txt and annotated/ (default build/coverage, or "
+                             "build/coverage/<build> with --build)")
     parser.add_argument("--exclude", type=Path, action="append",
                         help="file of modules left out of the scope, each with its reason (default exclude.txt)")
     parser.add_argument("--without-top", action="store_true",
@@ -201,12 +209,18 @@ def main():
     args = parser.parse_args()
     here = Path(__file__).resolve().parent
     args.exclude = (args.exclude or [here / "exclude.txt"]) + ([here / "top_only.txt"] if args.without_top else [])
+    if args.out is None:
+        args.out = ROOT / "build" / "coverage" / (args.build or "")
 
     try:
+        # A run's data file is named after its model's folder, which ends in the build (top_small.test_x.1.dat)
         sources = sorted(args.data.glob("*.dat"))
+        if args.build:
+            sources = [source for source in sources if source.name.split(".", 1)[0].endswith(f"_{args.build}")]
         if not sources:
-            raise CoverageError(f"no coverage data files in {args.data}")
-        in_scope, excluded = modules_in_scope(args.exclude)
+            raise CoverageError(f"no coverage data files in {args.data}" + (f" for the {args.build} build"
+                                                                              if args.build else ""))
+        in_scope, excluded = modules_in_scope(args.exclude, (args.build,) if args.build else BUILDS)
 
         # Each run is read here, because the point numbers of one source line differ between builds, so
         # the merged file holds them apart. verilator_coverage also passes lines it cannot read into its output.
@@ -225,7 +239,7 @@ def main():
         figures = summarize(points)
         missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
         summary = args.out / "summary.txt"
-        total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points))
+        total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points), args.build)
         print(summary.read_text(), end="")
         if missing:
             raise CoverageError(f"no line coverage data for modules in the scope: {', '.join(missing)}")
