@@ -3,13 +3,14 @@
 
 A row's copy gets its one-line change and then the row's test on one build. Each test also runs
 once on an unchanged copy first, because a kill means nothing when the test fails anyway, unless
-the caller has just run it on the unchanged tree (--no-baselines). Results
-go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
+the caller has just run it on the unchanged tree (--no-baselines). Results, with the tests
+that failed on each killed row, go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
 build, has lost its line or runs out of wall-clock time, or when a baseline fails.
 """
 import argparse
 import csv
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -157,6 +158,20 @@ def run_test(dest, test, build, timeout):
     return ("failed" if built(dest) else "build error"), seconds
 
 
+FAILED_COCOTB = re.compile(r"\b(test_\w+)\.(\w+) failed\b")
+FAILED_PYTEST = re.compile(r"^FAILED (\S+)", re.MULTILINE)
+
+
+def caught_by(dest):
+    """The tests that failed in a copy's run, from its log: cocotb test names, else pytest's."""
+    log = dest / "run.log"
+    if not log.is_file():
+        return ""
+    text = log.read_text(errors="replace")
+    names = [f"{module}.{test}" for module, test in FAILED_COCOTB.findall(text)] or FAILED_PYTEST.findall(text)
+    return " ".join(dict.fromkeys(names))
+
+
 def tidy(dest, keep):
     if keep:
         return
@@ -241,9 +256,10 @@ def main():
             if result == "survived" and row["waiver"].strip():
                 result = "waived"
             tidy(dest, args.keep)
+        caught = caught_by(dest) if result == "killed" else ""
         print(f"  {row['id']:6} {unit_of(row['test']):10} {result:12} {seconds:7.0f} s  "
-              f"{row['file']}:{row['line']}", flush=True)
-        return row, result, seconds
+              f"{row['file']}:{row['line']}  {caught}".rstrip(), flush=True)
+        return row, result, seconds, caught
 
     began = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -255,19 +271,19 @@ def main():
 
     with (out / "results.csv").open("w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "unit", "file", "line", "operator", "kind", "result", "seconds"])
-        for row, result, seconds in results:
+        writer.writerow(["id", "unit", "file", "line", "operator", "kind", "result", "seconds", "caught_by"])
+        for row, result, seconds, caught in results:
             writer.writerow([row["id"], unit_of(row["test"]), row["file"], row["line"], row["operator"],
-                             row["kind"], result, f"{seconds:.0f}"])
+                             row["kind"], result, f"{seconds:.0f}", caught])
 
     counts = {}
-    for _, result, _ in results:
+    for _, result, _, _ in results:
         counts[result] = counts.get(result, 0) + 1
     print("mutants: " + ", ".join(f"{n} {name}" for name, n in sorted(counts.items()))
           + f" in {wall:.0f} s wall; results in {(out / 'results.csv').relative_to(ROOT)}")
 
     problems = [f"{test}: baseline {outcome}" for test, outcome, _ in bases if outcome != "passed"]
-    problems += [f"{row['id']}: {result}" for row, result, _ in results if result not in ("killed", "waived")]
+    problems += [f"{row['id']}: {result}" for row, result, _, _ in results if result not in ("killed", "waived")]
     if len(waived) > WAIVERS_MAX:
         problems.append(f"{len(waived)} rows waived, at most {WAIVERS_MAX} may be")
     for problem in problems:
