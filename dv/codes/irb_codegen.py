@@ -31,6 +31,9 @@ These codes have no cost target. The _inorder tables keep the natural row
 order, in which each row waits for the write-back of the row before it, so
 one iteration takes exactly M L_row and the top-level test reads L_row from
 the record's timestamps.
+
+C64[101,51] is a test code of odd length for the small build, so that its
+GF(64) HARQ records end in half a memory beat.
 """
 
 import argparse
@@ -85,6 +88,7 @@ CODES = {
     "c64_w7": Code(q=64, n=105, k=65, row_weight=7, p=8, dmax=40, offset=8, scale=29, seed=707, banked=True),
     "c64_w8": Code(q=64, n=118, k=78, row_weight=8, p=8, dmax=40, offset=8, scale=29, seed=808, banked=True),
     "c256_w8": Code(q=256, n=92, k=60, row_weight=8, p=9, dmax=70, offset=3, scale=29, seed=2568, banked=True),
+    "c64_101": Code(q=64, n=101, k=51, row_weight=4, p=8, dmax=40, offset=8, scale=29, seed=101),
 }
 
 # Table name, code, build and iteration cost target
@@ -100,6 +104,7 @@ TABLES = [
     ("c64_w8_inorder_large", "c64_w8", "large", None),
     ("c256_w8_large", "c256_w8", "large", None),
     ("c256_w8_inorder_large", "c256_w8", "large", None),
+    ("c64_101_small", "c64_101", "small", None),
 ]
 
 # Tables left in the natural row order, where every row shares a parity column with the row before it
