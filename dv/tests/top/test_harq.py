@@ -2,10 +2,15 @@
 import cocotb
 import pytest
 
+import irb_image
 import top_bench
-from top_bench import BEAT, ts_diff, urgent_bench
+from top_bench import BEAT, GUARD, ts_diff, urgent_bench
 
-TESTS = ("retransmission_queued_behind", "urgent_combine_start_latency")
+TESTS = ("retransmission_queued_behind", "urgent_combine_start_latency", "odd_length_write_back")
+
+# GF(64) codes of odd length, whose last HARQ record fills half a beat
+ODD_CODES = {"small": "c64_101_small", "large": "c64_w7_large"}
+ODD_SLOT = 3
 
 KNOWN = {}
 
@@ -91,6 +96,42 @@ async def urgent_combine_start_latency(dut):
     if figures is not None:
         bench.log.info("urgent combining job: first row %d cycles after its last beat, process read in %d cycles",
                        figures["start"], ts_diff(max(reads), min(reads)) if reads else -1)
+    bench.finish()
+
+
+@cocotb.test()
+async def odd_length_write_back(dut):
+    bench, _ = await urgent_bench(dut, 1003)
+    name = ODD_CODES[bench.build]
+    table = top_bench.code_table(name)
+    assert table.q == 64 and table.n % 2, f"{name} is not a GF(64) code of odd length"
+    await bench.run_jobs([bench.load_job(f"load {name} into slot {ODD_SLOT}", ODD_SLOT, irb_image.read_hex(name))])
+
+    base = bench.harq_process(table)
+    end = base + 8 * table.n
+    assert base % BEAT == 0 and end % BEAT == 8
+    after = bench.mem.read(end, GUARD)
+    await bench.set_harq_base(4, base)
+
+    # The write-back, then retransmissions that read the half beat back and write it again
+    first = bench.decode_job("first transmission", table, ODD_SLOT, 0.0, 4, harq=(4, False))
+    again = bench.decode_job("retransmission", table, ODD_SLOT, 0.0, 4, rv=2, harq=(4, True), info=first.info)
+    await bench.run_jobs([first, again])
+    urgent = bench.decode_job("urgent retransmission from the stream", table, ODD_SLOT, 0.5, 4, rv=1,
+                              harq=(4, True), queue="urgent", from_stream=True, info=first.info)
+    await bench.run_jobs([urgent])
+
+    # The last beat of every write-back carries the last record alone
+    last = end - 8
+    strobes = [strb for _, addr, strb in bench.monitor.w_beats if addr == last]
+    if len(strobes) != 3 or any(strb != 0x00FF for strb in strobes):
+        bench.fail(f"write strobes {[hex(s) for s in strobes]} on the beat of the last record, expected three "
+                   "write-backs with 0xff")
+    if bench.mem.read(end, GUARD) != after:
+        bench.fail(f"bytes after the last record at 0x{end:08x} were written")
+    reads = [addr for _, _, addr, beats in bench.monitor.r_log if addr <= last < addr + BEAT * beats]
+    if len(reads) != 2:
+        bench.fail(f"the beat of the last record was read {len(reads)} times, expected once per combining job")
     bench.finish()
 
 
