@@ -1345,7 +1345,7 @@ REGRESS_ONLY = {
         "read_errors", "write_errors", "completion_write_error", "full_completion_ring",
         "missing_packet", "wrong_tag_and_extra_packet", "short_and_long_packet", "harq_read_error_mid_packet",
         "stale_packet_while_head_job_waits", "quiesce_with_unfetched_urgent_descriptor",
-        "load_doorbell_errors",
+        "load_doorbell_errors", "doorbell_log_full", "packet_of_expired_job",
     )
 }
 
