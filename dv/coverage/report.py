@@ -160,7 +160,17 @@ def missed_returns(points):
     return missed
 
 
-def write_summary(path, figures, in_scope, excluded, sources, returns, build=None):
+def cover_counts(points, in_scope):
+    """Hits per cover point, named by module, property and line, and numbered where a loop repeats one."""
+    counts = {}
+    for (kind, module, _path, line, comment, _span, occurrence), count in points.items():
+        if kind == "user" and module in in_scope:
+            copy = f", {occurrence + 1}" if occurrence else ""
+            counts[(module, f"{comment or 'cover'} (line {line}{copy})")] = count
+    return counts
+
+
+def write_summary(path, figures, in_scope, excluded, sources, returns, build=None, covers=None):
     counted = [figures[m] for m in figures if m in in_scope]
     total = {kind: [sum(f[kind][0] for f in counted), sum(f[kind][1] for f in counted)]
              for kind in ("line", "branch", "user")}
@@ -182,6 +192,11 @@ def write_summary(path, figures, in_scope, excluded, sources, returns, build=Non
         rows += ["", f"{sum(returns.values())} of the missed line and branch points are if or case arms that only return "
                  "from a function, which Verilator 5.052 never counts, even when taken: "
                  + ", ".join(f"{module} {count}" for module, count in sorted(returns.items()))]
+
+    if covers:
+        rows += ["", "Cover points (hits):"]
+        rows += [f"  {module}.{name}: {count}" + ("" if count else "  NOT HIT")
+                 for (module, name), count in sorted(covers.items())]
 
     lowest = sorted((m for m in figures if m in in_scope), key=lambda m: percent(figures[m]["line"]))[:8]
     rows += ["", "Lowest line coverage: " + ", ".join(f"{m} {percent(figures[m]['line']):.1f} %" for m in lowest)]
@@ -239,7 +254,8 @@ def main():
         figures = summarize(points)
         missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
         summary = args.out / "summary.txt"
-        total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points), args.build)
+        total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points), args.build,
+                              cover_counts(points, set(in_scope)))
         print(summary.read_text(), end="")
         if missing:
             raise CoverageError(f"no line coverage data for modules in the scope: {', '.join(missing)}")
