@@ -43,6 +43,8 @@ HEADER = [
     "# A test named with [small] or [large] runs on that build, any other on run.py's --build.",
     "# 'above' and 'below' are the nearest lines of code around the row's line, so that run.py still",
     "# finds a common statement after edits elsewhere in its file.",
+    "# Rows caught by a unit test run in CI (make mutants), and the rows caught by a decoder-core or",
+    "# top-level test run with make mutants-all.",
 ]
 
 # Fixed operator list, in the order they are offered
