@@ -161,6 +161,54 @@ a deadline expiring as an iteration starts      irb_sched            ``c_deadlin
                                                                      ``c_deadline_at_launch`` (each context)
 ==============================================  ===================  ==========================================
 
+Mutants
+-------
+
+``dv/mutants/mutants.csv`` holds the deliberate one-line faults, each as old text, new text and the test file that must catch it, and ``dv/mutants/run.py`` applies each row to its own copy of the tree and runs that test.
+A row is killed when its test fails on the copy, and a failure of the testbench's cycle watchdog counts.
+A build error or a wall-clock time-out is reported as such and never counts as a kill.
+CI (``make mutants``) runs the rows caught by unit tests.
+The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run with ``make mutants-all``.
+
+The last ``make mutants-all`` ran every row on the small build (d1-01 on the large build, as its test names): 28 killed and d1-08 waived, in 2,738 s with two copies at a time.
+d1-08 survives its test and is proved equivalent on both builds by ``make equiv``.
+The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``).
+A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
+
+=====  ================  ========  ================  ======================================================================
+Row    File              Kind      Runs in           Caught by
+=====  ================  ========  ================  ======================================================================
+d1-01  irb_planner       datapath  make mutants      test_sched: plan_context0, plan_context1 and more
+d1-02  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d1-03  irb_ecn           control   make mutants      test_ecn: gf64_rows, gf64_duplicate_rounds and more
+d1-04  irb_vnu_back      control   make mutants      test_vnu_back: gf64_edges, gf64_reset_in_flight
+d1-06  irb_dec           datapath  make mutants-all  test_core: held_back
+d1-07  irb_post_store    datapath  make mutants-all  test_core: frames
+d1-08  irb_enc_stair     datapath  make mutants      none (proved equivalent, make equiv)
+d1-10  irb_code_load     control   make mutants      test_code: committed_images, corrupted_images and more
+d1-11  irb_gearbox       control   make mutants      test_enc: encode_every_code, shortening_puncturing_repetition and more
+d1-12  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d1-13  irb_pipe          control   make mutants-all  test_core: frames
+d1-14  irb_dma_wr        control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+d1-16  irb_vnu_front     control   make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-17  irb_gf_mul        control   make mutants      test_gf_mul: gf64_exhaustive, field_switch
+d1-19  irb_out           control   make mutants-all  test_decode: awgn_frames
+d1-20  irb_dma_wr        datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+d1-21  irb_code_load     datapath  make mutants      test_code: corrupted_images
+d1-22  irb_vnu_front     control   make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-23  irb_dec_pack      control   make mutants-all  test_core: frames
+d1-24  irb_dec_pack      datapath  make mutants-all  test_core: frames
+d1-25  irb_planner       datapath  make mutants      test_sched: pipeline_spacing_bound
+d1-26  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d1-27  irb_vnu_front     datapath  make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-28  irb_vnu_front     datapath  make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-29  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d2-01  irb_chan_merge    control   make mutants      test_chan: gf64_lists, gf64_reset_in_flight
+d3-01  irb_harq_job      control   make mutants      test_harq: stream_deadline, next_job_while_busy
+d3-02  irb_ram_sp        control   make mutants      test_code: committed_images, corrupted_images and more
+d3-03  irb_dma_wr_queue  datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+=====  ================  ========  ================  ======================================================================
+
 Formal proofs
 -------------
 
