@@ -161,6 +161,10 @@ a deadline expiring as an iteration starts      irb_sched            ``c_deadlin
                                                                      ``c_deadline_at_launch`` (each context)
 ==============================================  ===================  ==========================================
 
+The GF(256) properties are built only in the large build, so the small build has 8 cover points and the large build 10.
+The coverage data holds ``c_reload_both_banks`` and each deadline property as one point, so the report cannot tell the two rings or the two contexts apart.
+The RTL of this tree has no cover property yet for the phases of the pipeline flush or for a column repeated within the HARQ forwarding depth.
+
 Mutants
 -------
 
