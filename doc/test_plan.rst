@@ -144,6 +144,19 @@ With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and
 The summary also lists every cover point with its hits.
 The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
 The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
+
+The last run covered every group of both builds on this RTL, with at most two groups at a time on a machine shared with other work (core-large 5,933 s, top-large 6,324 s, top-small 4,098 s, unit-large 2,760 s, unit-small 640 s, core-small 448 s).
+The large run's top-level group started before ``doorbell_log_full``, ``packet_of_expired_job`` and ``odd_length_write_back`` were added, so those three ran on the same coverage model afterwards and their data is merged in.
+
+=======  ======================  ======================  ============  ====
+Build    Procedural lines        Branch arms             Cover points  Runs
+=======  ======================  ======================  ============  ====
+small    98.1 % (4,514 / 4,603)  98.9 % (1,813 / 1,834)  8 of 8        86
+large    97.6 % (4,500 / 4,609)  98.9 % (1,817 / 1,838)  10 of 10      71
+=======  ======================  ======================  ============  ====
+
+In each build 29 of the missed points are function return arms that Verilator 5.052 never counts, and most of the rest are in functions evaluated only at elaboration (irb_ram_array 14.7 % of lines).
+The one point of ``irb_host_irq`` that no test reaches is the age counter holding at 2^32 - 1, which takes 2^32 cycles.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
 The cover properties are the corner cases of the requirements, each in the unit where the condition is visible:
