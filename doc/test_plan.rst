@@ -62,6 +62,8 @@ irb_harq            Jobs from memory and the stream, with and without combining 
                     error cases, reset in mid-job, circular buffers of 2 to 12 positions whose columns come back
                     within the accumulator's read-modify-write, a memory job's deadline at each point of its
                     sample stage with slow read data and the next job of its context right after
+irb_host_irq        Record count and acknowledgement (also in one cycle), threshold, the age timer and its
+                    restart, the fatal error, and the count saturating at 0xFFFF after 65,535 records and more
 ==================  ===========================================================================================
 
 Decoder core and top level
@@ -104,35 +106,43 @@ abort_before_go                             a start aborted before its go in eac
 ==========================================  ======================================================================
 
 The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
-The urgent path adds these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
+The urgent path and the rarer host paths add these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
 
-==================  =========================================================================================
-File                Cases
-==================  =========================================================================================
-test_stream.py      stream and memory urgent jobs, a second packet during the first job's first iteration,
-                    back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
-                    short and long packets, reset in mid-packet with an access in the first cycle after it,
-                    a HARQ read error in mid-packet, a stale packet while the head job waits, a sample error
-                    or deadline in mid-packet after the core start followed by an urgent job, CTRL.EN cleared
-                    with an urgent descriptor unfetched
-test_load.py        a job on the other bank passing a job held by a pending load, in each ring
-test_preempt.py     urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
-                    during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
-                    GF(256) rows of weight 8
-test_deadline.py    a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
-                    both contexts, bulk and urgent jobs whose deadline passes while they wait for their
-                    dispatch, deadlines swept over the dispatch, the sample stage and the go
-test_harq.py        a retransmission queued behind the job that writes its process, within one ring and across
-                    the rings with slow B responses, an urgent combining job's start latency
-test_mixed.py       a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
-                    every urgent job against the latency bound
-test_corners.py     a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
-                    (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
-                    all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
-                    fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
-test_weights.py     codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
-                    one-iteration jobs on tables in natural row order
-==================  =========================================================================================
+===================  =========================================================================================
+File                 Cases
+===================  =========================================================================================
+test_stream.py       stream and memory urgent jobs, a second packet during the first job's first iteration,
+                     back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
+                     short and long packets, reset in mid-packet with an access in the first cycle after it,
+                     a HARQ read error in mid-packet, a stale packet while the head job waits, a sample error
+                     or deadline in mid-packet after the core start followed by an urgent job, CTRL.EN cleared
+                     with an urgent descriptor unfetched
+test_load.py         a job on the other bank passing a job held by a pending load, in each ring
+test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
+                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
+                     GF(256) rows of weight 8
+test_deadline.py     a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
+                     both contexts, bulk and urgent jobs whose deadline passes while they wait for their
+                     dispatch, deadlines swept over the dispatch, the sample stage and the go
+test_harq.py         a retransmission queued behind the job that writes its process, within one ring and across
+                     the rings with slow B responses, an urgent combining job's start latency, write-back and
+                     combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
+                     whose last record fills half a beat
+test_doorbells.py    sixteen doorbell writes kept unfetched per ring, the next one refused with
+                     ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
+                     taking its own sixteen, the refused writes accepted again after the fetch
+test_stream_skip.py  an urgent stream job whose packet is matched while a pending load holds it, and whose
+                     deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
+                     counted as a drop, the next stream job decoded
+test_mixed.py        a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
+                     every urgent job against the latency bound
+test_corners.py      a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
+                     (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
+                     all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
+                     fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
+test_weights.py      codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
+                     one-iteration jobs on tables in natural row order
+===================  =========================================================================================
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
@@ -141,8 +151,24 @@ The large-build top-level tests of the host, the DMA and the stream protocol (``
 Coverage
 --------
 
-With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders, and ``dv/coverage/report.py`` merges the runs into a table per module (``build/coverage/summary.txt``) with annotated sources.
+With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders.
+``make coverage`` runs the unit, decoder-core and top-level groups of both builds this way, and ``dv/coverage/report.py --build`` merges each build's runs into a table per module with annotated sources (``build/coverage/small/summary.txt`` and ``build/coverage/large/summary.txt``), so that each build is held to the targets on its own.
+The summary also lists every cover point with its hits.
 The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
+The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
+
+The last run covered every group of both builds on this RTL, with at most two groups at a time on a machine shared with other work (core-large 5,933 s, top-large 6,324 s, top-small 4,098 s, unit-large 2,760 s, unit-small 640 s, core-small 448 s).
+The large run's top-level group started before ``doorbell_log_full``, ``packet_of_expired_job`` and ``odd_length_write_back`` were added, so those three ran on the same coverage model afterwards and their data is merged in.
+
+=======  ======================  ======================  ============  ====
+Build    Procedural lines        Branch arms             Cover points  Runs
+=======  ======================  ======================  ============  ====
+small    98.1 % (4,514 / 4,603)  98.9 % (1,813 / 1,834)  8 of 8        86
+large    97.6 % (4,500 / 4,609)  98.9 % (1,817 / 1,838)  10 of 10      71
+=======  ======================  ======================  ============  ====
+
+In each build 29 of the missed points are function return arms that Verilator 5.052 never counts, and most of the rest are in functions evaluated only at elaboration (irb_ram_array 14.7 % of lines).
+The one point of ``irb_host_irq`` that no test reaches is the age counter holding at 2^32 - 1, which takes 2^32 cycles.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
 The cover properties are the corner cases of the requirements and the phases of a flush, each in the unit where the condition is visible:
@@ -173,6 +199,58 @@ a flush at every phase of a bulk job            irb_sched            ``c_flush_i
                                                 irb_pipe, irb_prep,
                                                 irb_dec
 ==============================================  ===================  ==========================================
+
+The GF(256) properties are built only in the large build, so the small build has 8 cover points and the large build 10.
+The coverage data holds ``c_reload_both_banks`` and each deadline property as one point, so the report cannot tell the two rings or the two contexts apart.
+The RTL of this tree has no cover property yet for the phases of the pipeline flush or for a column repeated within the HARQ forwarding depth.
+
+Mutants
+-------
+
+``dv/mutants/mutants.csv`` holds the deliberate one-line faults, each as old text, new text and the test file that must catch it, and ``dv/mutants/run.py`` applies each row to its own copy of the tree and runs that test.
+A row is killed when its test fails on the copy, and a failure of the testbench's cycle watchdog counts.
+A build error or a wall-clock time-out is reported as such and never counts as a kill.
+CI (``make mutants``) runs the rows caught by unit tests.
+The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run with ``make mutants-all``.
+
+The last ``make mutants-all`` ran every row on the small build (d1-01 on the large build, as its test names): 28 killed and d1-08 waived, in 2,738 s with two copies at a time.
+d1-08 survives its test and is proved equivalent on both builds by ``make equiv``.
+The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``).
+A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
+
+=====  ================  ========  ================  ======================================================================
+Row    File              Kind      Runs in           Caught by
+=====  ================  ========  ================  ======================================================================
+d1-01  irb_planner       datapath  make mutants      test_sched: plan_context0, plan_context1 and more
+d1-02  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d1-03  irb_ecn           control   make mutants      test_ecn: gf64_rows, gf64_duplicate_rounds and more
+d1-04  irb_vnu_back      control   make mutants      test_vnu_back: gf64_edges, gf64_reset_in_flight
+d1-06  irb_dec           datapath  make mutants-all  test_core: held_back
+d1-07  irb_post_store    datapath  make mutants-all  test_core: frames
+d1-08  irb_enc_stair     datapath  make mutants      none (proved equivalent, make equiv)
+d1-10  irb_code_load     control   make mutants      test_code: committed_images, corrupted_images and more
+d1-11  irb_gearbox       control   make mutants      test_enc: encode_every_code, shortening_puncturing_repetition and more
+d1-12  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d1-13  irb_pipe          control   make mutants-all  test_core: frames
+d1-14  irb_dma_wr        control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+d1-16  irb_vnu_front     control   make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-17  irb_gf_mul        control   make mutants      test_gf_mul: gf64_exhaustive, field_switch
+d1-19  irb_out           control   make mutants-all  test_decode: awgn_frames
+d1-20  irb_dma_wr        datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+d1-21  irb_code_load     datapath  make mutants      test_code: corrupted_images
+d1-22  irb_vnu_front     control   make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-23  irb_dec_pack      control   make mutants-all  test_core: frames
+d1-24  irb_dec_pack      datapath  make mutants-all  test_core: frames
+d1-25  irb_planner       datapath  make mutants      test_sched: pipeline_spacing_bound
+d1-26  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d1-27  irb_vnu_front     datapath  make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-28  irb_vnu_front     datapath  make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-29  irb_host_regs     datapath  make mutants-all  test_host: register_rules
+d2-01  irb_chan_merge    control   make mutants      test_chan: gf64_lists, gf64_reset_in_flight
+d3-01  irb_harq_job      control   make mutants      test_harq: stream_deadline, next_job_while_busy
+d3-02  irb_ram_sp        control   make mutants      test_code: committed_images, corrupted_images and more
+d3-03  irb_dma_wr_queue  datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+=====  ================  ========  ================  ======================================================================
 
 Formal proofs
 -------------
