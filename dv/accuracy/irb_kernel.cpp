@@ -282,14 +282,21 @@ struct Decoder {
     i64 values[Q_MAX];
     exact_values(a, b, values);
     Entry all[Q_MAX];
-    for (int s = 0; s < q; s++) all[s] = {s, values[s]};
-    std::sort(all, all + q, value_before);
+    i64 least = values[0];
+    for (int s = 0; s < q; s++) {
+      all[s] = {s, values[s]};
+      least = std::min(least, values[s]);
+    }
     out.len = std::min(nm, q);
+    int ranked = std::min(nm + 1, q);
+    std::partial_sort(all, all + ranked, all + q, value_before);
     for (int e = 0; e < out.len; e++) {
       out.sym[e] = all[e].sym;
       out.val[e] = all[e].val;
     }
-    out.floor = out.len < q ? all[out.len].val : all[q - 1].val;
+    out.floor = out.len < q ? all[out.len].val : least;
+    if (opt.floor_mode == FLOOR_LAST_MINUS && out.len < q)
+      out.floor = std::max(all[out.len - 1].val - opt.floor_delta, least);
     out.bound = out.floor;
     out.has_bound = true;
   }

@@ -97,9 +97,9 @@ def run_chunk(task):
         iterations = int(np.where(done > 0, done, QSPA_ITERATIONS).sum())
         return errors, iterations
     if code not in _kernels:
-        _kernels[code] = (kernel.Kernel(table), variants.all_variants(table))
-    decoder_kernel, named = _kernels[code]
-    options = named[decoder]
+        _kernels[code] = kernel.Kernel(table)
+    decoder_kernel = _kernels[code]
+    options = variants.variant(decoder, table)
     errors = 0
     iterations = 0
     for cw, sums in zip(codewords, samples):

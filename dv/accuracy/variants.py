@@ -68,8 +68,43 @@ def candidates(table):
     return out
 
 
+def float_caps(table):
+    """Floating-point layered EMS with the lists capped at n_m and an exact max-sum check node."""
+    return _change(_float_full(table), nm=NM[table.q])
+
+
+# Keys of a swept variant, as kernel option fields
+SWEEP_KEYS = {"cn": "floor_delta", "chan": "chan_floor_delta", "scale": "scale", "mu": "mu_enable"}
+
+
+def swept(name, table):
+    """A variant written as base:key=value,... with base model or float_caps.
+
+    Offsets are given in the integer units of the product arithmetic, also for float_caps, and cn
+    selects the rule of a fixed step below the last listed value. For example
+    model:cn=12,chan=24,scale=30 or float_caps:cn=8,chan=16.
+    """
+    base, _, settings = name.partition(":")
+    options = {"model": product_options, "float_caps": float_caps}[base](table)
+    unit = 1 << options.frac_bits
+    fields = {}
+    for setting in settings.split(","):
+        key, value = setting.split("=")
+        value = int(value)
+        if key in ("cn", "chan"):
+            value *= unit
+        if key == "cn":
+            fields["floor_mode"] = "last_minus"
+        fields[SWEEP_KEYS[key]] = value
+    return _change(options, **fields)
+
+
 def all_variants(table):
-    named = {"model": product_options(table)}
+    named = {"model": product_options(table), "float_caps": float_caps(table)}
     named.update(steps(table))
     named.update(candidates(table))
     return named
+
+
+def variant(name, table):
+    return swept(name, table) if ":" in name else all_variants(table)[name]

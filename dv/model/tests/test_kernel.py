@@ -136,3 +136,35 @@ def test_harness_steps_end_in_the_model(code):
     assert chain["floor_offsets"] == product_options(table)
     assert chain["scaling"] != chain["floor_offsets"]
     assert variants.all_variants(table)["model"] == product_options(table)
+
+
+@pytest.mark.parametrize("code", CODES)
+def test_swept_variants_change_only_their_fields(code):
+    """A swept name sets the named fields, with offsets in the product's integer units."""
+    table = load_table(ROOT / "dv" / "codes" / f"{code}.json")
+    product = product_options(table)
+    same = f"model:cn={product.floor_delta},chan={product.chan_floor_delta},scale={table.scale}"
+    assert variants.variant(same, table) == product
+    moved = variants.variant("model:cn=5,chan=7,scale=30", table)
+    assert (moved.floor_delta, moved.chan_floor_delta, moved.scale) == (5, 7, 30)
+    assert moved.nm == product.nm and moved.vmax == product.vmax
+    capped = variants.variant("float_caps:cn=5,chan=7", table)
+    unit = 1 << variants.FRAC_BITS
+    assert (capped.floor_mode, capped.floor_delta, capped.chan_floor_delta) == ("last_minus", 5 * unit, 7 * unit)
+    assert capped.ecn_exact and capped.chan_float and capped.nm == product.nm and capped.scale == 32
+    with pytest.raises(KeyError):
+        variants.variant("model:width=3", table)
+
+
+def test_capped_check_node_offset_changes_the_messages():
+    """With the exact check node the offset rule keeps the list lengths and changes the messages."""
+    table = load_table(ROOT / "dv" / "codes" / "c64_142_small.json")
+    kern = Kernel(table)
+    rng = np.random.default_rng(7)
+    cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
+    sums = np.array([list(s) for s, _, _ in received_symbols(table, cw, rng, ebn0_db=1.5)])
+    plain = kern.decode_arrays(sums, 1, variants.float_caps(table), state=True)
+    lowered = kern.decode_arrays(sums, 1, variants.variant("float_caps:cn=8,chan=0", table), state=True)
+    assert plain.hard_decisions == lowered.hard_decisions
+    assert (plain.messages[:, 0] == lowered.messages[:, 0]).all()
+    assert (plain.messages != lowered.messages).any()
