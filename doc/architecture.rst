@@ -779,8 +779,99 @@ The ECN offset alone helps, the channel offset alone does not, and the two toget
 More bubbles and wider values change nothing, and eight more pops help a little on C64[142,71] only, which agrees with the small cost of the bubble check node in the step table.
 The posterior floor must stay the sum of the two floors.
 Raising it to the first dropped value makes almost every frame fail, and lowering it by even 16 makes the decoder diverge, probably because the extrinsic floor takes the offset again at every iteration.
-Scaling by 30/32 looks slightly better than 29/32, but 11 against 7 and 7 against 6 errors is within the statistics of 1,000 and 400 frames, so the tables keep 29/32.
-The remaining gap seems to come from the list caps of 16 and 24, which the requirements fix.
+Scaling by 30/32 looks slightly better than 29/32 on these frames, and the sweep below measures it.
+
+Sweep of the offsets and the scale
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We swept both offsets from a quarter to four times their values with the tables' scale of 29/32, at 2.2 dB on 2,000 frames of C64[142,71] and 800 frames of C256[106,53].
+The first 1,000 and 400 of them are the frames of the step table.
+A swept decoder is named after its base and the fields it changes, so the point at CN_FLOOR_OFFSET 4 and CHAN_FLOOR_OFFSET 8 was run with ``make accuracy ACCURACY_ARGS="--fixed-db 2.2 --frames 2000 --codes c64_142_small --decoders model:cn=4,chan=8"``.
+The tables give the frame errors, with one row per CN_FLOOR_OFFSET and one column per CHAN_FLOOR_OFFSET.
+
+==================  =====  =====  =====  =====  =====
+C64[142,71]         4      8      16     32     64
+==================  =====  =====  =====  =====  =====
+2                   50     40     38     132    838
+4                   41     31     30     105    739
+8                   32     29     23     52     554
+16                  66     43     24     23     288
+32                  613    474    270    146    444
+==================  =====  =====  =====  =====  =====
+
+==================  =====  =====  =====  =====  =====
+C256[106,53]        8      16     32     64     128
+==================  =====  =====  =====  =====  =====
+4                   57     54     99     442    688
+8                   39     26     47     308    684
+16                  52     20     18     136    613
+32                  288    129    42     40     420
+64                  600    646    637    476    662
+==================  =====  =====  =====  =====  =====
+
+The specification's pairs (8 and 16, 16 and 32) give the fewest errors on both codes.
+The valley is broad and runs along a channel offset of about twice the check-node offset.
+Far from it, at a channel offset of 64 or a check-node offset of 32 for GF(64) (128 and 64 for GF(256)), many frames fail.
+Halving or doubling the pair costs between 0 and 22 errors, so there is nothing to gain from the offsets alone.
+
+The scale was then swept over 26/32 to 31/32 with the specification's offsets on the same frames, with 1,600 frames of C256[106,53].
+We also ran 32/32 (no scaling), which is outside the requirements' scaling near 0.9.
+
+=====  ====================  =====================
+s      C64[142,71] errors    C256[106,53] errors
+=====  ====================  =====================
+26     67                    91
+27     39                    60
+28     27                    41
+29     23                    32
+30     14                    32
+31     13                    28
+32     13                    25
+=====  ====================  =====================
+
+Less scaling is better up to no scaling at all, with the offsets in place.
+At 30/32 and 31/32 we also moved one or both offsets by half their value, and no such point was clearly better than the specification's offsets (the best, ``model:cn=16,chan=24,scale=30``, made 25 errors against 32 on C256[106,53], and its crossing below shows no gain).
+The best points were then measured to 50 frame errors per point, like the model, and the table compares their crossings with the model's.
+Each was run as ``make accuracy ACCURACY_ARGS="--processes 1 --codes CODE --decoders NAME --start-db 2.2"``, and the QSPA crossings are those of the complete run.
+
+=================================  ===========  ========  ============  ========
+Decoder                            C64[142,71]  Gap       C256[106,53]  Gap
+=================================  ===========  ========  ============  ========
+model (29/32)                      2.22 dB      0.52 dB   2.38 dB       0.83 dB
+model:scale=30                     2.18 dB      0.48 dB   2.37 dB       0.81 dB
+model:scale=31                     2.16 dB      0.46 dB   2.34 dB       0.78 dB
+model:cn=16,chan=24,scale=30       not run                2.37 dB       0.81 dB
+=================================  ===========  ========  ============  ========
+
+The points behind these crossings are 9.29e-3 at 2.2 dB and 2.00e-2 at 2.0 dB for C64[142,71] at 30/32, 8.62e-3 and 1.93e-2 at 31/32, and 1.96e-2 at 2.2 dB and 8.67e-3 at 2.4 dB for C256[106,53] at 30/32, 1.73e-2 and 7.97e-3 at 31/32.
+Scaling by 30/32 gains 0.04 dB and 0.02 dB and 31/32 gains 0.06 dB and 0.04 dB.
+A FER from 50 errors has a relative spread of about 14 %, which moves a crossing by about 0.03 dB at these slopes.
+The model's own points were run again with the current harness and gave the same counts as the complete run.
+The tables keep 29/32, because neither gain brings a code near the target and 31/32 is no longer a scaling near 0.9.
+
+Cost of the list caps
+~~~~~~~~~~~~~~~~~~~~~
+
+To measure what the caps themselves cost, we decode with a floating-point layered EMS whose lists are capped at n_m and whose check node is the exact max-sum one, truncated to its n_m best symbols.
+It has no mu rule and no scaling, and it uses the specification's out-of-list rule, with the out-of-list value of a check-node output CN_FLOOR_OFFSET below its last listed value (never below the smallest value of any symbol) and the channel floor CHAN_FLOOR_OFFSET below the floor pattern's value.
+The harness calls it ``float_caps``, and ``float_caps:cn=8,chan=16`` is this rule for GF(64).
+On the step table's frames it made 11 errors in 2,000 frames of C64[142,71] against 13 with CN_FLOOR_OFFSET 4 and CHAN_FLOOR_OFFSET 8, 25 with 16 and 32, and 14 when scaled by 30/32, so the specification's offsets are also its best.
+Without the offsets, with the exact (n_m + 1)-th value as the out-of-list value, it made 113 errors in 800 frames of C256[106,53].
+
+==============  =============================  ===========  ====================  =================
+Code            Decoder                        Crossing     Gap to the QSPA       Gap to float_full
+==============  =============================  ===========  ====================  =================
+C64[142,71]     float_full (full lists)        1.85 dB      0.15 dB               0
+C64[142,71]     float_caps:cn=8,chan=16        2.11 dB      0.41 dB               0.26 dB
+C256[106,53]    float_caps:cn=16,chan=32       2.29 dB      0.73 dB               not run
+==============  =============================  ===========  ====================  =================
+
+The C64[142,71] crossing lies between 1.69e-2 at 2.0 dB (54 errors in 3,200 frames) and 6.76e-3 at 2.2 dB (50 in 7,400), run with ``make accuracy ACCURACY_ARGS="--processes 1 --codes c64_142_small --decoders float_caps:cn=8,chan=16 --start-db 2.0"`` (411 s on one process).
+The C256[106,53] crossing lies between 1.39e-2 at 2.2 dB (53 errors in 3,800 frames) and 6.79e-3 at 2.4 dB (53 in 7,800), run in the same way with ``--start-db 2.2`` (938 s on one process).
+float_full was not run on C256[106,53], because its exact check node over 256 symbols is too slow for a crossing.
+
+So lists capped at 16 and 24 cost more than the 0.3 dB target on both codes before any of the product's arithmetic, and with the requirements' caps the target cannot be met by tuning the out-of-list offsets, as the sweeps above also show for the model.
+The bubble check node, the mu rule, the integer channel values, the widths and the scaling together add only 0.11 dB on C64[142,71] and 0.09 dB on C256[106,53] to the capped decoder.
 
 Synthesis and timing
 --------------------
