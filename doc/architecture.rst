@@ -839,7 +839,7 @@ Decoder                            C64[142,71]  Gap       C256[106,53]  Gap
 =================================  ===========  ========  ============  ========
 model (29/32)                      2.22 dB      0.52 dB   2.38 dB       0.83 dB
 model:scale=30                     2.18 dB      0.48 dB   2.37 dB       0.81 dB
-model:scale=31                     2.16 dB      0.46 dB   2.34 dB       0.78 dB
+model:scale=31                     2.16 dB      0.46 dB   2.34 dB       0.79 dB
 model:cn=16,chan=24,scale=30       not run                2.37 dB       0.81 dB
 =================================  ===========  ========  ============  ========
 
@@ -863,7 +863,7 @@ Code            Decoder                        Crossing     Gap to the QSPA     
 ==============  =============================  ===========  ====================  =================
 C64[142,71]     float_full (full lists)        1.85 dB      0.15 dB               0
 C64[142,71]     float_caps:cn=8,chan=16        2.11 dB      0.41 dB               0.26 dB
-C256[106,53]    float_caps:cn=16,chan=32       2.29 dB      0.73 dB               not run
+C256[106,53]    float_caps:cn=16,chan=32       2.29 dB      0.74 dB               not run
 ==============  =============================  ===========  ====================  =================
 
 The C64[142,71] crossing lies between 1.69e-2 at 2.0 dB (54 errors in 3,200 frames) and 6.76e-3 at 2.2 dB (50 in 7,400), run with ``make accuracy ACCURACY_ARGS="--processes 1 --codes c64_142_small --decoders float_caps:cn=8,chan=16 --start-db 2.0"`` (411 s on one process).
