@@ -863,14 +863,16 @@ Code            Decoder                        Crossing     Gap to the QSPA     
 ==============  =============================  ===========  ====================  =================
 C64[142,71]     float_full (full lists)        1.85 dB      0.15 dB               0
 C64[142,71]     float_caps:cn=8,chan=16        2.11 dB      0.41 dB               0.26 dB
-C256[106,53]    float_caps:cn=16,chan=32       2.29 dB      0.74 dB               not run
+C256[106,53]    float_full (full lists)        1.78 dB      0.23 dB               0
+C256[106,53]    float_caps:cn=16,chan=32       2.29 dB      0.74 dB               0.51 dB
 ==============  =============================  ===========  ====================  =================
 
-The C64[142,71] crossing lies between 1.69e-2 at 2.0 dB (54 errors in 3,200 frames) and 6.76e-3 at 2.2 dB (50 in 7,400), run with ``make accuracy ACCURACY_ARGS="--processes 1 --codes c64_142_small --decoders float_caps:cn=8,chan=16 --start-db 2.0"`` (411 s on one process).
-The C256[106,53] crossing lies between 1.39e-2 at 2.2 dB (53 errors in 3,800 frames) and 6.79e-3 at 2.4 dB (53 in 7,800), run in the same way with ``--start-db 2.2`` (938 s on one process).
-float_full was not run on C256[106,53], because its exact check node over 256 symbols is too slow for a crossing.
+The float_caps crossing of C64[142,71] lies between 1.69e-2 at 2.0 dB (54 errors in 3,200 frames) and 6.76e-3 at 2.2 dB (50 in 7,400), run with ``make accuracy ACCURACY_ARGS="--processes 1 --codes c64_142_small --decoders float_caps:cn=8,chan=16 --start-db 2.0"`` (411 s on one process).
+Its C256[106,53] crossing lies between 1.39e-2 at 2.2 dB (53 errors in 3,800 frames) and 6.79e-3 at 2.4 dB (53 in 7,800), run in the same way with ``--start-db 2.2`` (938 s on one process).
+The float_full crossing of C256[106,53] lies between 3.64e-2 at 1.6 dB (51 errors in 1,400 frames) and 8.67e-3 at 1.8 dB (52 in 6,000), run with ``make accuracy ACCURACY_ARGS="--processes 3 --codes c256_106_large --decoders float_full --start-db 1.8"`` (1,825 s on three processes).
 
-So lists capped at 16 and 24 cost more than the 0.3 dB target on both codes before any of the product's arithmetic, and with the requirements' caps the target cannot be met by tuning the out-of-list offsets, as the sweeps above also show for the model.
+So lists capped at 16 and 24 cost 0.26 dB and 0.51 dB against full lists, and the capped decoder is already more than 0.3 dB behind the QSPA on both codes before any of the product's arithmetic.
+With the requirements' caps the target cannot be met by tuning the out-of-list offsets, as the sweeps above also show for the model.
 The bubble check node, the mu rule, the integer channel values, the widths and the scaling together add only 0.11 dB on C64[142,71] and 0.09 dB on C256[106,53] to the capped decoder.
 
 Synthesis and timing

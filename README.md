@@ -141,7 +141,7 @@ Both pass on the small build. On the large build both are known issues, `test_mi
 * The next urgent job after an urgent job that converged waits for the discarded rows behind the converging row to drain before the core takes its start, so its first row issues 135 cycles (small) and 143 to 153 cycles (large) after the converging write-back, against 64 (`dv/tests/core/test_preempt.py::urgent_after_converged_urgent`, `make known`). Meeting 64 cycles needs rows of two jobs of one context in flight at once, with the discard kept apart per job. After a job that stopped at its iteration limit the next one starts 42 (small) and 46 (large) cycles after the stop.
 * A GF(256) urgent job from memory issues its first row 67 cycles after its last sample read on the large build (C256[106,53], `test_latency.py::urgent_latency`, large), against 64. GF(64) jobs from memory take 55 (small) and 59 to 60 (large) cycles, and a GF(256) job's launch takes eight cycles more than a GF(64) job's (START_LAT).
 * A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but irb_harq runs its sample stage to the end: its remaining reads are still requested and a HARQ_EN job still writes its record back, holding the process lock until then (doc/interface.rst, Deadlines of waiting jobs). Stopping it needs an expire input for memory-source jobs in irb_harq_job.
-* Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB for the same decoder with full lists on C64[142,71].
+* Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
 * Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle, so its timing and area after that change have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), irb_harq_acc its running sums (49,152 bits in the large build), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
