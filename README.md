@@ -99,12 +99,13 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(64) row weight 8, large build | 136 | 150 | `make top` (`test_weights.py`) |
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
-| Urgent go to first row issue, decoder core | 41 to 46; behind a bulk first iteration 42 (small) and 46 (large); GF(256) behind a GF(256) first iteration 54 to 64 (large) | | `make core` (`test_preempt.py`), `make regress` |
-| Second of two back-to-back urgent jobs, first row after the previous urgent stop (iteration limit), decoder core | 42 (small), 46 (large) | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`) |
-| Urgent first row after the last stream beat | small 49 (50 when preempting); large 53, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
-| Urgent first row after the last sample read, memory source | small 55; large 60, 59 and 67 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_stream.py::urgent_from_memory`, `test_latency.py::urgent_latency`, small), `make known` (large) |
+| Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
+| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
+| Urgent first row after the last stream beat | small 47, also when preempting; large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
+| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`, small), `make known` (large) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make top` (`test_latency.py::urgent_latency`, small) |
+| Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the rows of c64_w6_small | small 6,625 to the stream, 6,632 to memory, the same in both cases; large not measured | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
 | END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
@@ -117,7 +118,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
-The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from and the earlier run of the former out-of-list rule (0.81 and 1.32 dB).
+The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
 CI time: `.ci/run` on a clean clone of the tree before the last documents, the coverage exclusion and the SymbiYosys proofs joining `make check` (90 s of one core, run on their own), with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, passed in 3,063 s. Its groups took, in wall time: top-large 1,979 s, top-small 1,200 s, elab-large 548 s, unit-large 454 s, core-small 428 s, mutants 367 s (18 killed, 1 waived), unit-small 329 s, model 287 s, lint 40 and 92 s, equiv 82 s and elab-small 78 s. The same run pinned to the other six cores, which the coverage run and a synthesis also used, passed in 2,065 s.
@@ -129,19 +130,45 @@ From the cycle the last beat of an urgent packet is first offered to the cycle i
 T = Q + 64 + C_1 + (I - 1) C + L_row + 64
 
 cycles (interface specification, Latency).
-The first 64 is the start target, C_1 the first iteration's cost (C unless longer rows of the other context are in flight), C the iteration cost, L_row the last row's write-back and the last 64 the output target.
+The first 64 is the start target, C_1 and C the costs of the first and of every later iteration, L_row the last row's write-back and the last 64 the output target.
+Every launch finds empty pipelines, because a preemption flushes the bulk rows, so C_1 is the first iteration's cost of the job alone.
 Q is the time the last beat is held while context 1 decodes the previous urgent job, at most that job's decoding up to its stop.
 For the ten-iteration C64[142,71] frame on the small build with Q = 0 this is 64 + 10 x 720 + 110 + 64 = 7,438 cycles from the targets, and 64 + 10 x 648 + 104 + 64 = 6,712 with the measured C = C_1 = 648 and L_row = 104.
-`dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C and C_1, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
-Both pass on the small build. On the large build both are known issues, `test_mixed.py` for urgent jobs behind bulk rows of another field (the row latency rule at a job switch) and `urgent_latency` for the start of a GF(256) job from memory (67 cycles).
+`dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
+`test_latency.py::ten_iteration_frame_latency` measures that frame from its last sample beat to its last output beat, alone and behind a bulk job of the build's longest rows, and fails past 7,500 cycles (`make top`, figures in `build/measure/top_frame_<build>.txt`).
+
+A bulk job of I iterations takes, from its last sample read beat (or the previous bulk job's stop, when that is later) to its last output beat, at most
+
+T_bulk = 64 + C_1 + (I - 1) C + L_row + 64 + sum of D_j
+
+where the sum runs over the urgent jobs that decode between that start and the bulk job's stop.
+A flush drops only rows that would write back after it, so the kept row was issued less than L_row before the flush.
+The bulk job resumes at the kept row on empty pipelines, and there no later row issues later, relative to the kept row, than it did in the plan it was dropped from.
+The resumed launch row issues 1 + START_LAT after its launch, so each urgent job j delays every later row of the bulk job by at most
+
+D_j = U_j + START_LAT + L_row
+
+with the bulk job's START_LAT and L_row, where U_j runs from the flush to the bulk job's resume launch.
+At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 67 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches 5 cycles after the urgent stop, which follows STOP_TS_j by at most one cycle.
+An urgent job that issues no row leaves the bulk job waiting for its new plan, so U_j is then taken as M + 64.
+The model gives both bounds (`dv/model/irbmodel/jobs.py`, `latency_bound` and `bulk_latency_bound`), and `test_mixed.py` checks every bulk decode of its random runs against T_bulk.
+
+Urgent jobs that follow each other closely can starve a bulk job.
+After an urgent stop at its iteration limit, the bulk job relaunches 5 cycles later, issues its kept row 1 + START_LAT after that and keeps it only if that row writes back by the next flush, 3 cycles after the next urgent go.
+A resumed bulk job therefore makes progress only when the next urgent go comes at least START_LAT + L_row + 3 cycles after the previous urgent stop: 139 cycles for a C64[142,71] bulk job, 171 for C256[106,53] and 203 for GF(256) rows of weight 8.
+With urgent jobs closer than that, every row the bulk job issues between them is dropped, and its latency grows with each urgent job by D_j without bound.
+`dv/tests/core/test_preempt.py::urgent_spacing` runs chains of urgent jobs one cycle short of that gap, at it and 20 cycles past it, and checks the rows the bulk job keeps between two flushes against the planner (`make core`). On the small build it keeps 0, 1 and 4 rows between flushes at gaps of 138, 139 and 159 cycles.
+`dv/tests/top/test_mixed.py::urgent_spacing_run` sends chains of urgent stream jobs as close as the last-beat hold allows (11 cycles from one stop to the next go on the small build) and near the gap (133 to 143 cycles), and checks the bulk jobs against T_bulk (`make top`, figures in `build/measure/top_spacing_<build>.txt`).
 
 ## Known issues
 
-* The row latency rule at a job switch is not built. An urgent job whose field or largest row weight differs from the bulk job in flight waits for the bulk rows to drain: 161 to 162 cycles after its go in the decoder core (`dv/tests/core/test_preempt.py::switch_from_longer_rows`, large, `make regress`), 92 cycles after its samples in `dv/tests/top/test_preempt.py::switch_from_longer_rows` (large), and 153 and 170 cycles in the large build's mixed run (`test_mixed.py::random_mixed_run`, large). The rule of the interface specification (Row latency at a job switch) needs every stage of a pipeline to carry rows of two fields or row weights at once, delayed behind the longer rows. The stage latencies depend on the field and the row weight (L_row 104 for GF(64) at weight 4 against 160 for GF(256) at weight 8), so even a switch that only waits until no stage holds an older row would issue the new row about 84 cycles after the last older row (worked out from the stage latencies in `doc/architecture.rst`, Row timing, not built), past the 64-cycle target.
-* The next urgent job after an urgent job that converged waits for the discarded rows behind the converging row to drain before the core takes its start, so its first row issues 135 cycles (small) and 143 to 153 cycles (large) after the converging write-back, against 64 (`dv/tests/core/test_preempt.py::urgent_after_converged_urgent`, `make known`). Meeting 64 cycles needs rows of two jobs of one context in flight at once, with the discard kept apart per job. After a job that stopped at its iteration limit the next one starts 42 (small) and 46 (large) cycles after the stop.
-* A GF(256) urgent job from memory issues its first row 67 cycles after its last sample read on the large build (C256[106,53], `test_latency.py::urgent_latency`, large), against 64. GF(64) jobs from memory take 55 (small) and 59 to 60 (large) cycles, and a GF(256) job's launch takes eight cycles more than a GF(64) job's (START_LAT).
-* Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. The rest of the gap seems to come from the list caps of 16 and 24, which the requirements fix.
-* Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle and its running records moved to register-file macros, so its timing and area after those changes have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
+* The urgent path has been run on the large build since the flush replaced the drain at a job switch only in the decoder core, where `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent` and `gf256_urgent_behind_gf256_first_iteration` pass (the other large decoder-core cases were not run). The large-build top-level tests `test_latency.py::urgent_latency`, `test_preempt.py::switch_from_longer_rows` and `test_mixed.py::random_mixed_run`, which failed before the flush (a GF(256) job from memory started 67 cycles after its last sample read, urgent jobs behind GF(256) bulk rows 92 to 170 cycles after their samples), stay marked as known issues until they are run, and the new large-build top-level tests (`test_latency.py::ten_iteration_frame_latency`, `test_mixed.py::urgent_spacing_run`) have not been run.
+* A new job launches on the bound M L_row of its first iteration, not on the table slot's exact span, because the span is not yet wired from irb_code to the scheduler. An urgent job with a realistic deadline that M L_row would miss therefore waits for its plan: queued behind another urgent job it issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 without a deadline and against the 64-cycle target (`dv/tests/top/test_latency.py::urgent_deadline_launch`, `make known`).
+* `dv/tests/top/test_preempt.py::preempt_near_convergence` (small) stops on an assertion of irb_sched when the urgent job preempts the bulk job 35 rows before its converging row. Preemptions at the same distance from convergence pass in the decoder core (`dv/tests/core/test_preempt.py::near_convergence`, `::flush_at_converging_row`).
+* A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but its sample stage does not stop there: with slow read data, a job whose deadline came between its stored-record read and its sample read still requests the sample read some 110 cycles later, and a HARQ_EN job writes its record back some 330 cycles after the deadline (`dv/tests/top/test_deadline.py::deadline_mid_read_then_next_job`, small build, `make known`). The job right behind it on the same process decodes correctly. irb_host does not yet end such jobs in irb_harq, whose engine has the input for it.
+* The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
+* Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
+* Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle, so its timing and area after that change have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
 * Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. On the landed RTL it measured 98.0 % of procedural lines (4,523 of 4,614), 99.0 % of branch arms (1,826 of 1,844) and 10 of 10 cover points, in 26 minutes on four cores. Most of the missed points are in functions evaluated only at elaboration (irb_ram_array's macro choice, irb_cnu's bank count, irb_dma_wr's queue mask) or are function return arms that Verilator 5.052 never counts, and the rest are untested paths such as refused doorbell writes in irb_host_regs, the interrupt counters' saturation in irb_host_irq, skipping the packet of a job that died in irb_host_stream and the last half beat of an odd-length GF(64) code in irb_harq_wb.
