@@ -341,6 +341,7 @@ class Reader:
 
     def reset(self):
         self.tables = {}
+        self.withdrawn = {}
         self.due = {}
         self.pass_due = {}
         self.pass_req = None
@@ -423,7 +424,10 @@ class Reader:
         want_ack = int(self.pass_req is not None and not (self.tab is not None and self.tab[0] == self.pass_req[0]))
         assert ack == want_ack, f"cycle {cycle}: o_pass_ack {ack}, expected {want_ack}"
         if ack:
-            self.pass_due[cycle + 2] = (self.tables[self.pass_req[0]], *self.pass_req)
+            # A request held since before its slot was withdrawn for a reload reads the old table
+            slot = self.pass_req[0]
+            table = self.tables[slot] if slot in self.tables else self.withdrawn[slot]
+            self.pass_due[cycle + 2] = (table, *self.pass_req)
             self.pass_req = None
 
 
@@ -529,9 +533,11 @@ class CodeBench:
         bench, lay = self.bench, self.lay
         src_len = 4 * len(words) if src_len is None else src_len
         addr = self.place(image_bytes(words))
-        self.reader.tables.pop(slot, None)
+        if slot in self.reader.tables:
+            self.reader.withdrawn[slot] = self.reader.tables.pop(slot)
         self.valid.pop(slot, None)
         await self.quiet(slot)
+        self.reader.withdrawn.pop(slot, None)
         self.fault = fault
         count = len(self.loader.results)
         self.loader.offer(slot, addr, src_len)
