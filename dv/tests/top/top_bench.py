@@ -1160,12 +1160,15 @@ class Bench:
         The output target assumes AW, W, B and the output stream free of back-pressure, so check_all runs
         this only then.
         """
+        # The hold of an urgent job's samples ends at the latest stop among the urgent jobs before it, which is
+        # not the stop of the job just before it when that one ended waiting for its dispatch
         previous = None
         for job in jobs:
             if job.kind != "decode" or job.queue != "urgent":
                 continue
             figures = self.urgent_figures(job, previous)
-            previous = job
+            if job.record is not None and (previous is None or ts_later(job.record.stop, previous.record.stop)):
+                previous = job
             if figures is None or not job.deadline:
                 continue
             overrun = ts_diff(figures["out"], job.deadline) if ts_later(figures["out"], job.deadline) else 0
