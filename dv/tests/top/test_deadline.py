@@ -12,12 +12,7 @@ TESTS = ("suspended_job_deadline", "deadline_at_decision_point", "bulk_waits_pas
          "urgent_waits_past_deadline", "deadline_at_dispatch", "deadline_in_sample_stage", "deadline_at_go",
          "deadline_mid_read_then_next_job")
 
-KNOWN = {
-    "deadline_mid_read_then_next_job": (
-        "a memory-source job that ends with DEADLINE_PASSED before its go still requests its sample read when the "
-        "deadline came before it (some 110 cycles later) and writes its HARQ record back (some 330 cycles later, "
-        "small build), because irb_host does not yet end such jobs in irb_harq"),
-}
+KNOWN = {}
 
 PASSED = (top_bench.job_model.DEADLINE_PASSED, top_bench.job_model.DEADLINE_PASSED_WAITING)
 

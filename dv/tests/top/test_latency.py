@@ -268,10 +268,7 @@ def test_latency(build, test):
     top_bench.run_top(build, "test_latency", test)
 
 
-URGENT_KNOWN = {
-    "large": ("measured before the flush, when a C256[106,53] job from memory issued its first row 67 cycles after "
-              "its last sample read, against 64, and not run on the large build since"),
-}
+URGENT_KNOWN = {}
 
 
 @pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=URGENT_KNOWN[build])]
@@ -286,10 +283,10 @@ def test_ten_iteration_frame(build):
     top_bench.run_top(build, "test_latency", "ten_iteration_frame_latency")
 
 
-DEADLINE_LAUNCH_KNOWN = ("an urgent job with a deadline that M L_row would miss waits for its plan, because the launch "
-                         "on the table slot's span is not wired: queued behind another urgent job it starts 84 "
-                         "(stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 "
-                         "without a deadline")
+DEADLINE_LAUNCH_KNOWN = ("queued behind another urgent job, a job whose deadline its table slot's span meets still starts "
+                         "84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 "
+                         "without a deadline; on an idle context it starts as fast as without one, and the cause in "
+                         "the queued case is not found")
 
 
 @pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=DEADLINE_LAUNCH_KNOWN)])

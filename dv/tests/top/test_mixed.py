@@ -8,9 +8,6 @@ from top_bench import ts_diff, ts_later, urgent_bench
 TESTS = ("random_mixed_run", "urgent_spacing_run")
 
 KNOWN = {}
-KNOWN[("large", "random_mixed_run")] = (
-    "measured before the flush, when urgent decodes behind bulk rows of another field waited 153 and 170 cycles, "
-    "and not run on the large build since, with the deadline jobs and bulk bounds it now has")
 
 SEEDS = {"small": 1101, "large": 1102}
 JOBS = 16

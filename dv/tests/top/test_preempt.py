@@ -9,14 +9,7 @@ from irbmodel.params import NM, T_ROW
 TESTS = ("urgent_every_phase", "preempt_near_convergence", "urgent_output_during_bulk_writes",
          "switch_from_longer_rows")
 
-KNOWN = {
-    ("small", "preempt_near_convergence"): (
-        "the scheduler stops the simulation on an assertion (irb_sched.sv) when the urgent job preempts the bulk job "
-        "35 rows before its converging row"),
-    ("large", "switch_from_longer_rows"): (
-        "measured before the flush, when the urgent job waited 92 cycles for the GF(256) bulk rows to drain, "
-        "and not run on the large build since"),
-}
+KNOWN = {}
 
 # Fixed read latency and no back-pressure, so a job's timing after its doorbell repeats exactly
 READ_LATENCY = 8
