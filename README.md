@@ -43,14 +43,13 @@ Built and tested:
 * Layered mu-EMS decoding with bubble check nodes (four bubbles, exact duplicate removal, streaming forward-backward network), over two or four row pipelines with a column interlock, so the result equals sequential layered decoding in the table's row order. Row weights 3 to 6 (small) or 8 (large).
 * Channel lists by Algorithm 1 in integers with k-fold dmax for HARQ-combined samples, enumerated by flip patterns of the least reliable bits.
 * Argmax decisions, per-row syndrome with the run-counter stop rule, max iterations, deadline check before every iteration, final syndrome weight.
-* Two decoding contexts: urgent jobs (context 1) preempt the bulk job (context 0) at the next row, and the bulk job resumes at its next row with the result it has alone. The core is started when a job is dispatched to irb_harq, so each context's planner plans while the samples load, and a job that fails in its sample stage is aborted in the core. Started jobs, waiting or suspended, are checked against their deadline every cycle, and a decode job that is still waiting for its dispatch or its go when its deadline comes ends then with DEADLINE_PASSED.
+* Two decoding contexts: an urgent job (context 1) preempts the bulk job (context 0) by a flush of every row pipeline, three cycles after its go, and the bulk job replays from its oldest row that had not written back, with the result it has alone. The same flush drops the rows behind a converging row, so the next job of that context starts at once. A new job launches on its table slot's exact first-iteration span, computed when the table loads. The core is started when a job is dispatched to irb_harq, so each context's planner plans while the samples load, and a job that fails in its sample stage is aborted in the core. Started jobs, waiting or suspended, are checked against their deadline every cycle, and a decode job that is still waiting for its dispatch or its go when its deadline comes ends then with DEADLINE_PASSED, a memory-source job's sample stage stopping with it.
 * Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition, with the rate-matching rules in one package shared with the HARQ unit.
-* De-rate-matching with saturating HARQ combining and process write-back, in one engine per context, so an urgent job never waits for a bulk transmission. Each engine takes a memory or stream beat every cycle and writes up to three symbols per cycle into the core's sample buffer.
+* De-rate-matching with saturating HARQ combining and process write-back, in one engine per context, so an urgent job never waits for a bulk transmission. Each engine takes a memory or stream beat every cycle, keeps its running sums in banked register-file RAMs with a forwarding read-modify-write, and writes up to three symbols per cycle into the core's sample buffer.
 * The bulk and urgent descriptor rings with doorbell sequence numbers, the load doorbell and pending-load rule across both rings, the HARQ process lock across both rings, in-order completion records per ring, the coalesced interrupt.
 * Stream jobs on the 64-bit input stream: a queue of four, tag matching on TID, MISSING_PACKET for skipped jobs, dropped and counted packets, short and long packets as job errors, and the held last beat.
-* A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes, a read slot kept for urgent reads and AXI errors turned into job errors. Urgent packets go first on the output stream.
-
-Not built yet (see Known issues): the row latency rule at a job switch (an urgent job behind rows of another field or row weight waits for them to drain), and rows of two urgent jobs in flight at once (the next urgent job after one that converged waits for the discarded rows).
+* A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes, a read slot kept for urgent reads and AXI errors turned into job errors, its buffers in register-file RAMs. Urgent packets go first on the output stream.
+* A VERSION register that reads 1.0, and a C header (`sw/irb_regs.h`) checked against the register package and the documented map by a test.
 
 ## Build and test
 
@@ -60,14 +59,14 @@ The test command is
 make check
 ```
 
-which runs `make lint` (Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checker irb_trow_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
+which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
 `make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
 Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, about 40 minutes of one core, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 16 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
 Tests that fail today are marked `known_issue`, listed below, left out of `make test` and run by `make known`.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
-`make formal` runs the SymbiYosys proofs of the rings and the scheduler (`dv/formal/run.sh`, see `doc/test_plan.rst`), 90 s of one core.
+`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring and the completion ring, all by induction (`dv/formal/run.sh`, see `doc/test_plan.rst`), about 300 s of one core.
 CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
@@ -76,11 +75,11 @@ The testbench models are built at -O1 with only the top's ports public (the deco
 Outside CI:
 
 * `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the known issues.
-* `make formal-known` runs the SymbiYosys proof that is undecided today (the scheduler's column interlock).
+* `make formal-known` runs the SymbiYosys proofs that are undecided today (the scheduler's column interlock and its T_row spacing).
 * `make coverage` builds the testbench models with Verilator's line and user coverage, runs the unit, decoder-core and top-level tests of both builds under it and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`).
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
-* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out `irb_ecn`.
+* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out the units of `PNR_UNITS` one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
 
 ## Measured results
