@@ -271,14 +271,16 @@ def test_latency(build, test):
 URGENT_KNOWN = {}
 
 
+# The ids start with the build, as make top-small and top-large select on "small-" and "large-"
 @pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=URGENT_KNOWN[build])]
-                                                 if build in URGENT_KNOWN else [])
+                                                 if build in URGENT_KNOWN else [], id=f"{build}-urgent_latency")
                                    for build in top_bench.BUILDS])
 def test_urgent_latency(build):
     top_bench.run_top(build, "test_latency", "urgent_latency")
 
 
-@pytest.mark.parametrize("build", top_bench.BUILDS)
+@pytest.mark.parametrize("build", [pytest.param(build, id=f"{build}-ten_iteration_frame_latency")
+                                   for build in top_bench.BUILDS])
 def test_ten_iteration_frame(build):
     top_bench.run_top(build, "test_latency", "ten_iteration_frame_latency")
 
@@ -289,7 +291,8 @@ DEADLINE_LAUNCH_KNOWN = ("queued behind another urgent job, a job whose deadline
                          "the queued case is not found")
 
 
-@pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=DEADLINE_LAUNCH_KNOWN)])
+@pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=DEADLINE_LAUNCH_KNOWN)],
+                                                 id=f"{build}-urgent_deadline_launch")
                                    for build in top_bench.BUILDS])
 def test_urgent_deadline_launch(build):
     top_bench.run_top(build, "test_latency", "urgent_deadline_launch")
