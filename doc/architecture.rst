@@ -1074,7 +1074,9 @@ Results
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
-The irb_harq row was run before its engines took three symbols a cycle (see irb_harq) and has not been run since.
+irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
+irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
+A register-file macro counts as one cell with its Liberty area, and the flip-flop share is the flow's area of sequential cells.
 
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
@@ -1085,12 +1087,16 @@ irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterio
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
 irb_cnu             467,629  59,333     +836.2 ps    +2.6 ps     check-node lists (output) from a row descriptor
 irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's candidate descriptor
-irb_dma             185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
+irb_dma (before)    185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
+irb_dma             52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
 irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
 irb_prep            32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
-irb_harq            436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
+irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
+irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
+irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
 irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
-irb_code            157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
+irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
+irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_dec             403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
@@ -1107,7 +1113,11 @@ irb_core, small                              +738 ps      init ready (output)
 irb_pipe, small                              +1,021 ps    decision columns (output)
 ===========================================  ===========  ==========================================
 
-In irb_dma 73 % of the area is its flip-flop buffers (``irb_ram_ff``), in irb_harq 92 % is the flip-flop arrays of its two engines (the running sums above all), and in irb_host 66 % is the two rings.
+Before the change, 73 % of irb_dma's area was its flip-flop buffers (``irb_ram_ff``), and after its engines were widened 81 % of irb_harq's area was the flip-flop arrays of its two engines (45 % in flip-flops themselves, the rest their write and read multiplexers).
+With the running sums, counts and places in four banks of register-file RAMs per engine, irb_harq drops to 22,724 um2, 26 % of it flip-flops, and its largest part is now the two load queues (``irb_harq_load``, 42 %).
+irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and eight 32x46 register files, and irb_code grows by 1,412 um2 for the two RAMs of its span computation.
+The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives its address with no logic between, timed with ideal clocks before placement. The flow repairs hold after the clock tree, which was not run for this unit, so ``make synth`` reports it as a failure until then.
+In irb_host 66 % of the area is the two rings.
 
 irb_sched used to fail on a path from the write-back row input (``i_wb_row``) through the column interlock to the prepare row output (``o_prep_row``), with no register between its ports, and the unit's constraint gives such a path only 40 % of the period (the ``before`` row, a hierarchical run).
 The scheduler now clears its busy bits from its own record of the rows in flight, formed one cycle ahead, because every row in flight has the same L_row and rows write back in issue order exactly L_row after their issue.
@@ -1126,6 +1136,18 @@ The three stages that hold the full n_m + 1 patterns take 570 um2 each.
 The sorters are a third of each VNU lane.
 Every pipeline has one generator, one VNU front and one VNU back per lane, so in the large build these three units come 32 times.
 By area the largest contributors of the large build are the check nodes (four), the channel generators and the VNU fronts (32 each).
+
+Summed over their instances, the units of the table above come to about 719,000 um2 in the large build: the four check nodes 237,332 um2 (33 %), the 32 channel generators 134,112 um2 (19 %), the 32 VNU fronts 102,688 um2 (14 %) and the 32 VNU backs 82,976 um2, then irb_dec, irb_code, irb_harq, irb_sched, irb_host, irb_enc, irb_dma, irb_prep and irb_out.
+The sum leaves out the core's own storage (posterior banks, edge memories, sample and decision buffers) and the glue of the levels, which are not run as units.
+The small build has two check nodes and 12 lanes of each of the three lane units, whose small-build areas are not run, so its sum is only bounded by the large-build areas of those counts, about 400,000 um2, with the same three largest contributors.
+
+What would shrink the three largest:
+
+* The check node: its 18 ECNs are 57 % of it, and a network with fewer ECNs, each reused by several levels of a row in turn, would trade that area for check-node latency and so for L_row.
+* The channel generators: a generator works only at a column's first touch, that is, in a job's first iteration, so one generator per two lanes (or per pipeline, time-shared) would serve the same announcements at twice the interval, at the cost of START_LAT and the announcement spacing.
+* The VNU fronts: a third of each lane is its sorter, which a sorter over fewer candidates (truncating the extrinsic list earlier) would shrink, at some cost in accuracy that the model would have to measure.
+
+None of these is built.
 
 Area reductions
 ~~~~~~~~~~~~~~~
