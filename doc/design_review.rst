@@ -6,7 +6,7 @@ Each row below is a case that failed against the plan as first written, with the
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
 Rows 20 to 23, 25 and 26 are applied, row 19 needed no change, and row 24 is applied for a previous job that stopped at its iteration limit. What remains of them is listed among the README's known issues.
-Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24, and they are applied.
+Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24, and they are applied. The top-level test of row 29 still fails for an urgent job queued behind another one and is a known issue.
 
 A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
 
@@ -163,7 +163,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - An urgent job with a deadline 2,000 cycles after its go runs C64[142,71] on the small build. ``M L_row`` is 7,384 cycles, so the bound never fits the deadline and the job waits about M + 11 cycles for its plan, and every urgent job with a realistic deadline starts later than one without.
      - medium
      - irb_code computes each slot's exact first-iteration span, W_1 - I_1 of the empty-pipeline plan from position 0 and the largest over the offsets, when the table loads, and a new job launches on it.
-     - ``dv/tests/top/test_latency.py::urgent_deadline_launch`` on both builds (``make top``), ``dv/model/tests/test_planner.py::test_slot_span_is_the_first_iteration_of_the_plan`` (``make model``) and ``dv/tests/unit/test_sched.py::launch_on_span`` (``make unit``)
+     - ``dv/tests/top/test_latency.py::urgent_deadline_launch`` on both builds (``make known``: it passes on an idle context and fails queued behind another urgent job), ``dv/model/tests/test_planner.py::test_slot_span_is_the_first_iteration_of_the_plan`` (``make model``) and ``dv/tests/unit/test_sched.py::launch_on_span`` (``make unit``)
    * - 30 (F4)
      - A memory-source decode job reaches its deadline in mid-read and ends with DEADLINE_PASSED before its go. Its sample stage keeps reading, so the next job of the same context waits for reads it does not need, and beats still in flight can land in that job's sample half.
      - high

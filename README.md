@@ -100,10 +100,10 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
 | Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
 | Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
-| Urgent first row after the last stream beat | small 47, also when preempting; large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, small), `make known` (large) |
-| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large not measured since the flush | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`, small), `make known` (large) |
+| Urgent first row after the last stream beat | small 47, also when preempting; large 47 (C64[142,71], C64[378,197]) and 55 (C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`) |
+| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`), `make known` (`::urgent_deadline_launch`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
-| Urgent output after the stop (END_TS - STOP_TS at the ports) | 12 to 21 | 64 | `make top` (`test_latency.py::urgent_latency`, small) |
+| Urgent output after the stop (last output beat or B response after STOP_TS, at the ports) | small 12 to 21; large 12 to 33 | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the rows of c64_w6_small | small 6,625 to the stream, 6,632 to memory, the same in both cases; large not measured | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
 | END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
@@ -111,7 +111,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +382 ps, irb_out +497 ps, irb_prep +1,148 ps, irb_harq +560 ps (before its three-lane sample path, not run since), irb_enc +687 ps, irb_code +546 ps, irb_dec +784 ps, irb_sched +85 ps (flattened, netlist timing) | no negative slack | `make synth` |
-| Coverage: procedural lines, branch arms, cover points (unit tests of both builds, small decoder-core and top-level tests) | 98.0 %, 99.0 %, 10 of 10 | 90 %, 90 %, all | `make coverage` |
+| Coverage: procedural lines, branch arms, cover points, every group of each build, on the RTL before the flush and the RAMs | small 98.1 %, 98.9 %, 8 of 8; large 97.6 %, 98.9 %, 10 of 10 | 90 %, 90 %, all | `make coverage` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
@@ -161,20 +161,19 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 ## Known issues
 
-* The urgent path has been run on the large build since the flush replaced the drain at a job switch only in the decoder core, where `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent` and `gf256_urgent_behind_gf256_first_iteration` pass (the other large decoder-core cases were not run). The large-build top-level tests `test_latency.py::urgent_latency`, `test_preempt.py::switch_from_longer_rows` and `test_mixed.py::random_mixed_run`, which failed before the flush (a GF(256) job from memory started 67 cycles after its last sample read, urgent jobs behind GF(256) bulk rows 92 to 170 cycles after their samples), stay marked as known issues until they are run, and the new large-build top-level tests (`test_latency.py::ten_iteration_frame_latency`, `test_mixed.py::urgent_spacing_run`) have not been run.
-* A new job launches on the bound M L_row of its first iteration, not on the table slot's exact span, because the span is not yet wired from irb_code to the scheduler. An urgent job with a realistic deadline that M L_row would miss therefore waits for its plan: queued behind another urgent job it issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 without a deadline and against the 64-cycle target (`dv/tests/top/test_latency.py::urgent_deadline_launch`, `make known`).
-* `dv/tests/top/test_preempt.py::preempt_near_convergence` (small) stops on an assertion of irb_sched when the urgent job preempts the bulk job 35 rows before its converging row. Preemptions at the same distance from convergence pass in the decoder core (`dv/tests/core/test_preempt.py::near_convergence`, `::flush_at_converging_row`).
-* A memory-source decode job whose deadline comes between its dispatch and its go ends with DEADLINE_PASSED DETAIL 2 at its deadline, but its sample stage does not stop there: with slow read data, a job whose deadline came between its stored-record read and its sample read still requests the sample read some 110 cycles later, and a HARQ_EN job writes its record back some 330 cycles after the deadline (`dv/tests/top/test_deadline.py::deadline_mid_read_then_next_job`, small build, `make known`). The job right behind it on the same process decodes correctly. irb_host does not yet end such jobs in irb_harq, whose engine has the input for it.
+* `dv/tests/top/test_latency.py::urgent_deadline_launch` (both builds, `make known`): an urgent job queued behind another urgent job, whose deadline its table slot's span meets, still issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 cycles without a deadline and against 64. On an idle context the same job starts as fast as without a deadline. The cause in the queued case has not been found.
+* The large decoder-core group (`make core-large`) has not been run in full since the flush. Its cases `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent`, `gf256_urgent_behind_gf256_first_iteration` and `flush_at_converging_row` were run and pass.
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
-* Timing is measured before placement only, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. irb_harq has not been synthesized since its engines were widened to three symbols a cycle, so its timing and area after that change have not been measured. irb_sched no longer reads its write-back ports for its interlock: it keeps its own record of the rows in flight, which relies on every row in flight having the same L_row (asserted against the write-back ports), and the row latency rule at a job switch would have to change that record.
-* Area: irb_dma keeps its buffers in flip-flops (73 % of its 25,133 um2), and irb_core a copy of each context's channel constants (about 1,300 flip-flops) only to start irb_prep at a launch. The buffers of irb_dma would fit two 128x64 and eight 32x46 register-file macros (about 9,000 to 10,000 um2 by the macros' sizes, not run through the flow), which needs a 1R1W RAM wrapper. Layout is run unit by unit, and only irb_ecn has been laid out.
+* Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
+* Layout (`make pnr`): irb_ecn was laid out before the flush was added to it, and the other units of `PNR_UNITS` are listed under Measured results as far as they were run. Layout runs one unit at a time, about 30,000 cells an hour here, so the decoder as a whole and the units above 60,000 cells are not laid out.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it covers the unit tests of both builds and the small decoder-core and top-level tests, not the large ones. On the landed RTL it measured 98.0 % of procedural lines (4,523 of 4,614), 99.0 % of branch arms (1,826 of 1,844) and 10 of 10 cover points, in 26 minutes on four cores. Most of the missed points are in functions evaluated only at elaboration (irb_ram_array's macro choice, irb_cnu's bank count, irb_dma_wr's queue mask) or are function return arms that Verilator 5.052 never counts, and the rest are untested paths such as refused doorbell writes in irb_host_regs, the interrupt counters' saturation in irb_host_irq, skipping the packet of a job that died in irb_host_stream and the last half beat of an odd-length GF(64) code in irb_harq_wb.
-* Formal proofs (`make formal`): the SymbiYosys proof of the scheduler's column interlock (`dv/formal`, `sched`) is undecided (its induction does not finish in 900 s with yices or 700 s with bitwuzla, and the same bench with the abc pdr engine did not finish in 1,800 s), so it runs only with `make formal-known`. The ring window of irb_host_ring, the pending-load rule and the doorbell refusal have no proofs, and the sequence numbers of fetched entries are checked for 12 cycles from reset only. n_m and the stage latencies live in irb_pkg and the host's queue sizes in irb_host_pkg, so the formal configuration package cannot make them small.
-* Mutants: CI runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived because no test can kill it. Rows d1-05, d1-09, d1-15 and d1-30 were removed because rewrites removed their lines.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units) and of a column repeated within irb_harq's forwarding depth are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
+* Formal proofs (`make formal`): the scheduler's interlock and T_row spacing proofs (`sched`, `sched_spacing`) run on the split scheduler at T_row 2, L_row 5 and START_LAT 3 with the flush, and are undecided: the base case holds for 16 cycles but the 16-step induction fails on the rule that a row issues only for a present job, from a state that no helper invariant rules out yet (about 4 minutes alone, time-out at 600 s in `make formal-known`). Both run only with `make formal-known`. The pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI.
+* Mutants: CI runs the rows caught by unit tests (new rows p1-01 to p1-11 on irb_harq's forwarding and deadline stop and p2-01 to p2-09 on irb_ram_1r1w, the span and irb_dma's write queue head among them), and the rows caught by decoder-core and top-level tests run only with `make mutants-all`, whose last run, before the flush, killed all 28 rows other than d1-08 (2,738 s with two copies at a time). d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. There are no rows yet on the flush (a row kept that should drop, a touched bit not rolled back, the kept row off by one) or on the testbench's bulk and urgent latency checks, and `make mutants-all` has not been run since the flush. `doc/test_plan.rst` (Mutants) names the tests that catch each row.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
-* Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads).
-* Some files are past the house limit of about 600 lines of logic: irb_sched.sv (1,319 lines, about 200 of them assertions), irb_host.sv (1,009, mostly the wiring of its units) and irb_host_ring.sv (815, with the load rules and the first dispatch stage now in irb_host_pick.sv). irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
+* Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
+* Files past the house limit of about 600 lines of logic (blank lines, comments and assertions not counted): irb_top.sv (about 830 lines of logic, nearly all of it port lists and the connections of its units). irb_host_ring.sv is at the limit, with about 560 to 600 lines of logic depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
+* The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
 * CI on two cores takes 3,063 s (51 minutes), under the hour but not well under it, and over the half hour aimed at. It is bound by the processors' total time, about 5,900 s, of which the two top-level groups take half (the large top-level group alone 33 minutes of one core). It came down from 3,349 s (measured on an older tree without `make equiv` and the newer tests) by elaborating only irb_top with Yosys, reusing the unit groups' baselines for the mutants, caching galois's tables, building the testbench's own fields on first use and moving 14 build-independent large-build top-level tests to `make regress`. The large decoder-core group (`make core-large`) and those 14 tests run outside CI.
