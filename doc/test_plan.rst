@@ -213,7 +213,9 @@ A build error or a wall-clock time-out is reported as such and never counts as a
 CI (``make mutants``) runs the rows caught by unit tests.
 The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run with ``make mutants-all``.
 
-The last ``make mutants-all`` ran every row on the small build (d1-01 on the large build, as its test names): 28 killed and d1-08 waived, in 2,738 s with two copies at a time.
+The last ``make mutants-all`` ran every d row on the small build (d1-01 on the large build, as its test names), before the flush and the register-file RAMs: 28 killed and d1-08 waived, in 2,738 s with two copies at a time.
+The p rows are placed by hand on the HARQ forwarding and deadline stop (p1), the 1R1W wrapper, the first-iteration span and irb_dma's write queue head (p2) and the flush (p3: a flushed row that still writes back, a first touch not rolled back, the kept row off by one).
+Their results come from CI's ``make mutants`` and, for p3-01, from ``dv/mutants/run.py --ids p3-01``; all 23 are killed.
 d1-08 survives its test and is proved equivalent on both builds by ``make equiv``.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``).
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
@@ -250,6 +252,29 @@ d2-01  irb_chan_merge    control   make mutants      test_chan: gf64_lists, gf64
 d3-01  irb_harq_job      control   make mutants      test_harq: stream_deadline, next_job_while_busy
 d3-02  irb_ram_sp        control   make mutants      test_code: committed_images, corrupted_images and more
 d3-03  irb_dma_wr_queue  datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+p1-01  irb_harq_acc      control   make mutants      test_harq: column_repeats
+p1-02  irb_harq_acc      control   make mutants      test_harq: column_repeats
+p1-03  irb_harq_acc      datapath  make mutants      test_harq: column_repeats
+p1-04  irb_harq_acc      datapath  make mutants      test_harq: column_repeats
+p1-05  irb_harq_acc      control   make mutants      test_harq: memory_jobs, stream_jobs and more
+p1-06  irb_harq_job      control   make mutants      test_harq: memory_deadline
+p1-07  irb_harq_job      control   make mutants      test_harq: memory_deadline, empty_buffer_job_then_clean_job
+p1-08  irb_harq_job      control   make mutants      test_harq: memory_deadline
+p1-09  irb_harq_job      control   make mutants      test_harq: memory_deadline, empty_buffer_job_then_clean_job
+p1-10  irb_harq_job      control   make mutants      test_harq: memory_deadline
+p1-11  irb_harq_rd       control   make mutants      test_harq: memory_deadline
+p2-01  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
+p2-02  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
+p2-03  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
+p2-04  irb_code_span     datapath  make mutants      test_code: first_iteration_span
+p2-05  irb_code_span     datapath  make mutants      test_code: first_iteration_span
+p2-06  irb_code_span     datapath  make mutants      test_code: committed_images, first_iteration_span and more
+p2-07  irb_code_span     control   make mutants      test_code: read_errors
+p2-08  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+p2-09  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+p3-01  irb_pipe          control   make mutants-all  test_preempt: suspended_after_last_iteration
+p3-02  irb_sched_ctx     control   make mutants      test_sched: preempt_replay
+p3-03  irb_sched_ctx     datapath  make mutants      test_sched: preempt_replay
 =====  ================  ========  ================  ======================================================================
 
 Formal proofs
