@@ -311,8 +311,8 @@ pick_bulk  irb_host_pick, bulk ring        a decode or encode job is never offer
 pick_urg   irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     136 s
 retire     irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       2 s
                                            record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
-                                           QUEUE and SEQ, CPL_TAIL advances only on a good B response,
-                                           nothing after a fatal error
+                                           QUEUE and SEQ, CPL_TAIL advances only on a good B
+                                           response, nothing after a fatal error
 =========  ==============================  ==========================================================  ==============  ======
 
 The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
