@@ -104,7 +104,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`), `make known` (`::urgent_deadline_launch`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (last output beat or B response after STOP_TS, at the ports) | small 12 to 21; large 12 to 33 | 64 | `make top` (`test_latency.py::urgent_latency`) |
-| Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the rows of c64_w6_small | small 6,625 to the stream, 6,632 to memory, the same in both cases; large not measured | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
+| Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the build's longest rows (c64_w6_small, c256_w8_large) | small 6,625 to the stream and 6,632 to memory; large 3,399 and 3,406 to 3,408; the same alone and behind the bulk rows | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
 | END_TS - STOP_TS of bulk decodes, small build | 9 to 18 | 64 | `make top` |
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
