@@ -1090,7 +1090,8 @@ irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's can
 irb_dma (before)    185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
 irb_dma             52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
 irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
-irb_prep            32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
+irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
+irb_prep            24,288   3,635      +1,163.5 ps  +21.1 ps    not listed
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
@@ -1099,6 +1100,7 @@ irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro
 irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
+irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
 irb_dec             403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
@@ -1118,6 +1120,10 @@ With the running sums, counts and places in four banks of register-file RAMs per
 irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and eight 32x46 register files, and irb_code grows by 1,412 um2 for the two RAMs of its span computation.
 The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives its address with no logic between, timed with ideal clocks before placement. The flow repairs hold after the clock tree, which was not run for this unit, so ``make synth`` reports it as a failure until then.
 In irb_host 66 % of the area is the two rings.
+
+irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
+The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
+Registering the convergence input in the scheduler would take that path out at the cost of one cycle on the converging flush, and the flush cycle and the planner would move with it. It is not done. irb_dec after its change to the old decisions (and irb_core above it) has not been run through the flow, so its row is the one before the change.
 
 irb_sched used to fail on a path from the write-back row input (``i_wb_row``) through the column interlock to the prepare row output (``o_prep_row``), with no register between its ports, and the unit's constraint gives such a path only 40 % of the period (the ``before`` row, a hierarchical run).
 The scheduler now clears its busy bits from its own record of the rows in flight, formed one cycle ahead, because every row in flight has the same L_row and rows write back in issue order exactly L_row after their issue.
