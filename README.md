@@ -121,7 +121,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone of the tree before the last documents, the coverage exclusion and the SymbiYosys proofs joining `make check` (90 s of one core, run on their own), with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, passed in 3,063 s. Its groups took, in wall time: top-large 1,979 s, top-small 1,200 s, elab-large 548 s, unit-large 454 s, core-small 428 s, mutants 367 s (18 killed, 1 waived), unit-small 329 s, model 287 s, lint 40 and 92 s, equiv 82 s and elab-small 78 s. The same run pinned to the other six cores, which the coverage run and a synthesis also used, passed in 2,065 s.
+CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, took 2,680 s on a tree that differs from the landed head only in four tests that `make top` did not select then (`test_latency.py::urgent_latency` and `::ten_iteration_frame_latency` on both builds, about 20 minutes of one core, run on their own and passed), two mutant rows on the flush and the repointed row d2-01 (whose old line was gone, the one failure of that run). Its groups took, in wall time: top-large 1,334 s, top-small 907 s, elab-large 578 s, core-small 509 s, mutants 444 s, unit-large 413 s, unit-small 324 s, formal 296 s, model 174 s, equiv 156 s, lint 39 and 75 s and elab-small 50 s. The landed head passed `.ci/run` pinned to six cores (`taskset -c 2-7`).
 
 ### Latency bound
 
@@ -177,4 +177,4 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * Files past the house limit of about 600 lines of logic (blank lines, comments and assertions not counted): irb_top.sv (about 830 lines of logic, nearly all of it port lists and the connections of its units). irb_host_ring.sv is at the limit, with about 560 to 600 lines of logic depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores takes 3,063 s (51 minutes), under the hour but not well under it, and over the half hour aimed at. It is bound by the processors' total time, about 5,900 s, of which the two top-level groups take half (the large top-level group alone 33 minutes of one core). It came down from 3,349 s (measured on an older tree without `make equiv` and the newer tests) by elaborating only irb_top with Yosys, reusing the unit groups' baselines for the mutants, caching galois's tables, building the testbench's own fields on first use and moving 14 build-independent large-build top-level tests to `make regress`. The large decoder-core group (`make core-large`) and those 14 tests run outside CI.
+* CI on two cores takes about 45 minutes (2,680 s, see Measured results), with the four urgent latency tests that now join `make top` adding about 20 minutes of one core, so about 55 minutes is expected: under the hour but not well under it, and over the half hour aimed at. The two top-level groups take most of it. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
