@@ -1101,7 +1101,8 @@ irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
-irb_dec             403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
+irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
+irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
 The levels with black boxes give these worst setup slacks (netlist timing, no hold check):
@@ -1123,7 +1124,7 @@ In irb_host 66 % of the area is the two rings.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
 The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
-Registering the convergence input in the scheduler would take that path out at the cost of one cycle on the converging flush, and the flush cycle and the planner would move with it. It is not done. irb_dec after its change to the old decisions (and irb_core above it) has not been run through the flow, so its row is the one before the change.
+Registering the convergence input in the scheduler would take that path out at the cost of one cycle on the converging flush, and the flush cycle and the planner would move with it. It is not done. With the old decisions carried down the pipelines, irb_dec no longer reads its store once per lane and drops from 42,353 to 37,003 um2; irb_core above it has not been run again.
 
 irb_sched used to fail on a path from the write-back row input (``i_wb_row``) through the column interlock to the prepare row output (``o_prep_row``), with no register between its ports, and the unit's constraint gives such a path only 40 % of the period (the ``before`` row, a hierarchical run).
 The scheduler now clears its busy bits from its own record of the rows in flight, formed one cycle ahead, because every row in flight has the same L_row and rows write back in issue order exactly L_row after their issue.
@@ -1143,9 +1144,9 @@ The sorters are a third of each VNU lane.
 Every pipeline has one generator, one VNU front and one VNU back per lane, so in the large build these three units come 32 times.
 By area the largest contributors of the large build are the check nodes (four), the channel generators and the VNU fronts (32 each).
 
-Summed over their instances, the units of the table above come to about 719,000 um2 in the large build: the four check nodes 237,332 um2 (33 %), the 32 channel generators 134,112 um2 (19 %), the 32 VNU fronts 102,688 um2 (14 %) and the 32 VNU backs 82,976 um2, then irb_dec, irb_code, irb_harq, irb_sched, irb_host, irb_enc, irb_dma, irb_prep and irb_out.
+Summed over their instances, the units of the table above come to about 713,000 um2 in the large build: the four check nodes 237,332 um2 (33 %), the 32 channel generators 134,112 um2 (19 %), the 32 VNU fronts 102,688 um2 (14 %) and the 32 VNU backs 82,976 um2, then irb_dec, irb_code, irb_harq, irb_sched, irb_host, irb_enc, irb_dma, irb_prep and irb_out.
 The sum leaves out the core's own storage (posterior banks, edge memories, sample and decision buffers) and the glue of the levels, which are not run as units.
-The small build has two check nodes and 12 lanes of each of the three lane units, whose small-build areas are not run, so its sum is only bounded by the large-build areas of those counts, about 400,000 um2, with the same three largest contributors.
+The small build has two check nodes and 12 lanes of each of the three lane units, whose small-build areas are not run, so its sum is only bounded by the large-build areas of those counts, about 395,000 um2, with the same three largest contributors.
 
 What would shrink the three largest:
 
