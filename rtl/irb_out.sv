@@ -170,7 +170,8 @@ module irb_out
 
     assign unused_count = ^count;
     assign o_wr_data[c] = buf_head[c].data;
-    assign o_wr_data_valid[c] = i_rst_n && !buf_empty[c];
+    // Beats wait for their request, so a ready that falls before the request is taken cannot strand it
+    assign o_wr_data_valid[c] = i_rst_n && !buf_empty[c] && req_sent_r[c];
     assign o_wr_req[c].addr = job_r[c][buf_head[c].job].dst_addr;
     assign o_wr_req[c].len = job_r[c][buf_head[c].job].len;
     assign o_wr_req[c].tag = '0;
@@ -363,6 +364,11 @@ module irb_out
   for (genvar c = 0; c < CTX_N; c++) begin : g_ctx_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_done[c] |-> mem_count_r[c] != '0);
     assert property (@(posedge i_clk) disable iff (!i_rst_n) unsent_r[c] <= count_r[c]);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_wr_req_valid[c] && !i_wr_req_ready[c] |=> o_wr_req_valid[c] && $stable(
+        o_wr_req[c]
+    ));
   end
 
   // Handshakes hold until taken
