@@ -166,10 +166,15 @@ Register access
 ~~~~~~~~~~~~~~~
 
 Every register is 32 bits wide at a 4-byte aligned offset.
+The block takes a write in the cycle in which AW and W are both valid, applies it in the next cycle and raises BVALID in the cycle after that.
+It takes the next write only in the cycle after the B handshake, so register writes are applied one at a time in the order they were accepted, and two doorbell writes never land in the same cycle.
+A read is answered in the cycle after its AR handshake with the register values of the AR cycle, and the next read is taken in the cycle after the R handshake.
+
 Reads of unmapped offsets return zero, and writes to them or to read-only registers are ignored, both with an OKAY response.
-A write with WSTRB other than 4'hF is ignored, answered with SLVERR and sets ERR.BAD_ACCESS.
+A write with WSTRB other than 4'hF, at any offset, is ignored, answered with SLVERR and sets ERR.BAD_ACCESS.
 A write that the block refuses for a reason given below has no effect and is answered with SLVERR.
-Reserved bits read as zero and are ignored on writes.
+Reserved bits read as zero and are ignored on writes, and the checks below look only at the field's own bits.
+For example, 0x1005 written to BULK_TAIL is taken as index 5, and 0x12 written to BULK_SIZE as size 2.
 
 The access types are:
 
@@ -360,7 +365,9 @@ For example, software posts 30 bulk decodes on slot 0 (number 1), a load of slot
 The urgent job waits for the load, although its descriptor is fetched long before the load's, and it decodes with the new table.
 An urgent decode on slot 2 posted after it runs at once, past the held urgent job.
 
-A load descriptor that arrives through BULK_TAIL, a BULK_LOAD entry that is not a load job, and a BULK_LOAD entry that names another slot each complete with the LOAD_DOORBELL error and leave every slot unchanged.
+A load descriptor that arrives through BULK_TAIL, a BULK_LOAD entry that is a decode or encode job, and a BULK_LOAD entry that names another slot each complete with the LOAD_DOORBELL error and leave every slot unchanged.
+A BULK_LOAD entry whose TYPE is not 1 to 3 completes with JOB_TYPE instead, because JOB_TYPE is checked first (see Errors).
+Either way the pending load retires with that record.
 A refused BULK_LOAD write posts nothing, so software writes it again after one of the pending loads has retired.
 
 Descriptors
@@ -400,7 +407,7 @@ Completion records
 ------------------
 
 A record is 32 bytes, eight 32-bit little-endian words.
-A job that ends with an error writes no further output after the error, and every field of its record other than word 0, ERROR, DETAIL and the timestamps is zero.
+A job that ends with an error writes no further output after the error, and every field of its record other than word 0, ERROR, DETAIL, the timestamps and SEQ is zero.
 A WRITE error on the output itself leaves part of the output written, and a failed HARQ write-back leaves the whole output written (see below).
 
 =====  =======  ==============  ================================================================================
@@ -426,7 +433,7 @@ Word   Bits     Field           Meaning
 
 TYPE, SLOT and TAG are zero when the descriptor read failed.
 END_TS is the cycle in which the last output beat is accepted on the output stream, or, for output to memory, the cycle after the handshake of the last B response of the output's writes, when the data is known to be in memory.
-A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
+A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), a stream job that ends with MISSING_PACKET, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
 A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
 Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.
 While CPL_SIZE is 0 the completion ring counts as full and records wait (STATUS.CPL_FULL).
@@ -486,8 +493,8 @@ The loader's capacity is ``8 + N_MAX + M_MAX + E_MAX`` words, which is 872 on th
 Sub-code  Name             The load fails when
 ========  ===============  =================================================================================
 0x01      MAGIC            word 0 is not 0x31425249
-0x02      WORD_COUNT       word 5 is not SRC_LEN / 4, SRC_LEN is not a multiple of 16, or word 5 exceeds the
-                           capacity
+0x02      WORD_COUNT       SRC_LEN is below 32 or not a multiple of 16, word 5 is not SRC_LEN / 4, or word 5
+                           exceeds the capacity
 0x03      FIELD            the field is not supported by the build (GF(256) on the small build)
 0x04      N_RANGE          N is below 2 or above N_MAX
 0x05      M_RANGE          M is 0, above M_MAX or above N / 2
@@ -617,13 +624,16 @@ Deadlines of waiting jobs
 
 Memory writes
   Writes leave from an urgent queue and a bulk queue, each in its own order.
+  The urgent queue carries the outputs and HARQ write-backs of urgent jobs and the completion records of both rings.
+  The bulk queue carries the outputs and HARQ write-backs of bulk decode jobs and the encoded bits of encode jobs.
   At every burst boundary an urgent burst that is ready goes first, and a burst's address is issued only when all its data is ready, so urgent data waits at most one bulk burst.
   The order between the queues is otherwise free.
   A job's record is written only after the B responses of all its data writes.
   When two jobs in flight write overlapping memory, the result is free.
 
 Memory reads
-  The order between read clients is free, subject to the urgent slot above.
+  When an ARID 4 read and other reads are ready in the same cycle, the ARID 4 read is issued first, so an urgent descriptor fetch goes ahead of a bulk one.
+  The other clients take turns, and beyond these two rules the order between read clients is free.
 
 Output stream
   A packet, once started, runs to TLAST.
@@ -631,8 +641,12 @@ Output stream
   Packets of one ring leave in that ring's order.
 
 Register port
-  A read and a write accepted in the same cycle are independent, and a read of a register being written returns the old value.
+  A write accepted in cycle t takes effect at the end of cycle t + 1, so a read accepted in cycle t or t + 1 returns the old value.
   A write to IRQ_ACK or CPL_HEAD in the cycle in which a record is written takes effect together with it.
+
+Register writes during jobs
+  BASE and SIZE writes are refused while a job is in the block (see Configuration), clearing CTRL.EN only stops further fetches, and a job reads HARQ_BASE at its dispatch (see Two jobs on one HARQ process).
+  A write to IRQ_THRESH or IRQ_TIMER applies at once, to the records already counted too, so a write accepted in cycle t that lowers IRQ_THRESH to IRQ_COUNT or below raises o_irq in cycle t + 3.
 
 Doorbell during reset
   The register port accepts nothing while i_rst_n is low, so no doorbell can land during reset.
@@ -684,8 +698,11 @@ The beats then flow, except the last beat, which is held with TREADY low while c
 The last beat is accepted when context 1 can start the packet's job at once, so the job's first row issues within 64 cycles of its last beat.
 
 A stream job that ends early, for example by a HARQ read error, still consumes the rest of its packet through TLAST, and those beats are not counted as a drop.
-A stream job whose deadline passes before its last beat has been accepted ends with MISSING_PACKET (DETAIL 2), and the rest of its packet is consumed in the same way.
-In both cases the packet was matched to its job, so DROP_COUNT is unchanged.
+A stream job with deadline D whose last beat has not been accepted by the cycle in which the timestamp counter reads D + 1 ends with MISSING_PACKET (DETAIL 2).
+When its packet has been matched to it, the rest of the packet is consumed in the same way and is not counted as a drop either.
+A job that is still in the stream queue, or whose packet has been matched to it before its dispatch, ends in the cycle in which the counter reads D + 2.
+A dispatched job is ended by its sample engine, which first finishes the stored HARQ record read of a combining job.
+Once its last beat is in, a stream job no longer ends with MISSING_PACKET or DEADLINE_PASSED, and the decoder core's deadline rules (see Deadlines of waiting jobs) apply from its go.
 A packet that arrives after its job has ended, including one whose job ended in the stream queue at its deadline, matches no queued job, is dropped and adds one to DROP_COUNT.
 Tags need only be unique among the queued stream jobs, and when two match, the older one takes the packet.
 
@@ -695,8 +712,8 @@ A source that was cut off by a reset in mid-packet sends the rest of that packet
 Interrupt
 ---------
 
-o_irq is a level output.
-With U the value of IRQ_COUNT and A an age counter, it is high when any of these holds:
+o_irq is a registered level output.
+With U the value of IRQ_COUNT and A an age counter, it is high in the cycle after any of these holds:
 
 * STATUS.FATAL is 1;
 * IRQ_THRESH is not 0 and U is at least IRQ_THRESH;

@@ -9,6 +9,17 @@ HEADER = ROOT / "sw" / "irb_regs.h"
 HOST_PKG = ROOT / "rtl" / "irb_host_pkg.sv"
 CFG_PKG = ROOT / "rtl" / "cfg" / "irb_cfg_{build}_pkg.sv"
 INTERFACE = ROOT / "doc" / "interface.rst"
+DMA_PKG = ROOT / "rtl" / "irb_dma_pkg.sv"
+
+# Error details that engines set from their own constants
+ENGINE_DETAILS = {
+    "READ_IMAGE": (ROOT / "rtl" / "irb_code_load.sv", "READ_DETAIL_IMAGE"),
+    "READ_SAMPLES": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_SAMPLES"),
+    "READ_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_HARQ"),
+    "WRITE_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_WRITE_HARQ"),
+    "READ_INFORMATION": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_READ_INFO"),
+}
+CODE_LOAD = ROOT / "rtl" / "irb_code_load.sv"
 
 # Release 1.0
 VERSION_MAJOR = 1
@@ -21,6 +32,22 @@ FIELD_NAMES = {
     ("BUILD", "table slots"): "SLOTS",
     ("LIMITS", "HARQ processes"): "HARQ",
 }
+
+# Error details of irb_host_pkg as the header names them
+PACKAGE_DETAILS = {
+    "DETAIL_READ_DESC": "READ_DESCRIPTOR",
+    "DETAIL_WRITE_OUTPUT": "WRITE_OUTPUT",
+    "DETAIL_LOAD_BY_TAIL": "LOAD_DB_NOT_ANNOUNCED",
+    "DETAIL_LOAD_NOT_LOAD": "LOAD_DB_NOT_LOAD",
+    "DETAIL_LOAD_OTHER_SLOT": "LOAD_DB_OTHER_SLOT",
+    "DETAIL_MISSING_LATER": "MISSING_SKIPPED",
+    "DETAIL_MISSING_DEADLINE": "MISSING_DEADLINE",
+    "DETAIL_PASSED_WAITING": "PASSED_WAITING",
+    "DETAIL_PASSED_LOADED": "PASSED_LOADED",
+}
+
+# Read clients of irb_dma_pkg as the header names their IDs
+READ_CLIENTS = {"RD_DESC": "DESCRIPTOR", "RD_CODE": "TABLE", "RD_HARQ": "SAMPLES", "RD_ENC": "ENCODER"}
 
 # Descriptor and record words as the header names them
 DESC_WORDS = {"DEADLINE": "DEADLINE", "SRC_ADDR": "SRC_ADDR", "SRC_LEN": "SRC_LEN", "DST_ADDR": "DST_ADDR"}
@@ -240,7 +267,56 @@ def test_table_subcodes(header, tables, build):
     rows = find_table(tables, ["Sub-code", "Name", "The load fails when"])
     documented = {name: int(code, 16) for code, name, _rule in rows}
     in_header = {key[len("TABLE_"):]: value for key, value in header.items() if key.startswith("TABLE_")}
+    loader = package_constants(CODE_LOAD)
+    in_loader = {key[len("TAB_"):]: value for key, value in loader.items() if key.startswith("TAB_") and key != "TAB_OK"}
     assert in_header == documented, "header and table sub-codes disagree"
+    assert in_loader == documented, "irb_code_load and table sub-codes disagree"
+
+
+@ONE_BUILD
+def test_error_details(header, package, build):
+    for name, header_name in PACKAGE_DETAILS.items():
+        assert header[header_name] == package[name], f"{header_name} is {header[header_name]}, irb_host_pkg has {name}"
+    for header_name, (path, name) in ENGINE_DETAILS.items():
+        value = package_constants(path)[name]
+        assert header[header_name] == value, f"{header_name} is {header[header_name]}, {path.name} has {value}"
+
+
+@ONE_BUILD
+def test_read_ids(header, tables, build):
+    rows = find_table(tables, ["ARID", "Client", "Reads"])
+    documented = sorted(int(arid) for arid, _client, _reads in rows)
+    in_header = sorted(value for key, value in header.items() if key.startswith("ARID_"))
+    assert in_header == documented, "header and ARID table disagree"
+    dma = package_constants(DMA_PKG)
+    for port, name in READ_CLIENTS.items():
+        assert header[f"ARID_{name}"] == dma[port], f"ARID_{name} is {header[f'ARID_{name}']}, {port} is {dma[port]}"
+    assert header["ARID_URGENT"] == dma["RD_ID_URGENT"]
+    assert dma["RD_IDS"] == len(documented)
+
+    text = " ".join(INTERFACE.read_text().split())
+    match = re.search(r"At most (\d+) reads are outstanding at once, and at most (\d+) of them with an ARID other than (\d+)",
+                      text)
+    assert match, f"the read limits are not stated in {INTERFACE.name}"
+    assert int(match.group(1)) == dma["RD_SLOTS"], "reads outstanding"
+    assert int(match.group(3)) == dma["RD_ID_URGENT"], "urgent read ID"
+    assert "RD_SLOTS_BULK = RD_SLOTS - 1;" in DMA_PKG.read_text(), "the bulk read slots are no longer all but one"
+    assert int(match.group(2)) == dma["RD_SLOTS"] - 1, "reads outstanding other than the urgent ID"
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_image_limits(header, build):
+    config = package_constants(Path(str(CFG_PKG).format(build=build)))
+    capacity = 8 + config["N_MAX"] + config["M_MAX"] + config["E_MAX"]
+    assert header[f"IMAGE_WORDS_{build.upper()}"] == capacity, f"image capacity on the {build} build"
+    assert header["IMAGE_MAGIC"] == package_constants(CODE_LOAD)["MAGIC"], "image magic word"
+
+    text = " ".join(INTERFACE.read_text().split())
+    match = re.search(r"which is ([\d,]+) on the small build and ([\d,]+) on the large build", text)
+    assert match, f"the loader's capacity is not stated in {INTERFACE.name}"
+    stated = int(match.group(1 if build == "small" else 2).replace(",", ""))
+    assert stated == capacity, f"{INTERFACE.name} gives {stated} words on the {build} build"
+    assert f"word 0 is not {header['IMAGE_MAGIC']:#010x}" in text, f"{INTERFACE.name} gives another magic word"
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
