@@ -433,7 +433,7 @@ Word   Bits     Field           Meaning
 
 TYPE, SLOT and TAG are zero when the descriptor read failed.
 END_TS is the cycle in which the last output beat is accepted on the output stream, or, for output to memory, the cycle after the handshake of the last B response of the output's writes, when the data is known to be in memory.
-A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), a stream job that ends with MISSING_PACKET, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
+A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), a stream job that ends with MISSING_PACKET, an encode job that fails its FIELD or LENGTH check, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
 A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
 Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.
 While CPL_SIZE is 0 the completion ring counts as full and records wait (STATUS.CPL_FULL).
@@ -582,7 +582,7 @@ Table loads and jobs
 Sample loading
   Each context loads the samples of one decode job at a time.
   The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has been handed to the decoder or ended.
-  When jobs of both rings are dispatched in one cycle, the urgent one goes first.
+  When decode jobs of both rings are ready for irb_harq in the same cycle, the urgent one is dispatched and the bulk one waits for the next free cycle.
   The urgent ring dispatches its jobs in ring order, except that a job held by a pending load is passed as Sequence numbers and table loads describes.
   A stream job that waits for its packet, and a job that waits for the HARQ lock or for context 1, holds the urgent jobs behind it.
 
