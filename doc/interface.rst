@@ -582,7 +582,7 @@ Table loads and jobs
 Sample loading
   Each context loads the samples of one decode job at a time.
   The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has been handed to the decoder or ended.
-  When decode jobs of both rings are ready for irb_harq in the same cycle, the urgent one is dispatched and the bulk one waits for the next free cycle.
+  When decode jobs of both rings are ready for irb_harq in the same cycle, the urgent one is dispatched and the bulk one waits until irb_harq has taken it.
   The urgent ring dispatches its jobs in ring order, except that a job held by a pending load is passed as Sequence numbers and table loads describes.
   A stream job that waits for its packet, and a job that waits for the HARQ lock or for context 1, holds the urgent jobs behind it.
 
