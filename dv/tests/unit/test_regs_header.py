@@ -49,6 +49,29 @@ PACKAGE_DETAILS = {
 # Read clients of irb_dma_pkg as the header names their IDs
 READ_CLIENTS = {"RD_DESC": "DESCRIPTOR", "RD_CODE": "TABLE", "RD_HARQ": "SAMPLES", "RD_ENC": "ENCODER"}
 
+# Fields named in the register map's Meaning column, in order, as the header names them
+MAP_FIELDS = {
+    "SEQ": ["SEQ_VALUE"],
+    "SLOTS": ["SLOTS_VALID", "SLOTS_GF256"],
+    "BULK_BASE": ["RING_BULK_BASE"],
+    "URG_BASE": ["RING_URG_BASE"],
+    "CPL_BASE": ["RING_CPL_BASE"],
+    "BULK_SIZE": ["RING_SIZE"],
+    "URG_SIZE": ["RING_SIZE"],
+    "CPL_SIZE": ["RING_SIZE"],
+    "BULK_HEAD": ["RING_INDEX"],
+    "BULK_TAIL": ["RING_INDEX"],
+    "URG_HEAD": ["RING_INDEX"],
+    "URG_TAIL": ["RING_INDEX"],
+    "CPL_HEAD": ["RING_INDEX"],
+    "CPL_TAIL": ["RING_INDEX"],
+    "BULK_LOAD": ["BULK_LOAD_SLOT"],
+    "IRQ_THRESH": ["IRQ_THRESH"],
+    "IRQ_COUNT": ["IRQ_COUNT"],
+    "IRQ_ACK": ["IRQ_ACK"],
+    "HARQ_BASE[p]": ["HARQ_BASE"],
+}
+
 # Descriptor and record words as the header names them
 DESC_WORDS = {"DEADLINE": "DEADLINE", "SRC_ADDR": "SRC_ADDR", "SRC_LEN": "SRC_LEN", "DST_ADDR": "DST_ADDR"}
 CPL_WORDS = {"START_TS": "START_TS", "STOP_TS": "STOP_TS", "END_TS": "END_TS"}
@@ -180,6 +203,23 @@ def test_register_offsets(header, package, tables, build):
     assert in_header == documented, "header and register map disagree"
     assert in_package == documented, "irb_host_pkg and register map disagree"
     assert header["HARQ_PROCESSES"] == package["HARQ_PROCS"]
+
+
+@ONE_BUILD
+def test_register_fields(header, tables, build):
+    rows = find_table(tables, ["Offset", "Name", "Access", "Reset", "Meaning"])
+    checked = set()
+    for _offset, name, _access, _reset, meaning in rows:
+        if name not in MAP_FIELDS:
+            continue
+        ranges = re.findall(r"\[\d+:\d+\]", meaning)
+        assert len(ranges) == len(MAP_FIELDS[name]), f"{name}: the map gives {ranges}"
+        for field, bits in zip(MAP_FIELDS[name], ranges):
+            _low, mask = bits_mask(bits)
+            assert f"{field}_MASK" in header, f"{field}_MASK missing from {HEADER.name}"
+            assert header[f"{field}_MASK"] == mask, f"{field}_MASK is {header[f'{field}_MASK']:#x}, {name} says {bits}"
+        checked.add(name)
+    assert checked == set(MAP_FIELDS), f"not in the register map: {sorted(set(MAP_FIELDS) - checked)}"
 
 
 @ONE_BUILD
