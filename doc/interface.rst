@@ -479,6 +479,7 @@ Table loading
 -------------
 
 A load job reads the whole image from SRC_ADDR and validates it before the slot becomes valid again.
+No read is requested past SRC_LEN, and a load whose SRC_LEN is below 4 reads nothing and fails with WORD_COUNT.
 The slot is invalid from the start of the load, and a load that fails for any reason leaves it invalid.
 The other slots are not touched.
 A decode or encode job that names an invalid slot completes with the SLOT_INVALID error.
@@ -577,13 +578,16 @@ Two jobs on one HARQ process
 
 Table loads and jobs
   The sequence rule in Sequence numbers and table loads decides which table every job uses.
-  Loads of different banks can run at the same time, and loads of one bank run in sequence order.
+  The block has one table loader, so loads run one at a time.
+  Loads of one bank run in sequence order, and a load held by older jobs of its bank can be passed by a later load of the other bank.
 
 Sample loading
   Each context loads the samples of one decode job at a time.
   The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has been handed to the decoder or ended.
   When decode jobs of both rings are ready for irb_harq in the same cycle, the urgent one is dispatched and the bulk one waits until irb_harq has taken it.
   The urgent ring dispatches its jobs in ring order, except that a job held by a pending load is passed as Sequence numbers and table loads describes.
+  The bulk ring does the same and also passes a load that waits for older jobs of its bank.
+  A job that waits for its engine (the table loader, the encoder or its context's sample stage) holds the later jobs of its ring.
   A stream job that waits for its packet, and a job that waits for the HARQ lock or for context 1, holds the urgent jobs behind it.
 
 Urgent and bulk decoding
