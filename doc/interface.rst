@@ -693,7 +693,7 @@ The packet's TID is compared with the tags of the queued jobs, oldest first.
 * When a later queued job matches first, every queued job ahead of it ends with MISSING_PACKET (DETAIL 1), and the packet belongs to the matching job.
 * When no queued job matches, the packet is dropped through TLAST and DROP_COUNT adds one.
 
-The block raises TREADY for a dropped packet at once, whatever the queued jobs are waiting for, and the sample engine sees the beats of a packet only after the packet has been matched to its job and the job dispatched.
+The block looks at a packet's first beat with TREADY low and raises TREADY for a dropped packet in the next cycle, whatever the queued jobs are waiting for, and the sample engine sees the beats of a packet only after the packet has been matched to its job and the job dispatched.
 So a stale packet, such as the rest of a packet cut off by a reset, is dropped even while the oldest queued job waits for a sample buffer half, and it never blocks or feeds that job.
 
 A packet that belongs to a job is accepted once its job can take samples, that is, once the job's bank has no earlier pending load, its HARQ process is not locked, its stored HARQ record has been read and a half of context 1's sample buffer is free.
