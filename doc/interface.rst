@@ -270,7 +270,7 @@ STATUS     [2]    CPL_FULL      a record is waiting for space in the completion 
 STATUS     [3]    STREAM_WAIT   a queued stream job is waiting for its packet
 STATUS     [6:4]  LOADS         loads posted and not yet retired, 0 to 4
 ERR        [0]    LOAD_REFUSED  BULK_LOAD refused because four loads are pending
-ERR        [1]    RING_FULL     doorbell refused: bulk ring full, or 16 doorbells not yet fetched
+ERR        [1]    RING_FULL     doorbell refused: bulk ring full, or 16 doorbells not yet requested
 ERR        [2]    BAD_INDEX     a TAIL, CPL_HEAD, SIZE or BULK_LOAD write refused for a value out of range
                                 or a ring not configured
 ERR        [3]    CFG_BUSY      a BASE or SIZE write refused because CTRL.EN or STATUS.BUSY is 1
@@ -336,7 +336,8 @@ Sequence numbers and table loads
 Every accepted doorbell write that posts at least one entry gets the next value of a 16-bit sequence counter, starting at 1 after reset, and SEQ shows the last value given.
 The jobs posted by one doorbell write share its number, and each job's record returns it.
 Numbers are compared modulo 2^16.
-Each ring keeps the numbers of at most 16 doorbell writes whose entries are not all fetched yet.
+Each ring keeps the numbers of at most 16 doorbell writes whose entries have not all been requested from memory yet.
+A doorbell write leaves this log no later than the AR of its last entry's descriptor read.
 A doorbell write that posts entries while 16 are kept is refused (SLVERR, ERR.RING_FULL) and posts nothing, so software writes it again later.
 Holding the write instead could block the register port, and with it the CPL_HEAD write that frees the completion ring.
 
