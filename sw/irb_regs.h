@@ -112,7 +112,7 @@
 /* ERR, write 1 to clear */
 #define IRB_ERR_LOAD_REFUSED_SHIFT 0
 #define IRB_ERR_LOAD_REFUSED_MASK  0x00000001u
-#define IRB_ERR_RING_FULL_SHIFT    1  /* bulk ring full or 16 doorbells unfetched */
+#define IRB_ERR_RING_FULL_SHIFT    1  /* bulk ring full or 16 doorbells not yet requested */
 #define IRB_ERR_RING_FULL_MASK     0x00000002u
 #define IRB_ERR_BAD_INDEX_SHIFT    2
 #define IRB_ERR_BAD_INDEX_MASK     0x00000004u
