@@ -18,6 +18,7 @@ ENGINE_DETAILS = {
     "READ_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_HARQ"),
     "WRITE_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_WRITE_HARQ"),
     "READ_INFORMATION": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_READ_INFO"),
+    "WRITE_OUTPUT": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_WRITE_OUT"),
 }
 CODE_LOAD = ROOT / "rtl" / "irb_code_load.sv"
 
