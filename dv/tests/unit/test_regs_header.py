@@ -1,4 +1,4 @@
-# sw/irb_regs.h against the register package of the RTL and the tables of doc/interface.rst
+# sw/irb_regs.h against the constants of the RTL and the tables of doc/interface.rst
 import re
 from pathlib import Path
 
@@ -10,17 +10,17 @@ HOST_PKG = ROOT / "rtl" / "irb_host_pkg.sv"
 CFG_PKG = ROOT / "rtl" / "cfg" / "irb_cfg_{build}_pkg.sv"
 INTERFACE = ROOT / "doc" / "interface.rst"
 DMA_PKG = ROOT / "rtl" / "irb_dma_pkg.sv"
+CODE_LOAD = ROOT / "rtl" / "irb_code_load.sv"
 
 # Error details that engines set from their own constants
 ENGINE_DETAILS = {
-    "READ_IMAGE": (ROOT / "rtl" / "irb_code_load.sv", "READ_DETAIL_IMAGE"),
+    "READ_IMAGE": (CODE_LOAD, "READ_DETAIL_IMAGE"),
     "READ_SAMPLES": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_SAMPLES"),
     "READ_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_HARQ"),
     "WRITE_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_WRITE_HARQ"),
     "READ_INFORMATION": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_READ_INFO"),
     "WRITE_OUTPUT": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_WRITE_OUT"),
 }
-CODE_LOAD = ROOT / "rtl" / "irb_code_load.sv"
 
 # Release 1.0
 VERSION_MAJOR = 1
