@@ -144,6 +144,7 @@
 #define IRB_BULK_LOAD_SLOT_SHIFT 0
 #define IRB_BULK_LOAD_SLOT_MASK  0x00000003u
 #define IRB_LOADS_MAX            4u
+#define IRB_DOORBELL_LOG_DEPTH   16u
 #define IRB_STREAM_QUEUE_DEPTH   4u
 
 /* Interrupt */
