@@ -325,7 +325,7 @@ Configuration
 The BASE and SIZE registers of the three rings can be written only while CTRL.EN and STATUS.BUSY are both 0.
 At other times the write is refused (SLVERR, ERR.CFG_BUSY).
 A SIZE write with a value other than 0 or 2 to 12 is refused (SLVERR, ERR.BAD_INDEX).
-An accepted BASE or SIZE write sets that ring's HEAD and TAIL to 0, so entries that were posted and not yet fetched are dropped without a record.
+An accepted BASE or SIZE write sets that ring's HEAD and TAIL to 0, and on a submission ring this drops the entries that were posted and not yet fetched, without a record.
 
 Doorbell writes are accepted while CTRL.EN is 0.
 The jobs they post are fetched once CTRL.EN is set.
