@@ -318,6 +318,7 @@ The ring is full when ``(CPL_TAIL + 1) mod 2^CPL_SIZE = CPL_HEAD``.
 A full ring holds back the next record (STATUS.CPL_FULL) until software advances CPL_HEAD.
 No record is dropped, and jobs keep running until retirement backs up into their engines.
 A CPL_HEAD write whose value is not below 2^CPL_SIZE is refused (SLVERR, ERR.BAD_INDEX).
+Any other value is taken as written, without a check that it lies between the old CPL_HEAD and CPL_TAIL, and the full rule above then applies to the value written.
 
 Configuration
 ~~~~~~~~~~~~~
