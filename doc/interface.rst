@@ -166,10 +166,15 @@ Register access
 ~~~~~~~~~~~~~~~
 
 Every register is 32 bits wide at a 4-byte aligned offset.
+The block takes a write in the cycle in which AW and W are both valid, applies it in the next cycle and raises BVALID in the cycle after that.
+It takes the next write only in the cycle after the B handshake, so register writes are applied one at a time in the order they were accepted, and two doorbell writes never land in the same cycle.
+A read is answered in the cycle after its AR handshake with the register values of the AR cycle, and the next read is taken in the cycle after the R handshake.
+
 Reads of unmapped offsets return zero, and writes to them or to read-only registers are ignored, both with an OKAY response.
-A write with WSTRB other than 4'hF is ignored, answered with SLVERR and sets ERR.BAD_ACCESS.
+A write with WSTRB other than 4'hF, at any offset, is ignored, answered with SLVERR and sets ERR.BAD_ACCESS.
 A write that the block refuses for a reason given below has no effect and is answered with SLVERR.
-Reserved bits read as zero and are ignored on writes.
+Reserved bits read as zero and are ignored on writes, and the checks below look only at the field's own bits.
+For example, 0x1005 written to BULK_TAIL is taken as index 5, and 0x12 written to BULK_SIZE as size 2.
 
 The access types are:
 
@@ -265,7 +270,7 @@ STATUS     [2]    CPL_FULL      a record is waiting for space in the completion 
 STATUS     [3]    STREAM_WAIT   a queued stream job is waiting for its packet
 STATUS     [6:4]  LOADS         loads posted and not yet retired, 0 to 4
 ERR        [0]    LOAD_REFUSED  BULK_LOAD refused because four loads are pending
-ERR        [1]    RING_FULL     doorbell refused: bulk ring full, or 16 doorbells not yet fetched
+ERR        [1]    RING_FULL     doorbell refused: bulk ring full, or 16 doorbells not yet requested
 ERR        [2]    BAD_INDEX     a TAIL, CPL_HEAD, SIZE or BULK_LOAD write refused for a value out of range
                                 or a ring not configured
 ERR        [3]    CFG_BUSY      a BASE or SIZE write refused because CTRL.EN or STATUS.BUSY is 1
@@ -313,6 +318,7 @@ The ring is full when ``(CPL_TAIL + 1) mod 2^CPL_SIZE = CPL_HEAD``.
 A full ring holds back the next record (STATUS.CPL_FULL) until software advances CPL_HEAD.
 No record is dropped, and jobs keep running until retirement backs up into their engines.
 A CPL_HEAD write whose value is not below 2^CPL_SIZE is refused (SLVERR, ERR.BAD_INDEX).
+Any other value is taken as written, without a check that it lies between the old CPL_HEAD and CPL_TAIL, and the full rule above then applies to the value written.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -320,7 +326,7 @@ Configuration
 The BASE and SIZE registers of the three rings can be written only while CTRL.EN and STATUS.BUSY are both 0.
 At other times the write is refused (SLVERR, ERR.CFG_BUSY).
 A SIZE write with a value other than 0 or 2 to 12 is refused (SLVERR, ERR.BAD_INDEX).
-An accepted BASE or SIZE write sets that ring's HEAD and TAIL to 0.
+An accepted BASE or SIZE write sets that ring's HEAD and TAIL to 0, and on a submission ring this drops the entries that were posted and not yet fetched, without a record.
 
 Doorbell writes are accepted while CTRL.EN is 0.
 The jobs they post are fetched once CTRL.EN is set.
@@ -331,7 +337,8 @@ Sequence numbers and table loads
 Every accepted doorbell write that posts at least one entry gets the next value of a 16-bit sequence counter, starting at 1 after reset, and SEQ shows the last value given.
 The jobs posted by one doorbell write share its number, and each job's record returns it.
 Numbers are compared modulo 2^16.
-Each ring keeps the numbers of at most 16 doorbell writes whose entries are not all fetched yet.
+Each ring keeps the numbers of at most 16 doorbell writes whose entries have not all been requested from memory yet.
+A doorbell write leaves this log no later than the AR of its last entry's descriptor read.
 A doorbell write that posts entries while 16 are kept is refused (SLVERR, ERR.RING_FULL) and posts nothing, so software writes it again later.
 Holding the write instead could block the register port, and with it the CPL_HEAD write that frees the completion ring.
 
@@ -360,7 +367,9 @@ For example, software posts 30 bulk decodes on slot 0 (number 1), a load of slot
 The urgent job waits for the load, although its descriptor is fetched long before the load's, and it decodes with the new table.
 An urgent decode on slot 2 posted after it runs at once, past the held urgent job.
 
-A load descriptor that arrives through BULK_TAIL, a BULK_LOAD entry that is not a load job, and a BULK_LOAD entry that names another slot each complete with the LOAD_DOORBELL error and leave every slot unchanged.
+A load descriptor that arrives through BULK_TAIL, a BULK_LOAD entry that is a decode or encode job, and a BULK_LOAD entry that names another slot each complete with the LOAD_DOORBELL error and leave every slot unchanged.
+A BULK_LOAD entry whose TYPE is not 1 to 3 completes with JOB_TYPE instead, because JOB_TYPE is checked first (see Errors).
+Either way the pending load retires with that record.
 A refused BULK_LOAD write posts nothing, so software writes it again after one of the pending loads has retired.
 
 Descriptors
@@ -400,7 +409,7 @@ Completion records
 ------------------
 
 A record is 32 bytes, eight 32-bit little-endian words.
-A job that ends with an error writes no further output after the error, and every field of its record other than word 0, ERROR, DETAIL and the timestamps is zero.
+A job that ends with an error writes no further output after the error, and every field of its record other than word 0, ERROR, DETAIL, the timestamps and SEQ is zero.
 A WRITE error on the output itself leaves part of the output written, and a failed HARQ write-back leaves the whole output written (see below).
 
 =====  =======  ==============  ================================================================================
@@ -426,7 +435,7 @@ Word   Bits     Field           Meaning
 
 TYPE, SLOT and TAG are zero when the descriptor read failed.
 END_TS is the cycle in which the last output beat is accepted on the output stream, or, for output to memory, the cycle after the handshake of the last B response of the output's writes, when the data is known to be in memory.
-A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
+A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), a stream job that ends with MISSING_PACKET, an encode job that fails its FIELD or LENGTH check, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
 A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
 Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.
 While CPL_SIZE is 0 the completion ring counts as full and records wait (STATUS.CPL_FULL).
@@ -472,6 +481,7 @@ Table loading
 -------------
 
 A load job reads the whole image from SRC_ADDR and validates it before the slot becomes valid again.
+No read is requested past SRC_LEN, and a load whose SRC_LEN is below 4 reads nothing and fails with WORD_COUNT.
 The slot is invalid from the start of the load, and a load that fails for any reason leaves it invalid.
 The other slots are not touched.
 A decode or encode job that names an invalid slot completes with the SLOT_INVALID error.
@@ -486,8 +496,8 @@ The loader's capacity is ``8 + N_MAX + M_MAX + E_MAX`` words, which is 872 on th
 Sub-code  Name             The load fails when
 ========  ===============  =================================================================================
 0x01      MAGIC            word 0 is not 0x31425249
-0x02      WORD_COUNT       word 5 is not SRC_LEN / 4, SRC_LEN is not a multiple of 16, or word 5 exceeds the
-                           capacity
+0x02      WORD_COUNT       SRC_LEN is below 32 or not a multiple of 16, word 5 is not SRC_LEN / 4, or word 5
+                           exceeds the capacity
 0x03      FIELD            the field is not supported by the build (GF(256) on the small build)
 0x04      N_RANGE          N is below 2 or above N_MAX
 0x05      M_RANGE          M is 0, above M_MAX or above N / 2
@@ -570,13 +580,16 @@ Two jobs on one HARQ process
 
 Table loads and jobs
   The sequence rule in Sequence numbers and table loads decides which table every job uses.
-  Loads of different banks can run at the same time, and loads of one bank run in sequence order.
+  The block has one table loader, so loads run one at a time.
+  Loads of one bank run in sequence order, and a load held by older jobs of its bank can be passed by a later load of the other bank.
 
 Sample loading
   Each context loads the samples of one decode job at a time.
   The next decode job of a ring is dispatched once the previous one has finished its sample stage, including its HARQ write-back, and has been handed to the decoder or ended.
-  When jobs of both rings are dispatched in one cycle, the urgent one goes first.
+  When decode jobs of both rings are ready for irb_harq in the same cycle, the urgent one is dispatched and the bulk one waits until irb_harq has taken it.
   The urgent ring dispatches its jobs in ring order, except that a job held by a pending load is passed as Sequence numbers and table loads describes.
+  The bulk ring does the same and also passes a load that waits for older jobs of its bank.
+  A job that waits for its engine (the table loader, the encoder or its context's sample stage) holds the later jobs of its ring.
   A stream job that waits for its packet, and a job that waits for the HARQ lock or for context 1, holds the urgent jobs behind it.
 
 Urgent and bulk decoding
@@ -617,13 +630,16 @@ Deadlines of waiting jobs
 
 Memory writes
   Writes leave from an urgent queue and a bulk queue, each in its own order.
+  The urgent queue carries the outputs and HARQ write-backs of urgent jobs and the completion records of both rings.
+  The bulk queue carries the outputs and HARQ write-backs of bulk decode jobs and the encoded bits of encode jobs.
   At every burst boundary an urgent burst that is ready goes first, and a burst's address is issued only when all its data is ready, so urgent data waits at most one bulk burst.
   The order between the queues is otherwise free.
   A job's record is written only after the B responses of all its data writes.
   When two jobs in flight write overlapping memory, the result is free.
 
 Memory reads
-  The order between read clients is free, subject to the urgent slot above.
+  When an ARID 4 read and other reads are ready in the same cycle, the ARID 4 read is issued first, so an urgent descriptor fetch goes ahead of a bulk one.
+  The other clients take turns, and beyond these two rules the order between read clients is free.
 
 Output stream
   A packet, once started, runs to TLAST.
@@ -631,8 +647,12 @@ Output stream
   Packets of one ring leave in that ring's order.
 
 Register port
-  A read and a write accepted in the same cycle are independent, and a read of a register being written returns the old value.
+  A write accepted in cycle t takes effect at the end of cycle t + 1, so a read accepted in cycle t or t + 1 returns the old value.
   A write to IRQ_ACK or CPL_HEAD in the cycle in which a record is written takes effect together with it.
+
+Register writes during jobs
+  BASE and SIZE writes are refused while a job is in the block (see Configuration), clearing CTRL.EN only stops further fetches, and a job reads HARQ_BASE at its dispatch (see Two jobs on one HARQ process).
+  A write to IRQ_THRESH or IRQ_TIMER applies at once, to the records already counted too, so a write accepted in cycle t that lowers IRQ_THRESH to IRQ_COUNT or below raises o_irq in cycle t + 3.
 
 Doorbell during reset
   The register port accepts nothing while i_rst_n is low, so no doorbell can land during reset.
@@ -675,7 +695,7 @@ The packet's TID is compared with the tags of the queued jobs, oldest first.
 * When a later queued job matches first, every queued job ahead of it ends with MISSING_PACKET (DETAIL 1), and the packet belongs to the matching job.
 * When no queued job matches, the packet is dropped through TLAST and DROP_COUNT adds one.
 
-The block raises TREADY for a dropped packet at once, whatever the queued jobs are waiting for, and the sample engine sees the beats of a packet only after the packet has been matched to its job and the job dispatched.
+The block looks at a packet's first beat with TREADY low and raises TREADY for a dropped packet in the next cycle, whatever the queued jobs are waiting for, and the sample engine sees the beats of a packet only after the packet has been matched to its job and the job dispatched.
 So a stale packet, such as the rest of a packet cut off by a reset, is dropped even while the oldest queued job waits for a sample buffer half, and it never blocks or feeds that job.
 
 A packet that belongs to a job is accepted once its job can take samples, that is, once the job's bank has no earlier pending load, its HARQ process is not locked, its stored HARQ record has been read and a half of context 1's sample buffer is free.
@@ -684,8 +704,11 @@ The beats then flow, except the last beat, which is held with TREADY low while c
 The last beat is accepted when context 1 can start the packet's job at once, so the job's first row issues within 64 cycles of its last beat.
 
 A stream job that ends early, for example by a HARQ read error, still consumes the rest of its packet through TLAST, and those beats are not counted as a drop.
-A stream job whose deadline passes before its last beat has been accepted ends with MISSING_PACKET (DETAIL 2), and the rest of its packet is consumed in the same way.
-In both cases the packet was matched to its job, so DROP_COUNT is unchanged.
+A stream job with deadline D whose last beat has not been accepted by the cycle in which the timestamp counter reads D + 1 ends with MISSING_PACKET (DETAIL 2).
+When its packet has been matched to it, the rest of the packet is consumed in the same way and is not counted as a drop either.
+A job that is still in the stream queue, or whose packet has been matched to it before its dispatch, ends in the cycle in which the counter reads D + 2.
+A dispatched job is ended by its sample engine, which first finishes the stored HARQ record read of a combining job.
+Once its last beat is in, a stream job no longer ends with MISSING_PACKET or DEADLINE_PASSED, and the decoder core's deadline rules (see Deadlines of waiting jobs) apply from its go.
 A packet that arrives after its job has ended, including one whose job ended in the stream queue at its deadline, matches no queued job, is dropped and adds one to DROP_COUNT.
 Tags need only be unique among the queued stream jobs, and when two match, the older one takes the packet.
 
@@ -695,8 +718,8 @@ A source that was cut off by a reset in mid-packet sends the rest of that packet
 Interrupt
 ---------
 
-o_irq is a level output.
-With U the value of IRQ_COUNT and A an age counter, it is high when any of these holds:
+o_irq is a registered level output.
+With U the value of IRQ_COUNT and A an age counter, it is high in the cycle after any of these holds:
 
 * STATUS.FATAL is 1;
 * IRQ_THRESH is not 0 and U is at least IRQ_THRESH;
