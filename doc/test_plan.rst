@@ -181,7 +181,7 @@ all-equal channel lists on punctured symbols    irb_chan             ``c_punctur
 duplicate symbols in one bubble round           irb_ecn              ``c_duplicate_in_round``,
                                                                      ``c_duplicate_forwarded``,
                                                                      ``c_duplicate_flagged``
-a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_both_banks`` (each ring)
+a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_both_banks_bulk``, ``_urgent``
 a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start``,
                                                                      ``c_deadline_at_launch`` (each context)
 a column updated again within two operations    irb_harq_acc         ``c_repeat_next_gf64``, ``_gf256``,
@@ -201,7 +201,7 @@ a flush at every phase of a bulk job            irb_sched            ``c_flush_i
 ==============================================  ===================  ==========================================
 
 The GF(256) properties are built only in the large build, so the small build has 8 cover points and the large build 10.
-The coverage data holds ``c_reload_both_banks`` and each deadline property as one point, so the report cannot tell the two rings or the two contexts apart.
+The coverage data holds each deadline property as one point, so the report cannot tell the two contexts apart.
 The RTL of this tree has no cover property yet for the phases of the pipeline flush or for a column repeated within the HARQ forwarding depth.
 
 Mutants

@@ -188,8 +188,14 @@ module irb_host_pick
     end
   end
 
-  c_reload_both_banks :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) reload_both_banks);
+  // One property per ring, so the coverage data holds the two rings apart
+  if (URGENT) begin : g_urgent_cover
+    c_reload_both_banks_urgent :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) reload_both_banks);
+  end else begin : g_bulk_cover
+    c_reload_both_banks_bulk :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) reload_both_banks);
+  end
 `endif
 
 endmodule
