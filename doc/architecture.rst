@@ -653,6 +653,7 @@ fakeregfile_128x64       128     64           465
 
 The macros have a read clock and a write clock, both tied to ``i_clk``, and a write mask, tied high.
 Their simulation models in ``rtl/models`` are our own, because the platform's Verilog model ORs the written word into the old one, and the synthesis flow takes the LEF and Liberty views listed in ``syn/config.mk`` instead of the models.
+The macro catalogues of both wrappers and the rule that picks a macro are constant functions of ``irb_ram_pkg``, which ``irb_ram_sp`` reaches through ``irb_ram_array``.
 
 irb_dma buffers
 ~~~~~~~~~~~~~~~

@@ -9,6 +9,7 @@ rtl/models/fakeram7_64x256.sv
 rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_32x46.sv
 rtl/models/fakeregfile_64x64.sv
+rtl/irb_ram_pkg.sv
 rtl/irb_ram_array.sv
 rtl/irb_ram_macro_tile.sv
 rtl/irb_ram_sp.sv

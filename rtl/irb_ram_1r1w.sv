@@ -3,7 +3,9 @@
 // built from those macros, tiled in depth and width, and the rest from irb_ram_ff.
 // A read in the cycle of a write to the same address returns the old word, so a caller
 // that needs the new one forwards it itself.
-module irb_ram_1r1w #(
+module irb_ram_1r1w
+  import irb_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 32,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -18,51 +20,13 @@ module irb_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  localparam int unsigned MACROS = 3;
-
   // We count a flip-flop bit at 0.5 um^2 with its share of the write enables and the read
-  // multiplexer, and a macro with its 2 um placement halo, both in units of 0.01 um^2.
+  // multiplexer, in the units of the macro areas.
   localparam int unsigned FF_BIT_AREA = 50;
 
-  // Macro catalogue
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_area(int unsigned kind);
-    case (kind)
-      0: return 20966;
-      1: return 39552;
-      default: return 46474;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles_of(int unsigned kind);
-    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-  endfunction
-
-  function automatic int unsigned best_macro();
-    int unsigned best = 0;
-    for (int unsigned kind = 1; kind < MACROS; kind++) begin
-      if (tiles_of(kind) * macro_area(kind) < tiles_of(best) * macro_area(best)) best = kind;
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_macro();
-  localparam bit USE_MACRO = tiles_of(KIND) * macro_area(KIND) < DEPTH * WIDTH * FF_BIT_AREA;
+  localparam int unsigned KIND = best_macro(RAM_REGFILE, DEPTH, WIDTH);
+  localparam int unsigned MACRO_AREA = tiled_area(RAM_REGFILE, KIND, DEPTH, WIDTH);
+  localparam bit USE_MACRO = MACRO_AREA < DEPTH * WIDTH * FF_BIT_AREA;
 
   if (!USE_MACRO) begin : g_ff
     logic [WIDTH-1:0] array_rd_data;
@@ -89,8 +53,8 @@ module irb_ram_1r1w #(
 
     assign o_rd_data = rd_data_rr;
   end else begin : g_macro
-    localparam int unsigned TILE_DEPTH = macro_depth(KIND);
-    localparam int unsigned TILE_WIDTH = macro_width(KIND);
+    localparam int unsigned TILE_DEPTH = macro_depth(RAM_REGFILE, KIND);
+    localparam int unsigned TILE_WIDTH = macro_width(RAM_REGFILE, KIND);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

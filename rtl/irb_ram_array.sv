@@ -2,7 +2,9 @@
 // Arrays over 4,096 bits are tiled from ASAP7 fakeram macros, the rest are flip-flops.
 // We pick the macro whose tiling covers the array with the least area, counting the
 // 2 um placement halo around each macro, so a few large macros beat many small ones.
-module irb_ram_array #(
+module irb_ram_array
+  import irb_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 32,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -16,51 +18,6 @@ module irb_ram_array #(
 );
 
   localparam int unsigned FF_BITS_MAX = 4096;
-  localparam int unsigned MACROS = 5;
-
-  // Macro catalogue, area with halo in um^2
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      0: return 64;
-      1: return 256;
-      2: return 128;
-      3: return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 256;
-      2: return 64;
-      3: return 32;
-      default: return 39;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_area(int unsigned kind);
-    case (kind)
-      0: return 1892;
-      1: return 3278;
-      2: return 530;
-      3: return 569;
-      default: return 4151;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles_of(int unsigned kind);
-    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-  endfunction
-
-  function automatic int unsigned best_macro();
-    int unsigned best = 0;
-    for (int unsigned kind = 1; kind < MACROS; kind++) begin
-      if (tiles_of(kind) * macro_area(kind) < tiles_of(best) * macro_area(best)) best = kind;
-    end
-    return best;
-  endfunction
 
   if (DEPTH * WIDTH <= FF_BITS_MAX) begin : g_ff
     logic [WIDTH-1:0] mem[DEPTH];
@@ -73,9 +30,9 @@ module irb_ram_array #(
 
     assign o_rd_data = rd_data_r;
   end else begin : g_macro
-    localparam int unsigned KIND = best_macro();
-    localparam int unsigned TILE_DEPTH = macro_depth(KIND);
-    localparam int unsigned TILE_WIDTH = macro_width(KIND);
+    localparam int unsigned KIND = best_macro(RAM_SRAM, DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = macro_depth(RAM_SRAM, KIND);
+    localparam int unsigned TILE_WIDTH = macro_width(RAM_SRAM, KIND);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
