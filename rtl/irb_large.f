@@ -86,4 +86,6 @@ rtl/irb_code_load.sv
 rtl/irb_code.sv
 rtl/irb_code_arb.sv
 rtl/irb_out.sv
+rtl/irb_top_host.sv
+rtl/irb_top_decoder.sv
 rtl/irb_top.sv
