@@ -15,6 +15,8 @@ TESTS = ("stream_job", "urgent_from_memory", "second_packet_during_first_iterati
 
 KNOWN = {}
 
+HARQ_ERROR_LATENCY = 200
+
 
 def error(name, detail):
     return (regs.const(f"ERROR_{name}"), detail)
@@ -265,12 +267,39 @@ async def harq_read_error_mid_packet(dut):
     failing.checks.append(same_timestamps)
     bench.harq_state[base] = saved
     after = bench.decode_job("stream job after it", table, slot, 4.0, 10, queue="urgent", from_stream=True)
-    await bench.run_jobs([failing, after])
-    bench.mem.faults.remove(region)
 
-    # Whether the failed job's packet counts as a drop depends on when the job ended, which the spec leaves open
-    drops = await expect_count(bench, "DROP_COUNT", (0, 1))
-    bench.log.info("DROP_COUNT %d after the failed job's packet", drops)
+    # Slow reads keep the packet offered at the port from before the fetch until well after it, so the
+    # packet is matched to its job before the stored record's error ends that job
+    bench.mem.set_latency(HARQ_ERROR_LATENCY, HARQ_ERROR_LATENCY)
+    await bench.submit([failing, after])
+    await bench.wait_until(lambda: int(dut.s_axis_tvalid.value), 1_000, "the first beat of the packet offered")
+    offered = bench.now
+    await bench.wait_until(lambda: bench.monitor.last_read_cycle(base, base + size) is not None, 20_000,
+                           "the read of the unreadable process")
+    bench.mem.set_latency(2, 30)
+    await bench.collect()
+    bench.mem.faults.remove(region)
+    await bench.check_all([failing, after])
+
+    # The packet waited at the port from before the fetch, and the process was read after it
+    fetched = bench.fetch_cycle(failing)
+    requested = bench.monitor.first_ar_cycle(base, base + size)
+    bench.log.info("packet offered in cycle %d, descriptor read in cycle %s, process requested in cycle %s",
+                   offered, fetched, requested)
+    if fetched is None or requested is None or not offered < fetched < requested:
+        bench.fail(f"first beat offered in cycle {offered}, descriptor read in cycle {fetched} and the process "
+                   f"requested in cycle {requested}, so the packet did not wait at the port while its job was queued")
+
+    # Its beats are taken only after the job has ended, and all of them
+    packet = failing.in_packet
+    if packet is None or packet.beats != len(failing.packet) // 8:
+        bench.fail(f"the failed job's packet was not consumed through TLAST ({packet})")
+    elif requested is not None and packet.first <= requested + HARQ_ERROR_LATENCY // 2:
+        bench.fail(f"the failed job's packet was taken from cycle {packet.first}, before the read of its process "
+                   f"requested in cycle {requested} could have returned")
+
+    # The rest of the dead job's packet belongs to it and is no drop
+    await expect_count(bench, "DROP_COUNT", (0,))
     bench.finish()
 
 
