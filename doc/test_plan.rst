@@ -114,9 +114,9 @@ File                 Cases
 test_stream.py       stream and memory urgent jobs, a second packet during the first job's first iteration,
                      back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
                      short and long packets, reset in mid-packet with an access in the first cycle after it,
-                     a HARQ read error in mid-packet, a stale packet while the head job waits, a sample error
-                     or deadline in mid-packet after the core start followed by an urgent job, CTRL.EN cleared
-                     with an urgent descriptor unfetched
+                     a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
+                     packet while the head job waits, a sample error or deadline in mid-packet after the core
+                     start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
 test_load.py         a job on the other bank passing a job held by a pending load, in each ring
 test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
                      during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
@@ -157,18 +157,21 @@ The summary also lists every cover point with its hits.
 The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
 The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
 
-The last run covered every group of both builds on this RTL, with at most two groups at a time on a machine shared with other work (core-large 5,933 s, top-large 6,324 s, top-small 4,098 s, unit-large 2,760 s, unit-small 640 s, core-small 448 s).
-The large run's top-level group started before ``doorbell_log_full``, ``packet_of_expired_job`` and ``odd_length_write_back`` were added, so those three ran on the same coverage model afterwards and their data is merged in.
+The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work (core-large 3,789 s, top-large 3,783 s, top-small 1,099 s, core-small 1,027 s, unit-large 534 s, unit-small 438 s).
+Every test of the run passed.
+The large build's report first failed because the register-file macro model fakeregfile_64x64 has no instance in that build, and both reports were written again from the same data once the register-file models had joined the memory macro models in ``dv/coverage/exclude.txt``.
 
 =======  ======================  ======================  ============  ====
 Build    Procedural lines        Branch arms             Cover points  Runs
 =======  ======================  ======================  ============  ====
-small    98.1 % (4,514 / 4,603)  98.9 % (1,813 / 1,834)  8 of 8        86
-large    97.6 % (4,500 / 4,609)  98.9 % (1,817 / 1,838)  10 of 10      71
+small    97.7 % (4,633 / 4,742)  98.8 % (1,868 / 1,890)  40 of 40      104
+large    97.0 % (4,607 / 4,750)  98.8 % (1,873 / 1,896)  44 of 44      90
 =======  ======================  ======================  ============  ====
 
-In each build 29 of the missed points are function return arms that Verilator 5.052 never counts, and most of the rest are in functions evaluated only at elaboration (irb_ram_array 14.7 % of lines).
-The one point of ``irb_host_irq`` that no test reaches is the age counter holding at 2^32 - 1, which takes 2^32 cycles.
+In each build 37 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report.
+irb_ram_array (14.7 % of lines) and irb_ram_1r1w (29.0 %) are the lowest modules, because most of their procedural code is in constant tiling functions, which are evaluated only at elaboration.
+irb_host_irq misses two lines in both builds. One of its points, the age counter holding at 2^32 - 1, takes 2^32 cycles and cannot be reached in simulation, and the other missed line has not been looked at.
+On the large build irb_host_regs has 86.6 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
 The cover properties are the corner cases of the requirements and the phases of a flush, each in the unit where the condition is visible:
@@ -195,14 +198,25 @@ a flush at every phase of a bulk job            irb_sched            ``c_flush_i
                                                                      ``c_flush_at_convergence``,
                                                                      ``c_converging_write_back_in_flush_cycle``,
                                                                      ``c_kept_row_in_previous_iteration``
-                                                irb_cnu, irb_vnu_*,
-                                                irb_pipe, irb_prep,
-                                                irb_dec
+a flush reaching the unit                       irb_chan             ``c_flush_front``, ``c_flush_stream``
+a flush reaching the unit                       irb_ecn              ``c_flush_running``, ``c_flush_writing``
+a flush reaching the unit                       irb_cnu              ``c_flush_one_row``, ``c_flush_rows``
+a flush reaching the unit                       irb_vnu_front        ``c_flush_match``, ``c_flush_sort``,
+                                                                     ``c_flush_output``
+a flush reaching the unit                       irb_vnu_back         ``c_flush_multiply``,
+                                                                     ``c_flush_candidates``,
+                                                                     ``c_flush_output``
+a flush reaching the unit                       irb_pipe             ``c_flush_first_iter``, ``c_flush_full``,
+                                                                     ``c_flush_write_back``,
+                                                                     ``c_flush_behind_write_back``
+a flush reaching the unit                       irb_prep             ``c_flush_read``, ``c_flush_held``,
+                                                                     ``c_flush_spacing``
+a flush reaching the unit                       irb_dec              ``c_flush_row_check``,
+                                                                     ``c_flush_write_back``
 ==============================================  ===================  ==========================================
 
-The GF(256) properties are built only in the large build, so the small build has 8 cover points and the large build 10.
+The GF(256) properties are built only in the large build, so the small build has 40 cover points and the large build 44.
 The coverage data holds ``c_reload_both_banks`` and each deadline property as one point, so the report cannot tell the two rings or the two contexts apart.
-The RTL of this tree has no cover property yet for the phases of the pipeline flush or for a column repeated within the HARQ forwarding depth.
 
 Mutants
 -------
