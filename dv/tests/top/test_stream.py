@@ -290,7 +290,7 @@ async def harq_read_error_mid_packet(dut):
         bench.fail(f"first beat offered in cycle {offered}, descriptor read in cycle {fetched} and the process "
                    f"requested in cycle {requested}, so the packet did not wait at the port while its job was queued")
 
-    # Its beats are taken only after the job has ended, and all of them
+    # Every beat is taken, and only once the read of the process has failed
     packet = failing.in_packet
     if packet is None or packet.beats != len(failing.packet) // 8:
         bench.fail(f"the failed job's packet was not consumed through TLAST ({packet})")
