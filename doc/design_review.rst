@@ -163,7 +163,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - An urgent job with a deadline 2,000 cycles after its go runs C64[142,71] on the small build. ``M L_row`` is 7,384 cycles, so the bound never fits the deadline and the job waits about M + 11 cycles for its plan, and every urgent job with a realistic deadline starts later than one without.
      - medium
      - irb_code computes each slot's exact first-iteration span, W_1 - I_1 of the empty-pipeline plan from position 0 and the largest over the offsets, when the table loads, and a new job launches on it.
-     - ``dv/tests/top/test_latency.py::urgent_deadline_launch`` on both builds (``make known``: it passes on an idle context and fails queued behind another urgent job), ``dv/model/tests/test_planner.py::test_slot_span_is_the_first_iteration_of_the_plan`` (``make model``) and ``dv/tests/unit/test_sched.py::launch_on_span`` (``make unit``)
+     - ``dv/tests/top/test_latency.py::urgent_deadline_launch`` on both builds, on an idle context and queued behind another urgent job (``make top``), ``dv/model/tests/test_planner.py::test_slot_span_is_the_first_iteration_of_the_plan`` (``make model``) and ``dv/tests/unit/test_sched.py::launch_on_span`` (``make unit``)
    * - 30 (F4)
      - A memory-source decode job reaches its deadline in mid-read and ends with DEADLINE_PASSED before its go. Its sample stage keeps reading, so the next job of the same context waits for reads it does not need, and beats still in flight can land in that job's sample half.
      - high

@@ -221,33 +221,45 @@ async def urgent_deadline_launch(dut):
     bench, slots = await urgent_bench(dut, 605)
     lines = ["job  deadline  start"]
     for shape, (table, slot) in slots.items():
+        cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+        row_lat = top_bench.job_model.row_latency(table)
+
+        # Room for the job, one ahead of it and the descriptors and samples of both, under the M L_row
+        # of each code
+        room = 3 * top_bench.job_model.latency_bound(3, cost, cost, row_lat) + 300
+        assert room < table.m * row_lat
         for source in ("stream", "memory"):
             starts = {}
             for with_deadline in (False, True):
-                now = await bench.read("TIMESTAMP")
-                # Room for the job and one ahead of it, well under the M L_row of each code
-                bound = top_bench.job_model.latency_bound(3, top_bench.job_model.iteration_cost(table, bench.pipes),
-                                                          top_bench.job_model.iteration_cost(table, bench.pipes),
-                                                          top_bench.job_model.row_latency(table))
-                assert 2 * bound + 300 < table.m * top_bench.job_model.row_latency(table)
-                deadline = (now + 2 * bound + 300) % 2**32 if with_deadline else 0
-                name = f"{table.name} from {source}, deadline {'set' if deadline else 'none'}"
+                name = f"{table.name} from {source}, deadline {'set' if with_deadline else 'none'}"
 
-                def job_of(label):
+                # The deadline is taken again before each run, so that the queued job is not left with
+                # what the idle-context run used up
+                async def deadline_now():
+                    if not with_deadline:
+                        return 0
+                    return (await bench.read("TIMESTAMP") + room) % 2**32 or 1
+
+                def job_of(label, deadline):
                     return bench.decode_job(label, table, slot, 0.5, 3, queue="urgent", deadline=deadline,
                                             from_stream=source == "stream")
 
-                alone = job_of(f"{name}, idle context")
+                alone = job_of(f"{name}, idle context", await deadline_now())
                 await bench.run_jobs([alone])
-                first, queued = job_of(f"{name}, ahead"), job_of(f"{name}, queued behind it")
+                deadline = await deadline_now()
+                first, queued = job_of(f"{name}, ahead", deadline), job_of(f"{name}, queued behind it", deadline)
                 await bench.run_jobs([first, queued])
                 for job, previous in ((alone, None), (queued, first)):
                     figures = bench.urgent_figures(job, previous)
                     if figures is None:
                         bench.expect(job, False, "no latency figures")
                         continue
+                    if with_deadline and not bench.expect(job, not job.record.cut,
+                                                          f"cut by a deadline {job.deadline} that leaves room "
+                                                          f"for its decode ({job.record})"):
+                        continue
                     starts[(job.label.rsplit(", ", 1)[1], with_deadline)] = (job, figures["start"])
-                    lines.append(f"{job}  {deadline}  {figures['start']}")
+                    lines.append(f"{job}  {job.deadline}  {figures['start']}")
             for place in ("idle context", "queued behind it"):
                 if (place, False) in starts and (place, True) in starts:
                     job, start = starts[(place, True)]
@@ -285,14 +297,7 @@ def test_ten_iteration_frame(build):
     top_bench.run_top(build, "test_latency", "ten_iteration_frame_latency")
 
 
-DEADLINE_LAUNCH_KNOWN = ("queued behind another urgent job, a job whose deadline its table slot's span meets still starts "
-                         "84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 "
-                         "without a deadline; on an idle context it starts as fast as without one, and the cause in "
-                         "the queued case is not found")
-
-
-@pytest.mark.parametrize("build", [pytest.param(build, marks=[pytest.mark.known_issue(reason=DEADLINE_LAUNCH_KNOWN)],
-                                                 id=f"{build}-urgent_deadline_launch")
+@pytest.mark.parametrize("build", [pytest.param(build, id=f"{build}-urgent_deadline_launch")
                                    for build in top_bench.BUILDS])
 def test_urgent_deadline_launch(build):
     top_bench.run_top(build, "test_latency", "urgent_deadline_launch")

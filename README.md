@@ -101,7 +101,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
 | Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large 47 (C64[142,71], C64[378,197]) and 55 (C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`) |
-| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`), `make known` (`::urgent_deadline_launch`) |
+| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (last output beat or B response after STOP_TS, at the ports) | small 12 to 21; large 12 to 33 | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the build's longest rows (c64_w6_small, c256_w8_large) | small 6,625 to the stream and 6,632 to memory; large 3,399 and 3,406 to 3,408; the same alone and behind the bulk rows | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
@@ -162,7 +162,6 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 ## Known issues
 
-* `dv/tests/top/test_latency.py::urgent_deadline_launch` (both builds, `make known`): an urgent job queued behind another urgent job, whose deadline its table slot's span meets, still issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 cycles without a deadline and against 64. On an idle context the same job starts as fast as without a deadline. The cause in the queued case has not been found.
 * The large decoder-core group (`make core-large`) has not been run in full since the flush. Its cases `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent`, `gf256_urgent_behind_gf256_first_iteration` and `flush_at_converging_row` were run and pass.
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
