@@ -302,7 +302,7 @@ Issue-side end and stop
   A job's issue side ends when it issues the last row of its last iteration, or when the deadline check cuts it at an iteration boundary (see Deadline).
   No row issues after that, but the job stays active and keeps its rows in flight.
   It stops at its last write-back, and the issuer then leaves it.
-  A converging write-back stops the job at once (see Flush), and so does a deadline cut of a job that waits or is suspended, which has no row in flight.
+  A converging write-back stops the job two cycles later (see Flush), and a deadline cut of a job that waits or is suspended, which has no row in flight, stops it at once.
 
 Launch
   A job starts issuing with a *launch*, either when it is started or when it resumes after a suspension.
@@ -364,8 +364,10 @@ Flush
   1. At an urgent go, in the leave from context 0 (d = g + 1, f = g + 3) when context 0 was launching or running.
      Context 1 has no row in flight then, because an urgent job's last sample is held until the previous urgent job's stop.
   2. At a converging write-back in cycle w that leaves rows of the same job in flight.
-     irb_dec reports the convergence in w + 1, and when the job then still has a row in flight after that cycle's write-back, d = w + 1 and f = w + 3.
-     The rows that write back in w + 1 to w + 3 are discarded at their write-back by irb_dec, and the rows behind them are dropped by the flush.
+     irb_dec reports the convergence in w + 1, and irb_sched registers the report, so the job stops in w + 2.
+     The issuer can still issue a row of the job in w + 1.
+     When the job then still has a row in flight after the write-back of w + 2, d = w + 2 and f = w + 4.
+     The rows that write back in w + 1 to w + 4 are discarded at their write-back by irb_dec, and the rows behind them are dropped by the flush.
      The next job of that context, or the other context, can launch from f + 2 on.
 
   A request in a cycle from d + 1 to f of a flush already decided is served by that flush and raises no second one.
@@ -393,6 +395,7 @@ Flush
   A dropped row that was a column's first touch makes the column untouched, so its replay fetches the channel list again, and the resume launch announces it.
   A job whose issue side had ended and whose last row wrote back at or before f stops in its last write-back as usual and is not rolled back.
   A converging write-back at or before f stops the job (converged), and a converging row after f is dropped and converges again at its replay.
+  A converging write-back in f - 1 or f is seen only after the rollback, so the job is rolled back and then stops as it stands, and its kept-row count leaves out the rows that irb_dec discarded.
   A deadline cut at an iteration boundary before the flush is undone with the dropped rows, and the job's deadline is checked again while it is suspended and at its resume.
 
 Urgent start path
@@ -417,6 +420,7 @@ Urgent start path
 
 Resume
   When the active job stops in cycle s, or is left at a preemption in s, the issuer chooses the next context in the same cycle and reads its rows from s + 1, so the rows return from s + 3.
+  A job that converges in its write-back of cycle w stops in s = w + 2.
   A bulk job resumes at the first cycle the launch rules allow after that, which is s + 5 when its plan is ready, and never before f + 2.
 
 Iteration cost
@@ -430,6 +434,8 @@ Planner
   A planner starts from a launch row with empty pipelines, at virtual cycle 0 for the launch row, and plans the rest of that iteration and then each next iteration once the issuer has started the one before.
   The planner of a new job starts when the job is started, so its first plan is usually made while the samples load.
   It needs about M + 11 cycles and shares the table port with the issuer, which reads first, except that a launch that waits for its plan lets its own planner read first.
+  The issuer's read request is made from registers alone, because the core's go reaches the issue and the leave late in the cycle and the table port is an output of the unit.
+  So a row that issues makes room in the issuer's queue only from the next cycle, and the issuer still reads in the cycle it leaves a context, a read that is then dropped.
   A new job that launches on its bound reports the plan of its first iteration after I_1, but always before the iteration's last row issues, because an iteration costs at least ceil(M/P) T_row.
   After a flush the planner of the job whose rows it dropped starts over from the kept row in f + 1, and no other planner starts over.
   Every launch has empty pipelines (no row of either context in flight) and free pipelines START_LAT later, so the empty-pipeline plan is exact, and an assertion compares the issued cost with the plan at every iteration boundary and at the last row of every iteration.
@@ -469,7 +475,7 @@ Quantity                Value
 START_LAT               n_m + 16: 32 for GF(64), 40 for GF(256)
 Preemption point        no bulk row issues from the cycle after the urgent go g
 Flush at a go           decided in g + 1, ``o_flush`` in g + 2, flush cycle f = g + 3
-Flush at convergence    decided in w + 1, ``o_flush`` in w + 2, f = w + 3 (w: converging write-back)
+Flush at convergence    decided in w + 2, ``o_flush`` in w + 3, f = w + 4 (w: converging write-back)
 After a flush           first announcement at f + 3 or later, launch at f + 2 or later
 Planning                starts at the job's start, about M + 11 cycles
 Launch bound            the slot's span ``W_1 - I_1`` from irb_code, for a new job's first iteration
@@ -1076,6 +1082,8 @@ Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placem
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
 irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
 irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
+irb_sched's last two rows are with its convergence input registered (``conv``) and then with its table request made from registers alone (see Planner).
+Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
 A register-file macro counts as one cell with its Liberty area, and the flip-flop share is the flow's area of sequential cells.
 
 ==================  =======  =========  ===========  ==========  =============================================
@@ -1101,6 +1109,8 @@ irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
+irb_sched (conv)    159,999  21,842     -151.3 ps    not run     table slot (output) from the urgent go (input)
+irb_sched           162,222  21,871     +40.9 ps     not run     launch (output) from the bulk go (input)
 irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
 irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================

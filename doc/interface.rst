@@ -647,7 +647,7 @@ A dropped row has changed nothing, and the bulk job later resumes at its oldest 
 The price is the replay of the dropped rows, less than one row latency of the bulk job plus its start latency per preemption (microarchitecture specification, Scheduler, Flush).
 A bulk job that is preempted again before its oldest dropped row has written back makes no progress, which happens when urgent jobs start less than ``START_LAT + L_row - 3`` cycles after the bulk job resumes.
 
-The rows behind a converging row are dropped in the same way, so the next job of that context starts without waiting for them.
+The rows behind a converging row are dropped in the same way, four cycles after its write-back (the job's STOP_TS), so the next job of either context can launch from six cycles after that STOP_TS without waiting for them.
 For example, on the large build a GF(64) urgent job with row weight 4 that starts behind a GF(256) bulk job with row weight 8 finds the bulk rows dropped three cycles after its go and issues its first row 39 cycles after its go, as it would on an idle decoder.
 
 Stream jobs

@@ -176,6 +176,20 @@ module irb_sched
   assign choose_ctx = avail[URGENT] ? ctx_t'(URGENT) : ctx_t'(0);
   assign choose = (state_r == ISS_IDLE || leave) && avail[choose_ctx];
 
+  // Convergence. irb_dec reports it in the cycle after the converging write-back, and we register it
+  // once more, so that its stop and the leave after it reach no output of the unit in that cycle.
+  logic conv_valid_r;
+  ctx_t conv_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) conv_valid_r <= 1'b0;
+    else conv_valid_r <= i_conv_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    conv_ctx_r <= i_conv_ctx;
+  end
+
   // Flush: decided in d, o_flush in d + 1, and every unit sees it in the flush cycle f = d + 2
   logic flush_go;
   logic flush_req;
@@ -563,7 +577,7 @@ module irb_sched
         .i_launch_fits   (launch_fits[c]),
         .i_clear_mask    (clear_mask[c]),
         .i_wb            (wb_here),
-        .i_conv          (i_conv_valid && i_conv_ctx == ctx_t'(c)),
+        .i_conv          (conv_valid_r && conv_ctx_r == ctx_t'(c)),
         .i_flush         (flush_f_r),
         .i_flush_own     (flush_f_r && flush_ctx_f_r == ctx_t'(c)),
         .i_kept_valid    (kept_valid && kept_ctx == ctx_t'(c)),
@@ -720,7 +734,7 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(done_take));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conv_valid |-> present[i_conv_ctx]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> !(i_conv_valid && i_conv_ctx == act_r));
+      issue |-> !(conv_valid_r && conv_ctx_r == act_r));
   for (genvar c = 0; c < CTX_N; c++) begin : g_abort_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_abort[c] |-> !(state_r != ISS_IDLE && act_r == ctx_t'(c)));

@@ -104,6 +104,7 @@ module irb_sched_ctx
   logic      [ROWS_W-1:0] issued_r;
   logic      [ROWS_W-1:0] discarded_r;
   logic                   replan_r;
+  logic                   wb_last_r;
 
   logic                   end_max;
   logic                   stop_zero;
@@ -152,13 +153,22 @@ module irb_sched_ctx
       job_r.max_iter != '0 && flight_r == '0 && next_iter_r <= job_r.max_iter;
   assign o_stop = o_stop_conv || stop_zero || stop_end || o_stop_cut;
 
-  // Rollback, unless the job has converged: a converging write-back in the flush cycle is reported in
-  // the cycle after and then stops the job as it stands
+  // Rollback, unless the job has converged: a converging write-back in the flush cycle or the one
+  // before is seen after the rollback and then stops the job as it stands
   assign roll = i_flush && i_kept_valid && present_r && !stopped_r && !conv_r && !i_conv;
 
   always_comb begin
     flight_nxt = flight_r + flight_t'(i_issue) - flight_t'(i_wb);
   end
+
+  // A convergence can also arrive while the job drains after its last issue. It comes two cycles
+  // after the converging write-back, so the write-back in between is discarded too, and a done taken
+  // in the same cycle already counts it.
+  logic              conv_new;
+  logic [ROWS_W-1:0] discarded_nxt;
+
+  assign conv_new = i_conv && present_r && !conv_r;
+  assign discarded_nxt = conv_new ? ROWS_W'(flight_r) + ROWS_W'(wb_last_r) : discarded_r;
 
   // Next row and launch state
   always_ff @(posedge i_clk) begin
@@ -224,6 +234,7 @@ module irb_sched_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_r    <= '0;
+      wb_last_r   <= '0;
       present_r   <= '0;
       stopped_r   <= '0;
       done_pend_r <= '0;
@@ -233,7 +244,8 @@ module irb_sched_ctx
       issued_r    <= '0;
       discarded_r <= '0;
     end else begin
-      flight_r <= i_flush ? '0 : flight_nxt;
+      flight_r  <= i_flush ? '0 : flight_nxt;
+      wb_last_r <= i_wb;
       if (i_start) begin
         present_r   <= 1'b1;
         stopped_r   <= 1'b0;
@@ -254,10 +266,9 @@ module irb_sched_ctx
         if (o_stop) stopped_r <= 1'b1;
         if (i_end_cut || o_stop_cut) cut_r <= 1'b1;
 
-        // A convergence can also arrive while the job drains after its last issue
-        if (i_conv && present_r && !conv_r) begin
+        if (conv_new) begin
           conv_r      <= 1'b1;
-          discarded_r <= ROWS_W'(flight_r);
+          discarded_r <= discarded_nxt;
         end
         if ((stopped_r || o_stop) && (i_flush || flight_nxt == '0) && !done_pend_r && present_r) begin
           done_pend_r <= 1'b1;
@@ -289,11 +300,11 @@ module irb_sched_ctx
   assign o_ended       = ended_r;
   assign o_replan      = replan_r;
   assign o_done_pend   = done_pend_r;
-  assign o_converged   = conv_r;
+  assign o_converged   = conv_r || conv_new;
   assign o_cut         = cut_r;
   assign o_iters       = iters_r;
-  assign o_rows        = issued_r - discarded_r;
-  assign o_discarded   = discarded_r;
+  assign o_rows        = issued_r - discarded_nxt;
+  assign o_discarded   = discarded_nxt;
 
 `ifndef SYNTHESIS
   // Write-back never frees a column that is not busy, and a first touch in flight is busy

@@ -73,8 +73,8 @@ module irb_sched_fetch
 
   logic        [ TAB_LAT-1:0] pf_read_r;
   req_meta_t   [ TAB_LAT-1:0] pf_meta_r;
-  logic                       pf_room;
   logic                       pf_req;
+  ctx_t                       plan_pick;
   row_idx_t                   pf_pos_r;
   iter_t                      pf_iter_r;
   logic                       pf_done_r;
@@ -98,40 +98,32 @@ module irb_sched_fetch
     end
   end
 
-  // Port arbitration
-  assign pf_room = i_active && !pf_done_r && !i_leave &&
-      pf_pending - (BODY_CNT_W + 1)'(i_issue) < (BODY_CNT_W + 1)'(QUEUE_ROWS);
-  assign pf_req = pf_room && !i_plan_first;
+  // Port arbitration, from registers only. The issue and the leave follow the core's go within the
+  // cycle, so we neither count this cycle's issue as room nor hold the read at a leave. A read made
+  // in a leave cycle is dropped, and a full queue reads one cycle after its issue.
+  assign pf_req = i_active && !pf_done_r && !i_plan_first && pf_pending < (BODY_CNT_W + 1)'(QUEUE_ROWS);
+
+  always_comb begin
+    if (i_plan_first) plan_pick = i_act;
+    else if (i_plan_req[URGENT]) plan_pick = ctx_t'(URGENT);
+    else plan_pick = ctx_t'(0);
+  end
 
   always_comb begin
     o_plan_gnt = '0;
-    if (!pf_req) begin
-      if (i_plan_first) o_plan_gnt[i_act] = 1'b1;
-      else if (i_plan_req[URGENT]) o_plan_gnt[URGENT] = 1'b1;
-      else o_plan_gnt[0] = 1'b1;
-    end
+    if (!pf_req) o_plan_gnt[plan_pick] = 1'b1;
   end
 
-  assign o_tab_req = pf_req || i_plan_req != '0;
-  always_comb begin
-    o_tab_slot = i_act_slot;
-    o_tab_pos  = pf_pos_r;
-    if (!pf_req) begin
-      for (int c = 0; c < CTX_N; c++) begin
-        if (o_plan_gnt[c]) begin
-          o_tab_slot = i_plan_slot[c];
-          o_tab_pos  = i_plan_req_pos[c];
-        end
-      end
-    end
-  end
+  assign o_tab_req  = pf_req || i_plan_req != '0;
+  assign o_tab_slot = pf_req ? i_act_slot : i_plan_slot[plan_pick];
+  assign o_tab_pos  = pf_req ? pf_pos_r : i_plan_req_pos[plan_pick];
 
   // Reads in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_read_r <= '0;
     end else begin
-      pf_read_r[0] <= pf_req;
+      pf_read_r[0] <= pf_req && !i_leave;
       for (int s = 1; s < TAB_LAT; s++) pf_read_r[s] <= pf_read_r[s-1] && !i_leave;
     end
   end

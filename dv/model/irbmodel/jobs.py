@@ -95,11 +95,11 @@ def start_latency(table):
     return NM[table.q] + 16
 
 
-# An urgent go flushes 3 cycles later, and a bulk job relaunches at most 6 cycles after an urgent stop (5
-# after the stop cycle, which follows STOP_TS by one after a convergence). A launch row issues 1 + START_LAT
+# An urgent go flushes 3 cycles later, and a bulk job relaunches at most 7 cycles after an urgent stop (5
+# after the stop cycle, which follows STOP_TS by two after a convergence). A launch row issues 1 + START_LAT
 # after its launch.
 FLUSH_AFTER_GO = 3
-RESUME_AFTER_STOP = 6
+RESUME_AFTER_STOP = 7
 
 
 def preemption_delay(table, urgent_work):

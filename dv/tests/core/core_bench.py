@@ -633,8 +633,9 @@ def check_issues(job, seen, pipes):
     return expected
 
 
-# A converging write-back in w flushes in w + 3 when a row behind it writes back after w + 1
-FLUSH_AFTER_CONVERGE = 3
+# A converging write-back in w flushes in w + 4 when a row behind it writes back after w + 2, because
+# irb_dec reports it in w + 1 and irb_sched registers the report
+FLUSH_AFTER_CONVERGE = 4
 
 
 def kept_by_flush(job, issues):
@@ -644,7 +645,7 @@ def kept_by_flush(job, issues):
     if not job.expected.converged or len(issues) <= kept:
         return issues
     converging = issues[kept - 1][0] + lrow
-    if all(row[0] + lrow <= converging + 1 for row in issues[kept:]):
+    if all(row[0] + lrow <= converging + FLUSH_AFTER_CONVERGE - 2 for row in issues[kept:]):
         return issues
     return [row for row in issues if row[0] + lrow <= converging + FLUSH_AFTER_CONVERGE]
 

@@ -32,7 +32,7 @@ TS_MASK = 0xFFFFFFFF
 # Flush cycle after an urgent go and after a converging write-back, and the bulk job's resume launch
 # after an urgent stop. A launch row issues 1 + START_LAT after its launch.
 FLUSH_AFTER_GO = 3
-FLUSH_AFTER_CONVERGE = 3
+FLUSH_AFTER_CONVERGE = 4
 RESUME_AFTER_STOP = 5
 
 TESTS = ("phases", "first_iteration", "near_convergence", "urgent_back_to_back", "urgent_after_converged_urgent",
@@ -410,7 +410,7 @@ class Scenario:
 
         An urgent go must flush when context 0 has a row in flight then, and may flush when it only has
         announcements outstanding. A converging write-back in w must flush when rows of its job issued after
-        the converging row write back after w + 1, and those up to the flush cycle are discarded as before.
+        the converging row write back after w + 2, and those up to the flush cycle are discarded as before.
         """
         required, allowed = {}, {}
         bulk_runs = [run for run in self.runs if run.ctx == 0]
@@ -435,7 +435,7 @@ class Scenario:
             after = run.issues[run.issues.index(run.kept_issues[kept - 1]) + 1:]
             earlier = any(converging <= f < cycle for f in required)
             cause = f"{run.label}: converging write-back at {converging}"
-            if not earlier and any(row[0] + row[4] > converging + 1 for row in after):
+            if not earlier and any(row[0] + row[4] > converging + FLUSH_AFTER_CONVERGE - 2 for row in after):
                 required[cycle] = cause
             allowed[cycle] = cause
         for cycle in flushes:

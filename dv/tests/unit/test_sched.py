@@ -551,13 +551,14 @@ async def convergence_stop(dut):
         assert all(issue["cycle"] - i1 < conv for issue in issues), f"{label}: a row issued at or after the stop"
         assert len(issues) == before, f"{label}: {len(issues)} rows issued, {before} planned before the stop"
         assert [issue["cycle"] - i1 for issue in issues] == issued[:before], f"{label}: issue cycles"
-        # The rows behind the converging row are flushed two cycles after the convergence is seen
+        # The convergence is registered, and the rows that still write back after the cycle it is seen in
+        # are flushed two cycles later
         conv_cycle = i1 + conv
-        if in_flight:
-            assert bench.flushes == [conv_cycle + 2], f"{label}: flushes {bench.flushes}, convergence {conv_cycle}"
+        if any(cycle < conv and cycle + lrow > conv + 1 for cycle in issued):
+            assert bench.flushes == [conv_cycle + 3], f"{label}: flushes {bench.flushes}, convergence {conv_cycle}"
         else:
             assert not bench.flushes, f"{label}: flushes {bench.flushes} with no row in flight"
-        last_wb = min(issues[-1]["cycle"] + lrow, conv_cycle + 2)
+        last_wb = min(issues[-1]["cycle"] + lrow, conv_cycle + 3)
         assert done["cycle"] > last_wb, f"{label}: done in cycle {done['cycle']}, last write-back {last_wb}"
         assert (done["converged"], done["cut"], done["iter"], done["rows"], done["discarded"]) == \
             (1, 0, 2, before - in_flight, in_flight), f"{label}: done record {done}"
