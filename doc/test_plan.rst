@@ -182,8 +182,9 @@ duplicate symbols in one bubble round           irb_ecn              ``c_duplica
                                                                      ``c_duplicate_forwarded``,
                                                                      ``c_duplicate_flagged``
 a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_both_banks`` (each ring)
-a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start``,
-                                                                     ``c_deadline_at_launch`` (each context)
+a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start_bulk``,
+                                                                     ``_urgent``,
+                                                                     ``c_deadline_at_launch_bulk``, ``_urgent``
 a column updated again within two operations    irb_harq_acc         ``c_repeat_next_gf64``, ``_gf256``,
                                                                      ``c_repeat_second_gf64``, ``_gf256``
 a flush at every phase of a bulk job            irb_sched            ``c_flush_in_first_iteration``,
@@ -201,7 +202,8 @@ a flush at every phase of a bulk job            irb_sched            ``c_flush_i
 ==============================================  ===================  ==========================================
 
 The GF(256) properties are built only in the large build, so the small build has 8 cover points and the large build 10.
-The coverage data holds ``c_reload_both_banks`` and each deadline property as one point, so the report cannot tell the two rings or the two contexts apart.
+The coverage data holds ``c_reload_both_banks`` as one point, so the report cannot tell the two rings apart.
+The deadline properties are written once per context for the same reason.
 The RTL of this tree has no cover property yet for the phases of the pipeline flush or for a column repeated within the HARQ forwarding depth.
 
 Mutants

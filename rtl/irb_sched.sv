@@ -740,18 +740,28 @@ module irb_sched
         i_abort[c] |-> !(state_r != ISS_IDLE && act_r == ctx_t'(c)));
   end
 
-  // Deadline reached in the cycle an iteration would start
-  c_deadline_at_iteration_start :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) end_cut && $past(
-      fits
-  ) && $past(
-      act_r
-  ) == act_r);
+  // Deadline reached in the cycle an iteration would start, or a waiting job would launch, per context.
+  // Each context has its own property name, because the coverage data holds a loop's copies as one point.
+  logic             fits_q;
+  ctx_t             act_q;
+  logic [CTX_N-1:0] launch_fits_q;
 
-  for (genvar c = 0; c < CTX_N; c++) begin : g_deadline_covers
-    c_deadline_at_launch :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[c] && $past(launch_fits[c]));
+  always_ff @(posedge i_clk) begin
+    fits_q        <= fits;
+    act_q         <= act_r;
+    launch_fits_q <= launch_fits;
   end
+
+  c_deadline_at_iteration_start_bulk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_cut && act_r == ctx_t'(0) && act_q == act_r && fits_q);
+  c_deadline_at_iteration_start_urgent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_cut && act_r == ctx_t'(URGENT) && act_q == act_r && fits_q);
+  c_deadline_at_launch_bulk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[0] && launch_fits_q[0]);
+  c_deadline_at_launch_urgent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[URGENT] && launch_fits_q[URGENT]);
 
   // Flush at every phase of the bulk job
   c_flush_in_first_iteration :
