@@ -168,7 +168,7 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 * Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_sched's worst path, from a context's go input to its launch output, has 40 % of the period inside the unit and passes by 40.9 ps (`make synth`, doc/architecture.rst, Synthesis and timing), a thin margin for a port-to-port path whose input comes from a flip-flop in irb_core. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
 * Layout (`make pnr`): only irb_ecn (before the flush was added to it) and irb_out have been laid out. irb_vnu_back, irb_prep, irb_vnu_front and irb_chan are in `PNR_UNITS` and have not been run through it on this RTL. Layout runs one unit at a time, about 30,000 cells an hour on this machine while it also runs simulations, so the decoder as a whole and the units above 60,000 cells are not laid out, and the whole top of each build has not been run past synthesis.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units) and of a column repeated within irb_harq's forwarding depth are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units), of a column repeated within irb_harq's forwarding depth and of the deadline in each context (`c_deadline_at_*_bulk` and `_urgent`) are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the scheduler's interlock and T_row spacing proofs (`sched`, `sched_spacing`) run on the split scheduler at T_row 2, L_row 5 and START_LAT 3 with the flush, and are undecided: the base case holds for 16 cycles but the 16-step induction fails on the rule that a row issues only for a present job, from a state that no helper invariant rules out yet (about 4 minutes alone, time-out at 600 s in `make formal-known`). Both run only with `make formal-known`. The pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI.
 * Mutants: CI runs the rows caught by unit tests (new rows p1-01 to p1-11 on irb_harq's forwarding and deadline stop and p2-01 to p2-09 on irb_ram_1r1w, the span and irb_dma's write queue head among them), and the rows caught by decoder-core and top-level tests run only with `make mutants-all`, whose last run, before the flush, killed all 28 rows other than d1-08 (2,738 s with two copies at a time). d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. There are no rows yet on the flush (a row kept that should drop, a touched bit not rolled back, the kept row off by one) or on the testbench's bulk and urgent latency checks, and `make mutants-all` has not been run since the flush. `doc/test_plan.rst` (Mutants) names the tests that catch each row.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
