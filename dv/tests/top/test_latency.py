@@ -220,7 +220,12 @@ async def urgent_deadline_launch(dut):
     memory."""
     bench, slots = await urgent_bench(dut, 605)
     lines = ["job  deadline  start"]
-    for shape, (table, slot) in slots.items():
+
+    # One code per field, to keep the test's time within CI
+    per_field = {}
+    for table, slot in slots.values():
+        per_field.setdefault(table.q, (table, slot))
+    for table, slot in per_field.values():
         cost = top_bench.job_model.iteration_cost(table, bench.pipes)
         row_lat = top_bench.job_model.row_latency(table)
 

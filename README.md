@@ -176,4 +176,4 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * Files past the house limit of about 600 lines of logic (blank lines, comments and assertions not counted): irb_top.sv (about 830 lines of logic, nearly all of it port lists and the connections of its units). irb_host_ring.sv is at the limit, with about 560 to 600 lines of logic depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores takes about 45 minutes (2,680 s, see Measured results), with the four urgent latency tests that now join `make top` adding about 20 minutes of one core and `test_latency.py::urgent_deadline_launch`, which left the known issues, about 12 more (1 minute small and 11 large, measured with both builds in one run of 742 s), so about 67 minutes is expected: over the hour, and over the half hour aimed at. The two top-level groups take most of it. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores takes about 45 minutes (2,680 s, see Measured results), with the four urgent latency tests that now join `make top` adding about 20 minutes of one core, so about 55 minutes is expected: under the hour but not well under it, and over the half hour aimed at. `test_latency.py::urgent_deadline_launch`, which left the known issues with one code per field, adds 15 s (small) and 38 s (large) of one core on models already built. The two top-level groups take most of it. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
