@@ -101,7 +101,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
 | Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large 47 (C64[142,71], C64[378,197]) and 55 (C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`) |
-| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 53 to 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]; 43, 43 and 51 queued) | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`) |
+| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 53 to 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]), and 43 and 51 queued (C64[142,71], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (last output beat or B response after STOP_TS, at the ports) | small 12 to 21; large 12 to 33 | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the build's longest rows (c64_w6_small, c256_w8_large) | small 6,625 to the stream and 6,632 to memory; large 3,399 and 3,406 to 3,408; the same alone and behind the bulk rows | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
