@@ -207,51 +207,72 @@ The RTL of this tree has no cover property yet for the phases of the pipeline fl
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` holds the deliberate one-line faults, each as old text, new text and the test file that must catch it, and ``dv/mutants/run.py`` applies each row to its own copy of the tree and runs that test.
+``dv/mutants/mutants.csv`` holds the deliberate test bugs, one-line faults each given as old text, new text and the test file that must catch it.
+``dv/mutants/run.py`` applies each row to its own copy of the tree and runs that test there, after one run of the same test on an unchanged copy, because a kill means nothing when the test fails anyway.
 A row is killed when its test fails on the copy, and a failure of the testbench's cycle watchdog counts.
 A build error or a wall-clock time-out is reported as such and never counts as a kill.
-CI (``make mutants``) runs the rows caught by unit tests.
-The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run with ``make mutants-all``.
 
-The last ``make mutants-all`` ran every d row on the small build (d1-01 on the large build, as its test names), before the flush and the register-file RAMs: 28 killed and d1-08 waived, in 2,738 s with two copies at a time.
-The p rows are placed by hand on the HARQ forwarding and deadline stop (p1), the 1R1W wrapper, the first-iteration span and irb_dma's write queue head (p2) and the flush (p3: a flushed row that still writes back, a first touch not rolled back, the kept row off by one).
-Their results come from CI's ``make mutants`` and, for p3-01, from ``dv/mutants/run.py --ids p3-01``; all 23 are killed.
-d1-08 survives its test and is proved equivalent on both builds by ``make equiv``.
-The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``).
+Rows d1 to d3 are drawn by ``dv/mutants/draw.py``, and rows p1 to p4 are placed by hand on logic that a draw is unlikely to reach:
+
+* p1, the HARQ forwarding and the deadline stop of irb_harq;
+* p2, the 1R1W wrapper, the first-iteration span and the head of irb_dma's write queue;
+* p3, the flush: a flushed row that still writes back (p3-01), a first touch that the rollback leaves set (p3-02) and the kept row off by one (p3-03);
+* p4, the scheduler's latency rules, each a fault that makes an urgent job start late or a bulk job keep fewer rows.
+
+The p4 rows are a new job that waits for its first plan instead of launching on its table slot's span (p4-01), a converged job whose rows in flight drain instead of being flushed (p4-02), a context that counts as ready before its go, so that an urgent job preempts the bulk job as soon as it is started (p4-03), and an issuer that chooses the next context a cycle after a leave instead of in the same cycle (p4-04).
+p4-04 passes every case of ``test_preempt.py`` but the last, because only ``urgent_spacing`` counts the rows that a resumed bulk job keeps between two flushes at the progress gap, and a resume one cycle late loses exactly that row.
+
+CI (``make mutants``) runs the rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
+
+The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2``, pinned to two cores of the development machine while other work ran) took 1,896 s of wall time for the 52 rows up to p3-03 and their 16 baselines, on the RTL with the flush and the register-file RAMs.
+All baselines passed, 51 rows were killed and d1-08 survived as waived.
+The p4 rows were added afterwards and ran on the same tree with ``run.py --ids`` (p4-01 to p4-03 in 417 s, two at a time, and p4-04 in 575 s), and all four were killed.
+d1-08 is proved equivalent on both builds by ``make equiv`` (204 s), whose control run, without one rule of the input contract, must and does find a difference.
+The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush and the latency rules also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
 
-=====  ================  ========  ================  ======================================================================
+=====  ================  ========  ================  ==============================================================================================================
 Row    File              Kind      Runs in           Caught by
-=====  ================  ========  ================  ======================================================================
+=====  ================  ========  ================  ==============================================================================================================
 d1-01  irb_planner       datapath  make mutants      test_sched: plan_context0, plan_context1 and more
 d1-02  irb_host_regs     datapath  make mutants-all  test_host: register_rules
 d1-03  irb_ecn           control   make mutants      test_ecn: gf64_rows, gf64_duplicate_rounds and more
-d1-04  irb_vnu_back      control   make mutants      test_vnu_back: gf64_edges, gf64_reset_in_flight
+d1-04  irb_vnu_back      control   make mutants      test_vnu_back: flush_in_flight, gf64_edges and more
 d1-06  irb_dec           datapath  make mutants-all  test_core: held_back
 d1-07  irb_post_store    datapath  make mutants-all  test_core: frames
 d1-08  irb_enc_stair     datapath  make mutants      none (proved equivalent, make equiv)
-d1-10  irb_code_load     control   make mutants      test_code: committed_images, corrupted_images and more
+d1-10  irb_code_load     control   make mutants      test_code: committed_images, first_iteration_span and more
 d1-11  irb_gearbox       control   make mutants      test_enc: encode_every_code, shortening_puncturing_repetition and more
 d1-12  irb_host_regs     datapath  make mutants-all  test_host: register_rules
 d1-13  irb_pipe          control   make mutants-all  test_core: frames
 d1-14  irb_dma_wr        control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
-d1-16  irb_vnu_front     control   make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-16  irb_vnu_front     control   make mutants      test_vnu_front: flush_in_flight, gf64_edges and more
 d1-17  irb_gf_mul        control   make mutants      test_gf_mul: gf64_exhaustive, field_switch
 d1-19  irb_out           control   make mutants-all  test_decode: awgn_frames
 d1-20  irb_dma_wr        datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
 d1-21  irb_code_load     datapath  make mutants      test_code: corrupted_images
-d1-22  irb_vnu_front     control   make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-22  irb_vnu_front     control   make mutants      test_vnu_front: flush_in_flight, gf64_edges and more
 d1-23  irb_dec_pack      control   make mutants-all  test_core: frames
 d1-24  irb_dec_pack      datapath  make mutants-all  test_core: frames
-d1-25  irb_planner       datapath  make mutants      test_sched: pipeline_spacing_bound
+d1-25  irb_planner       datapath  make mutants      test_sched: pipeline_spacing_bound, preempt_replay and more
 d1-26  irb_host_regs     datapath  make mutants-all  test_host: register_rules
-d1-27  irb_vnu_front     datapath  make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
-d1-28  irb_vnu_front     datapath  make mutants      test_vnu_front: gf64_edges, gf64_reset_in_flight
+d1-27  irb_vnu_front     datapath  make mutants      test_vnu_front: flush_in_flight, gf64_edges and more
+d1-28  irb_vnu_front     datapath  make mutants      test_vnu_front: flush_in_flight, gf64_edges and more
 d1-29  irb_host_regs     datapath  make mutants-all  test_host: register_rules
-d2-01  irb_chan_merge    control   make mutants      test_chan: gf64_lists, gf64_reset_in_flight
+d2-01  irb_chan_merge    control   make mutants      test_chan: flush_in_flight, gf64_lists and more
 d3-01  irb_harq_job      control   make mutants      test_harq: stream_deadline, next_job_while_busy
-d3-02  irb_ram_sp        control   make mutants      test_code: committed_images, corrupted_images and more
+d3-02  irb_ram_sp        control   make mutants      test_code: committed_images, first_iteration_span and more
 d3-03  irb_dma_wr_queue  datapath  make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+p2-01  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
+p2-02  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
+p2-03  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
+p2-04  irb_code_span     datapath  make mutants      test_code: first_iteration_span
+p2-05  irb_code_span     datapath  make mutants      test_code: first_iteration_span
+p2-06  irb_code_span     datapath  make mutants      test_code: committed_images, first_iteration_span and more
+p2-07  irb_code_span     control   make mutants      test_code: read_errors
+p2-08  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+p2-09  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
 p1-01  irb_harq_acc      control   make mutants      test_harq: column_repeats
 p1-02  irb_harq_acc      control   make mutants      test_harq: column_repeats
 p1-03  irb_harq_acc      datapath  make mutants      test_harq: column_repeats
@@ -263,19 +284,15 @@ p1-08  irb_harq_job      control   make mutants      test_harq: memory_deadline
 p1-09  irb_harq_job      control   make mutants      test_harq: memory_deadline, empty_buffer_job_then_clean_job
 p1-10  irb_harq_job      control   make mutants      test_harq: memory_deadline
 p1-11  irb_harq_rd       control   make mutants      test_harq: memory_deadline
-p2-01  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
-p2-02  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
-p2-03  irb_ram_1r1w      control   make mutants      test_ram_1r1w: fill_read_and_overwrite
-p2-04  irb_code_span     datapath  make mutants      test_code: first_iteration_span
-p2-05  irb_code_span     datapath  make mutants      test_code: first_iteration_span
-p2-06  irb_code_span     datapath  make mutants      test_code: committed_images, first_iteration_span and more
-p2-07  irb_code_span     control   make mutants      test_code: read_errors
-p2-08  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
-p2-09  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
-p3-01  irb_pipe          control   make mutants-all  test_preempt: suspended_after_last_iteration
+p3-01  irb_pipe          control   make mutants-all  test_preempt: suspended_after_last_iteration (assertion in irb_sched_ctx, a write-back with no row in flight)
 p3-02  irb_sched_ctx     control   make mutants      test_sched: preempt_replay
 p3-03  irb_sched_ctx     datapath  make mutants      test_sched: preempt_replay
-=====  ================  ========  ================  ======================================================================
+p4-01  irb_sched         control   make mutants-all  test_preempt: urgent_back_to_back (second urgent job starts 127 cycles after the previous stop, limit 64)
+p4-02  irb_sched         control   make mutants-all  test_preempt: phases (a converging write-back with rows in flight and no flush)
+p4-03  irb_sched_ctx     control   make mutants-all  test_preempt: phases (cycle watchdog, the bulk job held behind the started urgent job)
+p4-04  irb_sched         control   make mutants-all  test_preempt: urgent_spacing (no bulk row kept between flushes at the progress gap, one expected)
+=====  ================  ========  ================  ==============================================================================================================
+
 
 Formal proofs
 -------------
