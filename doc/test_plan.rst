@@ -221,6 +221,9 @@ Rows d1 to d3 are drawn by ``dv/mutants/draw.py``, and rows p1 to p4 are placed 
 
 The p4 rows are a new job that waits for its first plan instead of launching on its table slot's span (p4-01), a converged job whose rows in flight drain instead of being flushed (p4-02), a context that counts as ready before its go, so that an urgent job preempts the bulk job as soon as it is started (p4-03), and an issuer that chooses the next context a cycle after a leave instead of in the same cycle (p4-04).
 p4-04 passes every case of ``test_preempt.py`` but the last, because only ``urgent_spacing`` counts the rows that a resumed bulk job keeps between two flushes at the progress gap, and a resume one cycle late loses exactly that row.
+We also applied two p4 faults to copies run against the top-level latency tests, outside the table.
+With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles.
+With p4-03, ``test_mixed.py::random_mixed_run`` passes, so its bulk bounds are too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` fails only on its own check that some urgent go came within 10 cycles past the progress gap.
 
 CI (``make mutants``) runs the rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
 The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
