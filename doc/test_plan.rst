@@ -223,7 +223,7 @@ Rows d1 to d3 are drawn by ``dv/mutants/draw.py``, and rows p1 to p4 are placed 
 
 The p4 rows are a new job that waits for its first plan instead of launching on its table slot's span (p4-01), a converged job whose rows in flight drain instead of being flushed (p4-02), a context that counts as ready before its go, so that an urgent job preempts the bulk job as soon as it is started (p4-03), and an issuer that chooses the next context a cycle after a leave instead of in the same cycle (p4-04).
 p4-04 passes every case of ``test_preempt.py`` but the last, because only ``urgent_spacing`` counts the rows that a resumed bulk job keeps between two flushes at the progress gap, and a resume one cycle late loses exactly that row.
-We also applied two p4 faults to copies run against the top-level latency tests, outside the table.
+Before the scheduler change described below, we also applied two p4 faults to copies run against the top-level latency tests, outside the table.
 With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles.
 With p4-03, ``test_mixed.py::random_mixed_run`` passes, so its bulk bounds are too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` fails only on its own check that some urgent go came within 10 cycles past the progress gap.
 
@@ -233,6 +233,9 @@ The rows caught by decoder-core and top-level tests build the whole core or top 
 The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2``, pinned to two cores of the development machine while other work ran) took 1,896 s of wall time for the 52 rows up to p3-03 and their 16 baselines, on the RTL with the flush and the register-file RAMs.
 All baselines passed, 51 rows were killed and d1-08 survived as waived.
 The p4 rows were added afterwards and ran on the same tree with ``run.py --ids`` (p4-01 to p4-03 in 417 s, two at a time, and p4-04 in 575 s), and all four were killed.
+After the scheduler's convergence input was registered and its table request made from registers, the rows on the scheduler and on the pipeline's flush and the rows caught by ``test_core.py``, whose bench changed with it, ran again with their four baselines (14 rows with ``run.py --ids``, two at a time, 1,767 s).
+All baselines passed and all 14 rows were killed, each by the same cases as before, and the table gives the cases of this run.
+The other 38 rows were not run again, because the change touched none of their RTL and, of their tests, only one cycle of the model's bulk latency bound.
 d1-08 is proved equivalent on both builds by ``make equiv`` (204 s), whose control run, without one rule of the input contract, must and does find a difference.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush and the latency rules also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
@@ -292,7 +295,7 @@ p1-11  irb_harq_rd       control   make mutants      test_harq: memory_deadline
 p3-01  irb_pipe          control   make mutants-all  test_preempt: suspended_after_last_iteration (assertion in irb_sched_ctx, a write-back with no row in flight)
 p3-02  irb_sched_ctx     control   make mutants      test_sched: preempt_replay
 p3-03  irb_sched_ctx     datapath  make mutants      test_sched: preempt_replay
-p4-01  irb_sched         control   make mutants-all  test_preempt: urgent_back_to_back (second urgent job starts 127 cycles after the previous stop, limit 64)
+p4-01  irb_sched         control   make mutants-all  test_preempt: urgent_back_to_back (second urgent job starts 128 cycles after the previous stop, limit 64)
 p4-02  irb_sched         control   make mutants-all  test_preempt: phases (a converging write-back with rows in flight and no flush)
 p4-03  irb_sched_ctx     control   make mutants-all  test_preempt: phases (cycle watchdog, the bulk job held behind the started urgent job)
 p4-04  irb_sched         control   make mutants-all  test_preempt: urgent_spacing (no bulk row kept between flushes at the progress gap, one expected)
