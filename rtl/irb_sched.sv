@@ -764,4 +764,29 @@ module irb_sched
       flush_f_r && kept_valid && kept_iter != next_iter[kept_ctx]);
 `endif
 
+`ifndef SYNTHESIS
+`define IRB_SCHED_INVARIANTS
+`elsif FORMAL
+`define IRB_SCHED_INVARIANTS
+`endif
+
+`ifdef IRB_SCHED_INVARIANTS
+  // The issuer works only for a present job that has not stopped
+  for (genvar c = 0; c < CTX_N; c++) begin : g_act_invariants
+    h_act_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ISS_IDLE || act_r != ctx_t'(c) || (present[c] && !g_ctx[c].u_ctx.stopped_r));
+  end
+
+  // Nothing launches or runs from a flush decision until after its flush cycle, and a launched job
+  // has the pipelines to itself
+  h_flush_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(flush_d1_r || flush_f_r) || state_r == ISS_IDLE || state_r == ISS_WAIT);
+  h_flight_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(state_r == ISS_LAUNCH || state_r == ISS_RUN) || flight[~act_r] == '0);
+`endif
+`undef IRB_SCHED_INVARIANTS
+
 endmodule

@@ -313,4 +313,28 @@ module irb_sched_ctx
       i_abort |-> present_r && !i_go && !i_start && flight_r == '0 && !i_launched_now);
 `endif
 
+`ifndef SYNTHESIS
+`define IRB_SCHED_CTX_INVARIANTS
+`elsif FORMAL
+`define IRB_SCHED_CTX_INVARIANTS
+`endif
+
+`ifdef IRB_SCHED_CTX_INVARIANTS
+  // A done is owed only by a stopped job, and only a present job stops
+  h_ctx_done_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_pend_r || stopped_r);
+  h_ctx_stopped_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stopped_r || present_r);
+
+  // The job's timing follows its field and row weight
+  h_ctx_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !present_r || (job_r.field == FIELD_GF256 ?
+      job_r.t_row == lrow_t'(T_ROW_GF256) && job_r.start_lat == lrow_t'(START_LAT_GF256) &&
+      job_r.l_row == lrow_t'(L_ROW_GF256 + L_ROW_STEP * (32'(job_r.dc_max) - DC_MIN)) :
+      job_r.t_row == lrow_t'(T_ROW_GF64) && job_r.start_lat == lrow_t'(START_LAT_GF64) &&
+      job_r.l_row == lrow_t'(L_ROW_GF64 + L_ROW_STEP * (32'(job_r.dc_max) - DC_MIN))));
+`endif
+`undef IRB_SCHED_CTX_INVARIANTS
+
 endmodule

@@ -216,4 +216,28 @@ module irb_sched_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_plan_gnt));
 `endif
 
+`ifndef SYNTHESIS
+`define IRB_SCHED_FETCH_INVARIANTS
+`elsif FORMAL
+`define IRB_SCHED_FETCH_INVARIANTS
+`endif
+
+`ifdef IRB_SCHED_FETCH_INVARIANTS
+  // Queue pointers, room for every read in flight, and the head's mask is its row's
+  h_fetch_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_pending <= (BODY_CNT_W + 1)'(QUEUE_ROWS));
+  h_fetch_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_cnt_r <= body_cnt_t'(BODY_DEPTH));
+  h_fetch_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(body_rd_r) < BODY_DEPTH && 32'(body_wr_r) < BODY_DEPTH);
+  h_fetch_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      body_wr_r == body_at(body_rd_r, body_ptr_t'(body_cnt_r)));
+  h_fetch_head_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !head_valid_r || head_mask_r == mask_of(head_r.row.dc, head_r.row.edges));
+`endif
+`undef IRB_SCHED_FETCH_INVARIANTS
+
 endmodule

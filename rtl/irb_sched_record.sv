@@ -157,4 +157,27 @@ module irb_sched_record
   end
 `endif
 
+`ifndef SYNTHESIS
+`define IRB_SCHED_RECORD_INVARIANTS
+`elsif FORMAL
+`define IRB_SCHED_RECORD_INVARIANTS
+`endif
+
+`ifdef IRB_SCHED_RECORD_INVARIANTS
+  // Queue count and pointers
+  logic [FQ_PTR_W+1:0] fq_end;
+
+  assign fq_end = (FQ_PTR_W + 2)'(fq_rd_r) + (FQ_PTR_W + 2)'(fq_cnt_r);
+
+  h_record_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fq_cnt_r) <= FLIGHT_DEPTH);
+  h_record_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(fq_rd_r) < FLIGHT_DEPTH && 32'(fq_wr_r) < FLIGHT_DEPTH);
+  h_record_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(fq_wr_r) == ((32'(fq_end) >= FLIGHT_DEPTH) ? 32'(fq_end) - FLIGHT_DEPTH : 32'(fq_end)));
+`endif
+`undef IRB_SCHED_RECORD_INVARIANTS
+
 endmodule

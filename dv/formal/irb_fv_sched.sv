@@ -31,10 +31,12 @@ module irb_fv_sched
   localparam int unsigned SMALL_L_ROW_STEP = 1;
   localparam int unsigned T_ROW = SMALL_T_ROW;
   localparam int unsigned L_ROW = SMALL_L_ROW + SMALL_L_ROW_STEP * (DC_MAX - DC_MIN);
-  localparam int unsigned DEPTH = 8;
+  localparam int unsigned RECORD_DEPTH = PIPES * ((L_ROW + T_ROW - 1) / T_ROW);
+  localparam int unsigned QUEUE_DEPTH = 2 * PIPES + 4;
+  localparam int unsigned DEPTH = 4;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
-  localparam int unsigned CYC_W = 8;
-  localparam int unsigned SINCE_W = 7;
+  localparam int unsigned CYC_W = 5;
+  localparam int unsigned SINCE_W = 3;
   localparam int unsigned SINCE_MAX = 2 ** SINCE_W - 1;
 
   typedef logic [DC_MAX-1:0][BANK_DEPTH-1:0] col_mask_t;
@@ -171,7 +173,9 @@ module irb_fv_sched
       .START_LAT_GF256(SMALL_START_LAT),
       .L_ROW_GF64     (SMALL_L_ROW),
       .L_ROW_GF256    (SMALL_L_ROW),
-      .L_ROW_STEP     (SMALL_L_ROW_STEP)
+      .L_ROW_STEP     (SMALL_L_ROW_STEP),
+      .BODY_DEPTH     (QUEUE_DEPTH),
+      .FLIGHT_DEPTH   (RECORD_DEPTH)
   ) u_sched (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -374,6 +378,16 @@ module irb_fv_sched
   logic p_t_row;
   logic p_wb_own;
   logic p_room;
+  logic p_one_ctx;
+
+  always_comb begin
+    p_one_ctx = 1'b1;
+    for (int p = 0; p < PIPES; p++) begin
+      for (int s = 0; s < DEPTH; s++) begin
+        if (iss_valid && flight_r[p][s].valid && flight_r[p][s].ctx != iss_ctx) p_one_ctx = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     p_hazard = !iss_valid || (mask_of_row(iss_row) & shadow_busy[iss_ctx]) == '0;
@@ -397,7 +411,7 @@ module irb_fv_sched
     shadow_ok = 1'b1;
     for (int p = 0; p < PIPES; p++) begin
       count = wr_r[p] - rd_r[p];
-      shadow_ok &= count <= DEPTH_W'((L_ROW + T_ROW - 1) / T_ROW + 1);
+      shadow_ok &= count <= DEPTH_W'((L_ROW + T_ROW - 1) / T_ROW);
       for (int k = 0; k < DEPTH; k++) begin
         slot = rd_r[p] + DEPTH_W'(k);
         newer = slot + 1'b1;
@@ -429,6 +443,163 @@ module irb_fv_sched
     end
   end
 
+  // Helper invariants that tie the scheduler to the shadow. The write-back record names the rows in
+  // flight that have not reached their write-back cycle, oldest first, and the row writing back now.
+  localparam int unsigned RECORD_W = $clog2(RECORD_DEPTH);
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+
+  typedef logic [RECORD_W-1:0] record_ptr_t;
+
+  function automatic record_ptr_t record_at(record_ptr_t base, int k);
+    logic [RECORD_W:0] sum;
+    sum = (RECORD_W + 1)'(base) + (RECORD_W + 1)'(k);
+    if (sum >= (RECORD_W + 1)'(RECORD_DEPTH)) sum = sum - (RECORD_W + 1)'(RECORD_DEPTH);
+    return record_ptr_t'(sum);
+  endfunction
+
+  logic [CTX_N-1:0] job_ok;
+  logic             go_ok;
+  logic [PIPES-1:0] wait_ok;
+  logic             queue_ok;
+  logic [CTX_N-1:0] flight_ok;
+  logic             flush_ok;
+  logic [CTX_N-1:0] busy_ok;
+  logic [CTX_N-1:0] clear_ok;
+  logic             record_ok;
+  logic             record_order_ok;
+  logic             wb_now_ok;
+  logic             ages_ok;
+
+  // Job registers, the go of the active job, and each pipeline's T_row count against the shadow
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      job_ok[c] = !u_sched.present[c] || (u_sched.job[c].field == FIELD_GF64 &&
+          u_sched.job[c].m == m_r && u_sched.job[c].dc_max == dc_t'(DC_MAX) &&
+          u_sched.job[c].t_row == lrow_t'(T_ROW) && u_sched.job[c].l_row == lrow_t'(L_ROW) &&
+          u_sched.job[c].start_lat == lrow_t'(SMALL_START_LAT));
+    end
+    go_ok = u_sched.state_r == irb_sched_pkg::ISS_IDLE || go_r[u_sched.act_r];
+    for (int p = 0; p < PIPES; p++) begin
+      wait_ok[p] = since_r[p] != '0 && 32'(u_sched.pipe_wait_r[p]) ==
+          ((since_r[p] >= SINCE_W'(T_ROW)) ? 0 : T_ROW - 32'(since_r[p]));
+    end
+  end
+
+  // Rows queued for issue are rows of the table
+  always_comb begin
+    logic [QUEUE_W-1:0] at;
+    queue_ok = !u_sched.head_valid || row_valid(u_sched.head.row);
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      at = QUEUE_W'(u_sched.u_fetch.body_rd_r + QUEUE_W'(k));
+      if (32'(k) < 32'(u_sched.u_fetch.body_cnt_r)) queue_ok &= row_valid(u_sched.u_fetch.body_q[at].row);
+    end
+  end
+
+  // Rows in flight per context, and the flush cycle
+  always_comb begin
+    logic [DEPTH_W+PIPES-1:0] count;
+    for (int c = 0; c < CTX_N; c++) begin
+      count = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        for (int s = 0; s < DEPTH; s++) begin
+          if (flight_r[p][s].valid && flight_r[p][s].ctx == ctx_t'(c)) count = count + 1'b1;
+        end
+      end
+      flight_ok[c] = 32'(u_sched.flight[c]) == 32'(count);
+      busy_ok[c]   = u_sched.busy[c] == shadow_held[c];
+      clear_ok[c]  = u_sched.clear_mask[c] == (shadow_held[c] & ~shadow_busy[c]);
+    end
+    flush_ok = flush == u_sched.flush_d1_r && flush_cycle_r == u_sched.flush_f_r;
+  end
+
+  // Every shadow row short of its write-back is in the record with its context, columns and cycles
+  // left, the counts agree, and the row writing back is the record's write-back
+  always_comb begin
+    logic [DEPTH_W+PIPES-1:0] young;
+    logic found;
+    record_ptr_t at;
+    cyc_t age;
+    record_ok = 1'b1;
+    wb_now_ok = !u_sched.u_record.wb_now_r;
+    young = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      for (int s = 0; s < DEPTH; s++) begin
+        age = cyc_t'(cyc_r - flight_r[p][s].issued);
+        if (flight_r[p][s].valid && age < cyc_t'(L_ROW)) begin
+          young = young + 1'b1;
+          found = 1'b0;
+          for (int k = 0; k < RECORD_DEPTH; k++) begin
+            at = record_at(u_sched.u_record.fq_rd_r, k);
+            if (32'(k) < 32'(u_sched.u_record.fq_cnt_r) &&
+                u_sched.u_record.fq_r[at].ctx == flight_r[p][s].ctx &&
+                lrow_t'(u_sched.u_record.fq_r[at].due - u_sched.u_record.fq_cycle_r) ==
+                lrow_t'(cyc_t'(L_ROW - 1) - age) &&
+                u_sched.u_record.flight_mask_of(u_sched.u_record.fq_r[at].cols) ==
+                mask_of_addrs(flight_r[p][s].addr))
+              found = 1'b1;
+          end
+          record_ok &= found;
+        end
+        if (flight_r[p][s].valid && age == cyc_t'(L_ROW)) begin
+          wb_now_ok = u_sched.u_record.wb_now_r && u_sched.u_record.wb_now_ctx_r == flight_r[p][s].ctx &&
+              u_sched.u_record.wb_now_mask_r == mask_of_addrs(flight_r[p][s].addr);
+        end
+      end
+    end
+    record_ok &= 32'(young) == 32'(u_sched.u_record.fq_cnt_r);
+  end
+
+  // The record's rows are due in issue order, each within L_row
+  always_comb begin
+    lrow_t left;
+    lrow_t left_before;
+    record_order_ok = 1'b1;
+    left_before = '0;
+    for (int k = 0; k < RECORD_DEPTH; k++) begin
+      left = lrow_t'(u_sched.u_record.fq_r[record_at(u_sched.u_record.fq_rd_r, k)].due -
+          u_sched.u_record.fq_cycle_r);
+      if (32'(k) < 32'(u_sched.u_record.fq_cnt_r)) begin
+        record_order_ok &= left < lrow_t'(L_ROW);
+        if (k > 0) record_order_ok &= left > left_before;
+      end
+      left_before = left;
+    end
+  end
+
+  // One issue per cycle, so no two rows in flight have the same age
+  always_comb begin
+    ages_ok = 1'b1;
+    for (int p = 0; p < PIPES; p++) begin
+      for (int s = 0; s < DEPTH; s++) begin
+        for (int q = p + 1; q < PIPES; q++) begin
+          for (int t = 0; t < DEPTH; t++) begin
+            if (flight_r[p][s].valid && flight_r[q][t].valid)
+              ages_ok &= flight_r[p][s].issued != flight_r[q][t].issued;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      h_job : assert (job_ok == '1);
+      h_go : assert (go_ok);
+      h_wait : assert (wait_ok == '1);
+`ifndef FV_SPACING
+      h_queue : assert (queue_ok);
+      h_flight : assert (flight_ok == '1);
+      h_flush : assert (flush_ok);
+      h_busy : assert (busy_ok == '1);
+      h_clear : assert (clear_ok == '1);
+      h_record : assert (record_ok);
+      h_record_order : assert (record_order_ok);
+      h_wb_now : assert (wb_now_ok);
+      h_ages : assert (ages_ok);
+`endif
+    end
+  end
+
   always_comb begin
     if (check) begin
 `ifndef FV_SPACING
@@ -446,6 +617,7 @@ module irb_fv_sched
 `ifndef FV_SPACING
       a_hazard : assert (p_hazard);
       a_room : assert (p_room);
+      a_one_context : assert (p_one_ctx);
 `endif
     end
   end
@@ -462,6 +634,7 @@ module irb_fv_sched
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       iss_valid |-> !flight_r[iss_pipe][wr_r[iss_pipe]].valid);
+  a_one_context : assert property (@(posedge i_clk) disable iff (!i_rst_n) p_one_ctx);
 `endif
 
   logic unused;

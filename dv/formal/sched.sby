@@ -1,12 +1,14 @@
 [options]
 mode prove
-depth 16
+depth 2
 
 [engines]
 smtbmc bitwuzla
 
+# The plan unit is a cut point: its outputs are free in every cycle, so the proof holds whatever it plans.
 [script]
-read_slang -DFORMAL -DSYNTHESIS irb_cfg_formal_pkg.sv irb_pkg.sv irb_sched_pkg.sv irb_planner.sv irb_sched_record.sv irb_sched_ctx.sv irb_sched_plan.sv irb_sched_fetch.sv irb_sched_ann.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
+read_slang -DFORMAL -DSYNTHESIS --blackboxed-module irb_sched_plan irb_cfg_formal_pkg.sv irb_pkg.sv irb_sched_pkg.sv irb_planner.sv irb_sched_record.sv irb_sched_ctx.sv irb_sched_plan.sv irb_sched_fetch.sv irb_sched_ann.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
+cutpoint -blackbox
 prep -top irb_fv_sched
 memory_map
 opt -fast
