@@ -765,9 +765,9 @@ module irb_sched
 `endif
 
 `ifndef SYNTHESIS
-`define IRB_SCHED_INVARIANTS
+  `define IRB_SCHED_INVARIANTS
 `elsif FORMAL
-`define IRB_SCHED_INVARIANTS
+  `define IRB_SCHED_INVARIANTS
 `endif
 
 `ifdef IRB_SCHED_INVARIANTS
@@ -787,6 +787,6 @@ module irb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(state_r == ISS_LAUNCH || state_r == ISS_RUN) || flight[~act_r] == '0);
 `endif
-`undef IRB_SCHED_INVARIANTS
+  `undef IRB_SCHED_INVARIANTS
 
 endmodule

@@ -314,9 +314,9 @@ module irb_sched_ctx
 `endif
 
 `ifndef SYNTHESIS
-`define IRB_SCHED_CTX_INVARIANTS
+  `define IRB_SCHED_CTX_INVARIANTS
 `elsif FORMAL
-`define IRB_SCHED_CTX_INVARIANTS
+  `define IRB_SCHED_CTX_INVARIANTS
 `endif
 
 `ifdef IRB_SCHED_CTX_INVARIANTS
@@ -335,6 +335,6 @@ module irb_sched_ctx
       job_r.t_row == lrow_t'(T_ROW_GF64) && job_r.start_lat == lrow_t'(START_LAT_GF64) &&
       job_r.l_row == lrow_t'(L_ROW_GF64 + L_ROW_STEP * (32'(job_r.dc_max) - DC_MIN))));
 `endif
-`undef IRB_SCHED_CTX_INVARIANTS
+  `undef IRB_SCHED_CTX_INVARIANTS
 
 endmodule

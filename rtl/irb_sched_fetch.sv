@@ -217,9 +217,9 @@ module irb_sched_fetch
 `endif
 
 `ifndef SYNTHESIS
-`define IRB_SCHED_FETCH_INVARIANTS
+  `define IRB_SCHED_FETCH_INVARIANTS
 `elsif FORMAL
-`define IRB_SCHED_FETCH_INVARIANTS
+  `define IRB_SCHED_FETCH_INVARIANTS
 `endif
 
 `ifdef IRB_SCHED_FETCH_INVARIANTS
@@ -232,12 +232,14 @@ module irb_sched_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(body_rd_r) < BODY_DEPTH && 32'(body_wr_r) < BODY_DEPTH);
   h_fetch_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      body_wr_r == body_at(body_rd_r, body_ptr_t'(body_cnt_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) body_wr_r == body_at(
+      body_rd_r, body_ptr_t'(body_cnt_r)
+  ));
   h_fetch_head_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !head_valid_r || head_mask_r == mask_of(head_r.row.dc, head_r.row.edges));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !head_valid_r || head_mask_r == mask_of(
+      head_r.row.dc, head_r.row.edges
+  ));
 `endif
-`undef IRB_SCHED_FETCH_INVARIANTS
+  `undef IRB_SCHED_FETCH_INVARIANTS
 
 endmodule

@@ -158,9 +158,9 @@ module irb_sched_record
 `endif
 
 `ifndef SYNTHESIS
-`define IRB_SCHED_RECORD_INVARIANTS
+  `define IRB_SCHED_RECORD_INVARIANTS
 `elsif FORMAL
-`define IRB_SCHED_RECORD_INVARIANTS
+  `define IRB_SCHED_RECORD_INVARIANTS
 `endif
 
 `ifdef IRB_SCHED_RECORD_INVARIANTS
@@ -178,6 +178,6 @@ module irb_sched_record
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(fq_wr_r) == ((32'(fq_end) >= FLIGHT_DEPTH) ? 32'(fq_end) - FLIGHT_DEPTH : 32'(fq_end)));
 `endif
-`undef IRB_SCHED_RECORD_INVARIANTS
+  `undef IRB_SCHED_RECORD_INVARIANTS
 
 endmodule
