@@ -283,37 +283,43 @@ Formal proofs
 ``make formal`` runs ``dv/formal/run.sh``, which runs SymbiYosys with the smtbmc engine on every ``.sby`` file in ``dv/formal`` and fails when a proof fails, errors, times out or stays undecided.
 The benches read a formal configuration package (``dv/formal/irb_cfg_formal_pkg.sv``) in place of the build's: GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4 and rings of at most 2^5 entries (RING_SIZE_LIMIT 5).
 The properties are stated at the ports of the unit, and helper invariants name its internal registers.
-Every proof is by k-induction at the depth given, and the times are the wall times of one run of ``make formal`` (377 s in all) on the development machine while other work ran.
+Every proof is by k-induction at the depth given, and the times are the wall times of one run of ``make formal`` (700 s in all) on the development machine while other work ran.
 
-=========  ==============================  ==========================================================  ==============  ======
-Proof      Unit                            Property                                                    Engine, depth   Time
-=========  ==============================  ==========================================================  ==============  ======
-fetch      irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     95 s
-                                           requested in ring order, once posted and once each, at
-                                           BASE + 64 i, and responses advance HEAD in order. The
-                                           doorbell log holds, oldest first, every doorbell whose
-                                           entries are not all requested, and each requested entry
-                                           carries its own doorbell's sequence number (SIZE 2 to 5).
-doorbell   irb_host_regs and the fetch of  a TAIL or BULK_LOAD write that posts entries while its      bitwuzla, 2     3 s
-           both rings                      ring keeps 16 doorbells is refused with SLVERR and posts
-                                           nothing, one with room is accepted, and no log ever holds
-                                           more than 16 doorbells
-window     irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     2 s
-                                           retired, in ring order from the head with sequence numbers
-                                           that never fall, the filled entries are the oldest, and a
-                                           filled job once done stays done until it retires
-pick_bulk  irb_host_pick, bulk ring        a decode or encode job is never offered to the engine       bitwuzla, 3     139 s
-                                           checks while a pending load of its bank with a smaller
-                                           number is unfinished, and a load never while an older job
-                                           of its bank in its ring, a job of its bank with a smaller
-                                           number in the other ring or an unfetched doorbell of the
-                                           other ring with a smaller number is unfinished
-pick_urg   irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     136 s
-retire     irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       2 s
-                                           record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
-                                           QUEUE and SEQ, CPL_TAIL advances only on a good B
-                                           response, nothing after a fatal error
-=========  ==============================  ==========================================================  ==============  ======
+=============  ==============================  ==========================================================  ==============  ======
+Proof          Unit                            Property                                                    Engine, depth   Time
+=============  ==============================  ==========================================================  ==============  ======
+fetch          irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     95 s
+                                               requested in ring order, once posted and once each, at
+                                               BASE + 64 i, and responses advance HEAD in order. The
+                                               doorbell log holds, oldest first, every doorbell whose
+                                               entries are not all requested, and each requested entry
+                                               carries its own doorbell's sequence number (SIZE 2 to 5).
+doorbell       irb_host_regs and the fetch of  a TAIL or BULK_LOAD write that posts entries while its      bitwuzla, 2     3 s
+               both rings                      ring keeps 16 doorbells is refused with SLVERR and posts
+                                               nothing, one with room is accepted, and no log ever holds
+                                               more than 16 doorbells
+window         irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     2 s
+                                               retired, in ring order from the head with sequence numbers
+                                               that never fall, the filled entries are the oldest, and a
+                                               filled job once done stays done until it retires
+pick_bulk      irb_host_pick, bulk ring        a decode or encode job is never offered to the engine       bitwuzla, 3     139 s
+                                               checks while a pending load of its bank with a smaller
+                                               number is unfinished, and a load never while an older job
+                                               of its bank in its ring, a job of its bank with a smaller
+                                               number in the other ring or an unfetched doorbell of the
+                                               other ring with a smaller number is unfinished
+pick_urg       irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     136 s
+retire         irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       2 s
+                                               record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
+                                               QUEUE and SEQ, CPL_TAIL advances only on a good B
+                                               response, nothing after a fatal error
+sched          irb_sched with the flush        no row issues while one of its columns has a row of the     bitwuzla, 2     386 s
+                                               same context in flight, no pipeline takes a row it has no
+                                               room for, and every row in flight at an issue belongs to
+                                               the issuing context, besides the two rules below
+sched_spacing  irb_sched with the flush        a pipeline takes a row no sooner than T_row after its       bitwuzla, 2     3 s
+                                               previous row, and rows issue only for a present job
+=============  ==============================  ==========================================================  ==============  ======
 
 The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
 Its environment posts at most 2^SIZE - 1 entries and lets doorbell numbers rise by 1 to 3, because the other ring also takes numbers.
@@ -323,5 +329,17 @@ The pick proofs cover the pending-load rule (a load applies to exactly the jobs 
 Their environment hands out doorbell numbers in rising order, keeps every number in use within 2^14 of the newest, adds new jobs behind every job in the window and gives a new job of the other ring the number of the oldest doorbell in that ring's log.
 The rule that a job takes no stream samples while a pending load holds it (``irb_host_stream``) has no proof.
 
-The scheduler's proofs, ``sched`` (no row issues while one of its columns has a row of the same context in flight) and ``sched_spacing`` (a pipeline takes a row no sooner than T_row after its previous row), are listed in ``dv/formal/known.txt`` with the reason and run only with ``make formal-known``.
-Their bench passes the scheduler small timing parameters (T_row 2, L_row 5, START_LAT 3), and the base case holds for 16 cycles, but the 16-step induction fails on the rule that a row issues only for a job that is present, from a state that no helper invariant yet rules out, so both proofs are undecided.
+The scheduler's bench (``irb_fv_sched``) starts, gives the go to and aborts jobs on both contexts as irb_core does, and holds a fixed table of up to four valid rows of full weight.
+Its row pipelines write every issued row back exactly L_row after its issue unless the flush drops it, and a shadow of the rows in flight, built from the issue, write-back and flush ports alone, gives the busy columns of each context.
+The scheduler runs with the flush at T_row 2, L_row 5 and START_LAT 3, without convergence.
+Every row has the same L_row and the rows in flight at an issue all belong to the issuing context, so rows write back in issue order.
+The plan unit (``irb_sched_plan``) is a cut point in both proofs: its outputs are free in every cycle, so the properties hold whatever it plans and whatever its deadline checks say.
+
+The helper invariants come in two groups.
+Those that hold of the scheduler alone are concurrent assertions at the end of ``irb_sched``, ``irb_sched_ctx``, ``irb_sched_fetch`` and ``irb_sched_record``, outside synthesis, so every simulation of the scheduler checks them as well.
+They cover the pointers and counts of the write-back record and of the row queue, the table reads in flight against the queue's room, the head's column mask, the stop and done state of a context, a job's timing registers, the issuer working only for a present job that has not stopped, the issuer staying out of LAUNCH and RUN from a flush decision to its flush cycle, and a launched job having the pipelines to itself.
+The others tie the scheduler to the shadow and exist only in the bench.
+They state that the busy bits are the columns of the context's rows in flight, that the clear mask is the row writing back now, that every row short of its write-back is in the record with its context, columns and cycles left, oldest first and each due within L_row, that the flight counts and the flush cycle agree, and that each pipeline's T_row count matches the cycles since its last issue.
+Yosys checks a clocked assertion on the values of the cycle before, so the unit invariants constrain the induction only from depth 2, which is the depth of both proofs.
+``sched_spacing`` removes the queue, record and flush invariants (``chformal -remove``) and keeps the rest.
+The proofs were not run with the plan unit in place, but because the cut point only adds behaviour, an inductive proof of the cut design also holds for the whole scheduler.

@@ -491,7 +491,8 @@ module irb_fv_sched
     queue_ok = !u_sched.head_valid || row_valid(u_sched.head.row);
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
       at = QUEUE_W'(u_sched.u_fetch.body_rd_r + QUEUE_W'(k));
-      if (32'(k) < 32'(u_sched.u_fetch.body_cnt_r)) queue_ok &= row_valid(u_sched.u_fetch.body_q[at].row);
+      if (32'(k) < 32'(u_sched.u_fetch.body_cnt_r))
+        queue_ok &= row_valid(u_sched.u_fetch.body_q[at].row);
     end
   end
 
@@ -534,8 +535,11 @@ module irb_fv_sched
                 u_sched.u_record.fq_r[at].ctx == flight_r[p][s].ctx &&
                 lrow_t'(u_sched.u_record.fq_r[at].due - u_sched.u_record.fq_cycle_r) ==
                 lrow_t'(cyc_t'(L_ROW - 1) - age) &&
-                u_sched.u_record.flight_mask_of(u_sched.u_record.fq_r[at].cols) ==
-                mask_of_addrs(flight_r[p][s].addr))
+                u_sched.u_record.flight_mask_of(
+                    u_sched.u_record.fq_r[at].cols
+                ) == mask_of_addrs(
+                    flight_r[p][s].addr
+                ))
               found = 1'b1;
           end
           record_ok &= found;
@@ -557,7 +561,7 @@ module irb_fv_sched
     left_before = '0;
     for (int k = 0; k < RECORD_DEPTH; k++) begin
       left = lrow_t'(u_sched.u_record.fq_r[record_at(u_sched.u_record.fq_rd_r, k)].due -
-          u_sched.u_record.fq_cycle_r);
+                     u_sched.u_record.fq_cycle_r);
       if (32'(k) < 32'(u_sched.u_record.fq_cnt_r)) begin
         record_order_ok &= left < lrow_t'(L_ROW);
         if (k > 0) record_order_ok &= left > left_before;
@@ -634,7 +638,8 @@ module irb_fv_sched
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       iss_valid |-> !flight_r[iss_pipe][wr_r[iss_pipe]].valid);
-  a_one_context : assert property (@(posedge i_clk) disable iff (!i_rst_n) p_one_ctx);
+  a_one_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_one_ctx);
 `endif
 
   logic unused;
