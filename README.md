@@ -101,7 +101,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
 | Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large 47 (C64[142,71], C64[378,197]) and 55 (C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`) |
-| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`), `make known` (`::urgent_deadline_launch`) |
+| Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 53 to 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]; 43, 43 and 51 queued) | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (last output beat or B response after STOP_TS, at the ports) | small 12 to 21; large 12 to 33 | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the build's longest rows (c64_w6_small, c256_w8_large) | small 6,625 to the stream and 6,632 to memory; large 3,399 and 3,406 to 3,408; the same alone and behind the bulk rows | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
@@ -111,7 +111,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners, before the flush was added to it | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
 | irb_out (large build) placed and routed at 450 MHz: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched -15.5 ps (flattened, netlist timing, convergence input to table position output) | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +40.9 ps (flattened, netlist timing, bulk go input to launch output) | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, every group of each build, on the RTL before the flush and the RAMs | small 98.1 %, 98.9 %, 8 of 8; large 97.6 %, 98.9 %, 10 of 10 | 90 %, 90 %, all | `make coverage` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
@@ -149,7 +149,7 @@ The resumed launch row issues 1 + START_LAT after its launch, so each urgent job
 D_j = U_j + START_LAT + L_row
 
 with the bulk job's START_LAT and L_row, where U_j runs from the flush to the bulk job's resume launch.
-At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 67 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches 5 cycles after the urgent stop, which follows STOP_TS_j by at most one cycle.
+At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 68 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches 5 cycles after the urgent stop, which follows STOP_TS_j by at most two cycles (after a convergence).
 An urgent job that issues no row leaves the bulk job waiting for its new plan, so U_j is then taken as M + 64.
 The model gives both bounds (`dv/model/irbmodel/jobs.py`, `latency_bound` and `bulk_latency_bound`), and `test_mixed.py` checks every bulk decode of its random runs against T_bulk.
 
@@ -162,14 +162,13 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 ## Known issues
 
-* `dv/tests/top/test_latency.py::urgent_deadline_launch` (both builds, `make known`): an urgent job queued behind another urgent job, whose deadline its table slot's span meets, still issues its first row 84 (stream) and 87 (memory) cycles after its samples on the small build, against 47 and 43 cycles without a deadline and against 64. On an idle context the same job starts as fast as without a deadline. The cause in the queued case has not been found.
 * The large decoder-core group (`make core-large`) has not been run in full since the flush. Its cases `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent`, `gf256_urgent_behind_gf256_first_iteration` and `flush_at_converging_row` were run and pass.
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
-* Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. The split scheduler with the flush fails by 15.5 ps on a path from its convergence input to its table position output, which has 40 % of the period inside the unit (`make synth`, doc/architecture.rst, Synthesis and timing); registering the convergence input would fix it at the cost of one cycle on the converging flush, and is not done. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
+* Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_sched's worst path, from a context's go input to its launch output, has 40 % of the period inside the unit and passes by 40.9 ps (`make synth`, doc/architecture.rst, Synthesis and timing), a thin margin for a port-to-port path whose input comes from a flip-flop in irb_core. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
 * Layout (`make pnr`): only irb_ecn (before the flush was added to it) and irb_out have been laid out. irb_vnu_back, irb_prep, irb_vnu_front and irb_chan are in `PNR_UNITS` and have not been run through it on this RTL. Layout runs one unit at a time, about 30,000 cells an hour on this machine while it also runs simulations, so the decoder as a whole and the units above 60,000 cells are not laid out, and the whole top of each build has not been run past synthesis.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units) and of a column repeated within irb_harq's forwarding depth are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units), of a column repeated within irb_harq's forwarding depth and of the deadline in each context (`c_deadline_at_*_bulk` and `_urgent`) are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the scheduler's interlock and T_row spacing proofs (`sched`, `sched_spacing`) run on the split scheduler at T_row 2, L_row 5 and START_LAT 3 with the flush, and are undecided: the base case holds for 16 cycles but the 16-step induction fails on the rule that a row issues only for a present job, from a state that no helper invariant rules out yet (about 4 minutes alone, time-out at 600 s in `make formal-known`). Both run only with `make formal-known`. The pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI.
 * Mutants: CI runs the rows caught by unit tests (new rows p1-01 to p1-11 on irb_harq's forwarding and deadline stop and p2-01 to p2-09 on irb_ram_1r1w, the span and irb_dma's write queue head among them), and the rows caught by decoder-core and top-level tests run only with `make mutants-all`, whose last run, before the flush, killed all 28 rows other than d1-08 (2,738 s with two copies at a time). d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. There are no rows yet on the flush (a row kept that should drop, a touched bit not rolled back, the kept row off by one) or on the testbench's bulk and urgent latency checks, and `make mutants-all` has not been run since the flush. `doc/test_plan.rst` (Mutants) names the tests that catch each row.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
@@ -177,4 +176,4 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * Files past the house limit of about 600 lines of logic (blank lines, comments and assertions not counted): irb_top.sv (about 830 lines of logic, nearly all of it port lists and the connections of its units). irb_host_ring.sv is at the limit, with about 560 to 600 lines of logic depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores takes about 45 minutes (2,680 s, see Measured results), with the four urgent latency tests that now join `make top` adding about 20 minutes of one core, so about 55 minutes is expected: under the hour but not well under it, and over the half hour aimed at. The two top-level groups take most of it. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores takes about 45 minutes (2,680 s, see Measured results), with the four urgent latency tests that now join `make top` adding about 20 minutes of one core and `test_latency.py::urgent_deadline_launch`, which left the known issues, about 12 more (1 minute small and 11 large, measured with both builds in one run of 742 s), so about 67 minutes is expected: over the hour, and over the half hour aimed at. The two top-level groups take most of it. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
