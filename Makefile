@@ -7,7 +7,7 @@ BUILDS := small large
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 .PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
-	synth pnr clean $(TEST_GROUPS)
+	synth pnr gls clean $(TEST_GROUPS)
 
 all: check
 
@@ -150,6 +150,15 @@ pnr:
 	    echo "pnr: flow failed on $$unit" >&2; status=1; \
 	  fi; \
 	done; exit $$status
+
+# Gate-level simulation in Icarus of the large build's unit netlists, outside CI (dv/gls/run.py).
+# Each netlist is first brought up to date through the flow, which synthesizes again only when a
+# source has changed. The whole top's netlist is not simulated, because its synthesis does not
+# finish on this machine.
+GLS_UNITS ?= irb_ecn irb_out irb_chan irb_vnu_front irb_vnu_back irb_prep irb_enc
+
+gls: venv
+	$(TIMED) $(PY) dv/gls/run.py --synth $(GLS_UNITS)
 
 clean:
 	rm -rf build

@@ -98,15 +98,15 @@ async def run_flush(dut, pairs, seed):
         expected = due.get(cycle, {})
         assert valid == sum(1 << p for p in expected), (
             f"cycle {cycle}: starts {valid:0{lay.pipes}b}, expected on pipelines {sorted(expected)}")
-        if expected:
-            seen_samples = unpack(dut.o_samples.value.to_unsigned(), lay.pipes * lay.dc_max, SAMPLES_W)
-            seen_par = unpack(dut.o_par.value.to_unsigned(), lay.pipes * lay.dc_max, PAR_W)
-            for pipe, n in expected.items():
-                lanes = slice(pipe * lay.dc_max, (pipe + 1) * lay.dc_max)
-                assert seen_samples[lanes] == samples[n], f"event {n} {events[n]}: samples differ"
-                assert seen_par[lanes] == [table_of[n][count_of(s)] for s in samples[n]], \
-                    f"event {n} {events[n]}: channel constants differ"
-                started += 1
+        # Only the lanes of starting pipelines are read, because the others can hold X in a netlist
+        for pipe, n in expected.items():
+            seen_samples = unpack(int(irb_unit.lane_value(dut.o_samples, pipe, lay.dc_max * SAMPLES_W), 2),
+                                  lay.dc_max, SAMPLES_W)
+            seen_par = unpack(int(irb_unit.lane_value(dut.o_par, pipe, lay.dc_max * PAR_W), 2), lay.dc_max, PAR_W)
+            assert seen_samples == samples[n], f"event {n} {events[n]}: samples differ"
+            assert seen_par == [table_of[n][count_of(s)] for s in samples[n]], \
+                f"event {n} {events[n]}: channel constants differ"
+            started += 1
 
         # Sample reads, answered SMP_LAT cycles later whether or not a flush came between
         if irb_unit.bit(dut.o_smp_rd_valid):
