@@ -150,6 +150,61 @@ Every test checks from the model that its stimulus reaches its corner, so that i
 Tests that fail today are marked ``known_issue`` and listed in the README.
 The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the synthesized netlists of the units in ``GLS_UNITS`` in Icarus Verilog 13 (``dv/gls/run.py``).
+Each unit is synthesized on its own for the large build through the flow (``syn/flow.sh UNIT large``), as for ``make pnr``, and the target first brings every netlist up to date, which runs synthesis again only when a source has changed.
+The netlist (``1_2_yosys.v``) is compiled with the ASAP7 cell models in ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro models in ``rtl/models``.
+Icarus reads the flip-flops' UDP tables as they are, but not the specify blocks of the cell models, so they are left out: the simulation has zero delay, and the delayed clock and data of each flip-flop become copies of its pins.
+The netlist has no initial values, so every flip-flop starts at X.
+
+Each unit gets two checks.
+In the first, every input but the clock is held at 0, so nothing is valid, ready or flushed, and ``i_rst_n`` is low for one rising edge, the minimum that a synchronous reset needs.
+The unit's control outputs must then be 0 or 1 at that edge and through 100 idle cycles after it.
+Outputs that travel with a valid bit (lists, data, tags, a done record's error) are data and can stay X.
+So that the check cannot pass on a netlist that does not start at X, it first requires an unknown output bit before the first clock edge, and it fails when reset is left out.
+
+In the second, the unit's own cocotb test runs on the netlist, unchanged, and checks the outputs against the model as it does on the RTL.
+These tests drive and read only the unit's ports.
+irb_out has no model of its own, so its test (``dv/tests/unit/test_out.py::traffic``) checks the memory and stream contents and the order of the done records itself.
+``make gls`` runs it first on the RTL under Verilator with assertions on, recording every output in every cycle, and the netlist must then give the same control outputs in every cycle and the same data wherever the RTL's valid bit for it is set.
+
+=============  ===============================================  ==========================================  ======
+Unit           Control outputs checked from X                   Test on the netlist                         Time
+=============  ===============================================  ==========================================  ======
+irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     246 s
+                                                                gf64_reset_in_row
+irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      37 s
+               o_wr_data_valid, m_axis_tvalid, o_done_valid,
+               o_busy
+irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             137 s
+                                                                gf64_reset_in_flight
+irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        68 s
+                                                                gf64_reset_in_flight
+irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         59 s
+                                                                gf64_reset_in_flight
+irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              30 s
+irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              123 s
+               o_col_req, o_rd_req_valid, o_rd_rsp_ready,
+               o_wr_req_valid, o_wr_data_valid, o_busy
+=============  ===============================================  ==========================================  ======
+
+In the last run, on this RTL, every unit passed both checks, in 738 s of wall time with the netlists up to date, on a machine shared with other work.
+The times above are the two checks of each unit in that run, and irb_out's includes its RTL run.
+Synthesizing the seven units adds about six minutes.
+None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.
+
+The target fails when Icarus 13, ``$FLOW_HOME``, a cell model or a netlist is missing, when a netlist is older than the RTL, when synthesis or the Icarus build fails, or when a test fails or a run holds another number of tests than listed.
+It runs outside CI, because it takes over ten minutes.
+
+The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is not met for the whole top.
+Its netlist is not simulated, because the top does not finish synthesis on this machine (``doc/architecture.rst``, Synthesis and timing), so each unit in ``GLS_UNITS`` is held to it on its own netlist instead, with its unit test in place of a top-level test.
+The other units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level.
+``make gls`` does not simulate the netlists after layout (``6_final.v``), because in a zero-delay simulation the buffers of the clock tree make flip-flops see the same edge in different delta cycles, which can race with the data.
+``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on any other netlist of a unit, such as a layout's.
+The small build's netlists are not simulated.
+
 Coverage
 --------
 

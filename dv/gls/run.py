@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level simulation of unit netlists in Icarus: dv/gls/run.py [--synth] UNIT..."""
+"""Gate-level simulation of unit netlists in Icarus: dv/gls/run.py [--synth] UNIT... or --netlist FILE UNIT"""
 import argparse
 import logging
 import os
@@ -23,9 +23,10 @@ from irb_unit import read_filelist  # noqa: E402
 ICARUS_VERSION = "13."
 # A synchronous reset need only be low for one rising edge
 RESET_CYCLES = 1
+# empty.v holds the tap, filler and decap cells of a netlist after layout
 CELL_FILES = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
-              "asap7sc7p5t_SIMPLE_RVT_TT_201020.v")
+              "asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "empty.v")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
 
 
@@ -187,19 +188,19 @@ def simulate_rtl(unit, spec, work, trace):
     return label, passed, detail, seconds
 
 
-def run_unit(unit, synth):
+def run_unit(unit, synth, netlist=None):
     if unit not in UNITS:
         raise GlsError(f"no entry in dv/gls/gls_units.py (units: {' '.join(UNITS)})")
     spec = UNITS[unit]
     if synth:
         synthesize(unit)
-    netlist = netlist_path(unit)
+    work = ROOT / "build" / "gls" / (f"{unit}-{netlist.stem}" if netlist else unit)
+    netlist = netlist or netlist_path(unit)
     if not netlist.is_file():
-        raise GlsError(f"no netlist at {netlist.relative_to(ROOT)} (make gls synthesizes it)")
+        raise GlsError(f"no netlist at {netlist} (make gls synthesizes it)")
     newer = [f.name for f in read_filelist(BUILD) if f.stat().st_mtime > netlist.stat().st_mtime]
     if newer:
         raise GlsError(f"the netlist is older than {' '.join(newer[:3])} (make gls synthesizes it again)")
-    work = ROOT / "build" / "gls" / unit
     work.mkdir(parents=True, exist_ok=True)
     ports = netlist_ports(netlist, unit)
     macros = sorted((ROOT / "rtl" / "models").glob("*.sv"))
@@ -210,7 +211,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+")
     parser.add_argument("--synth", action="store_true", help="bring each netlist up to date through syn/flow.sh first")
+    parser.add_argument("--netlist", type=Path, help="another netlist of the one unit given, such as a layout's 6_final.v")
     args = parser.parse_args()
+    if args.netlist and (args.synth or len(args.units) != 1):
+        parser.error("--netlist takes one unit and no --synth")
     logging.basicConfig(level=logging.WARNING)
 
     rows, status = [], 0
@@ -223,7 +227,7 @@ def main():
     for unit in args.units:
         began = time.monotonic()
         try:
-            results = run_unit(unit, args.synth)
+            results = run_unit(unit, args.synth, args.netlist and args.netlist.resolve())
         except GlsError as error:
             results = [("setup", False, str(error), time.monotonic() - began)]
         for label, passed, detail, seconds in results:

@@ -82,6 +82,7 @@ class Bench:
         self.mem_data = [deque() for _ in range(CTX_N)]
         self.memory = {}
         self.errors = 0
+        self.write_errors = [0] * CTX_N
         self.done_pulses = [deque() for _ in range(CTX_N)]
         self.stream_jobs = [deque(job for job in self.jobs if job.stream and job.ctx == k) for k in range(CTX_N)]
         self.stream_job = None
@@ -131,6 +132,7 @@ class Bench:
                 _, failed = self.done_pulses[k].popleft()
                 done |= 1 << k
                 err |= int(failed) << k
+                self.write_errors[k] += failed
         # A held ready stays high from when it is raised until a transfer
         for k in range(CTX_N):
             if self.held_ready:
@@ -177,7 +179,8 @@ class Bench:
                 self.transfers["req"] += 1
             if data_valid >> k & data_ready >> k & 1:
                 self.data_ready[k] = False
-                self.mem_data[k].append(value(lane(out["o_wr_data"], k, 8 * BEAT_BYTES)).to_bytes(BEAT_BYTES, "little"))
+                word = value(lane(out["o_wr_data"], k, 8 * BEAT_BYTES))
+                self.mem_data[k].append(word.to_bytes(BEAT_BYTES, "little"))
                 self.transfers["data"] += 1
             while self.mem_reqs[k] and len(self.mem_data[k]) >= -(-self.mem_reqs[k][0][1] // BEAT_BYTES):
                 addr, length = self.mem_reqs[k].popleft()
@@ -207,7 +210,7 @@ class Bench:
                 self.stream_bytes = bytearray()
             self.transfers["stream"] += 1
 
-        # Jobs complete in order per context; a memory job reported without error must be in memory
+        # Done records in job order per context, an error only after a failed write
         if value(out["o_done_valid"]) and value(str(dut.i_done_ready.value)):
             ctx = value(out["o_done_ctx"])
             self.check(self.open_jobs[ctx], f"done for context {ctx} with no job open")
@@ -223,6 +226,8 @@ class Bench:
                 self.check(bytes(self.memory[a] for a in addrs) == job.data[:job.length],
                            f"job {job.index}: memory does not hold the packet")
             else:
+                self.check(self.write_errors[ctx], f"job {job.index}: done with an error, but no write failed")
+                self.write_errors[ctx] = 0
                 self.errors += 1
             self.done += 1
             self.transfers["done"] += 1
