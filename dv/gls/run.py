@@ -195,9 +195,12 @@ def run_unit(unit, synth, netlist=None):
     if synth:
         synthesize(unit)
     work = ROOT / "build" / "gls" / (f"{unit}-{netlist.stem}" if netlist else unit)
-    netlist = netlist or netlist_path(unit)
-    if not netlist.is_file():
-        raise GlsError(f"no netlist at {netlist} (make gls synthesizes it)")
+    if netlist is None:
+        netlist = netlist_path(unit)
+        if not netlist.is_file():
+            raise GlsError(f"no netlist at {netlist.relative_to(ROOT)} (make gls synthesizes it)")
+    elif not netlist.is_file():
+        raise GlsError(f"no netlist at {netlist}")
     newer = [f.name for f in read_filelist(BUILD) if f.stat().st_mtime > netlist.stat().st_mtime]
     if newer:
         raise GlsError(f"the netlist is older than {' '.join(newer[:3])} (make gls synthesizes it again)")
