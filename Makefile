@@ -156,9 +156,10 @@ pnr:
 # source has changed. The whole top's netlist is not simulated, because its synthesis does not
 # finish on this machine.
 GLS_UNITS ?= irb_ecn irb_out irb_chan irb_vnu_front irb_vnu_back irb_prep irb_enc
+GLS_JOBS ?= 2
 
 gls: venv
-	$(TIMED) $(PY) dv/gls/run.py --synth $(GLS_UNITS)
+	$(TIMED) $(PY) dv/gls/run.py --synth --jobs $(GLS_JOBS) $(GLS_UNITS)
 
 clean:
 	rm -rf build

@@ -173,24 +173,24 @@ irb_out has no model of its own, so its test (``dv/tests/unit/test_out.py::traff
 =============  ===============================================  ==========================================  ======
 Unit           Control outputs checked from X                   Test on the netlist                         Time
 =============  ===============================================  ==========================================  ======
-irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     246 s
+irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     191 s
                                                                 gf64_reset_in_row
-irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      37 s
+irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      57 s
                o_wr_data_valid, m_axis_tvalid, o_done_valid,
                o_busy
-irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             137 s
+irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             290 s
                                                                 gf64_reset_in_flight
-irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        68 s
+irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        134 s
                                                                 gf64_reset_in_flight
-irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         59 s
+irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         115 s
                                                                 gf64_reset_in_flight
-irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              30 s
-irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              123 s
+irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              47 s
+irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              133 s
                o_col_req, o_rd_req_valid, o_rd_rsp_ready,
                o_wr_req_valid, o_wr_data_valid, o_busy
 =============  ===============================================  ==========================================  ======
 
-In the last run, on this RTL, every unit passed both checks, in 738 s of wall time with the netlists up to date, on a machine shared with other work.
+In the last run, on this RTL, every unit passed both checks, in 564 s of wall time with the netlists up to date and two units at a time (``GLS_JOBS``), on a machine shared with other work.
 The times above are the two checks of each unit in that run, and irb_out's includes its RTL run.
 Synthesizing the seven units adds about six minutes.
 None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.

@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 GLS_DIR = Path(__file__).resolve().parent
@@ -214,28 +215,34 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+")
     parser.add_argument("--synth", action="store_true", help="bring each netlist up to date through syn/flow.sh first")
+    parser.add_argument("--jobs", type=int, default=1, help="units simulated at once")
     parser.add_argument("--netlist", type=Path, help="another netlist of the one unit given, such as a layout's 6_final.v")
     args = parser.parse_args()
     if args.netlist and (args.synth or len(args.units) != 1):
         parser.error("--netlist takes one unit and no --synth")
     logging.basicConfig(level=logging.WARNING)
 
-    rows, status = [], 0
     try:
         check_icarus()
         cell_models()
     except GlsError as error:
         print(f"gls: {error}", file=sys.stderr)
         return 1
-    for unit in args.units:
+
+    def unit_rows(unit):
         began = time.monotonic()
         try:
             results = run_unit(unit, args.synth, args.netlist and args.netlist.resolve())
         except GlsError as error:
             results = [("setup", False, str(error), time.monotonic() - began)]
-        for label, passed, detail, seconds in results:
-            rows.append((unit, label, "pass" if passed else "FAIL", detail, f"{seconds:.0f} s"))
-            status |= not passed
+        return [(unit, label, passed, detail, seconds) for label, passed, detail, seconds in results]
+
+    # The simulators run as subprocesses, so threads are enough to run units side by side
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = [row for rows in pool.map(unit_rows, args.units) for row in rows]
+    rows = [(unit, label, "pass" if passed else "FAIL", detail, f"{seconds:.0f} s")
+            for unit, label, passed, detail, seconds in results]
+    status = int(not all(passed for _, _, passed, _, _ in results))
 
     widths = [max(len(row[k]) for row in rows) for k in range(5)]
     summary = "\n".join("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in rows)
