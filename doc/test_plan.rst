@@ -201,8 +201,11 @@ It runs outside CI, because it takes over ten minutes.
 The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is not met for the whole top.
 Its netlist is not simulated, because the top does not finish synthesis on this machine (``doc/architecture.rst``, Synthesis and timing), so each unit in ``GLS_UNITS`` is held to it on its own netlist instead, with its unit test in place of a top-level test.
 The other units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level.
-``make gls`` does not simulate the netlists after layout (``6_final.v``), because in a zero-delay simulation the buffers of the clock tree make flip-flops see the same edge in different delta cycles, which can race with the data.
-``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on any other netlist of a unit, such as a layout's.
+``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
+With zero delay each clock buffer passes the edge on one delta cycle later, so a flip-flop behind fewer buffers than another could change its output before the other samples it.
+``run.py`` therefore first checks that every flip-flop and macro clock pin is the same number of buffers and inverters from ``i_clk``, and fails otherwise.
+A netlist of irb_vnu_front after clock tree synthesis and global routing, written from the database of a layout run on this RTL, has its clock tree four cells deep to each of its 2,685 flip-flops, and it passed both checks in 71 s.
+The netlists after detailed routing (``6_final.v``) have not been simulated.
 The small build's netlists are not simulated.
 
 Coverage

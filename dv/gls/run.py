@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
+from collections import Counter
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -92,6 +93,28 @@ def netlist_ports(netlist, unit):
     if not ports:
         raise GlsError(f"{netlist} holds no module {unit} with ports")
     return ports
+
+
+def clock_depths(netlist):
+    """Counts of (clock-tree cells from i_clk, root net) over every flip-flop and macro clock pin."""
+    instance = re.compile(r"^\s*(\w+)\s+(\S+)\s*\((.*?)\);", re.S | re.M)
+    pin = re.compile(r"\.(\w+)\(([^()]*)\)")
+    driver, clocks = {}, []
+    for cell, _, body in instance.findall(Path(netlist).read_text()):
+        pins = {name: net.strip() for name, net in pin.findall(body)}
+        if cell.startswith(("BUF", "CKINV", "INV")) and "A" in pins and "Y" in pins:
+            driver[pins["Y"]] = pins["A"]
+        elif cell.startswith("DFF"):
+            clocks.append(pins.get("CLK", ""))
+        elif cell.startswith("fake"):
+            clocks += [net for name, net in pins.items() if name in ("clk", "rclk", "wclk")]
+    depths = Counter()
+    for net in clocks:
+        depth = 0
+        while net in driver and depth <= len(driver):
+            net, depth = driver[net], depth + 1
+        depths[(depth, net)] += 1
+    return depths
 
 
 # Simulation
@@ -205,6 +228,11 @@ def run_unit(unit, synth, netlist=None):
     newer = [f.name for f in read_filelist(BUILD) if f.stat().st_mtime > netlist.stat().st_mtime]
     if newer:
         raise GlsError(f"the netlist is older than {' '.join(newer[:3])} (make gls synthesizes it again)")
+    # With zero delay, every clock pin must see the edge in the same delta cycle, or data can race it
+    depths = clock_depths(netlist)
+    if len(depths) != 1 or next(iter(depths))[1] != "i_clk":
+        found = ", ".join(f"{count} at {depth} cells from {root}" for (depth, root), count in sorted(depths.items()))
+        raise GlsError(f"clock pins are not all the same number of buffers from i_clk: {found or 'none found'}")
     work.mkdir(parents=True, exist_ok=True)
     ports = netlist_ports(netlist, unit)
     macros = sorted((ROOT / "rtl" / "models").glob("*.sv"))
