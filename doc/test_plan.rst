@@ -156,7 +156,8 @@ Gate-level simulation
 ``make gls`` simulates the synthesized netlists of the units in ``GLS_UNITS`` in Icarus Verilog 13 (``dv/gls/run.py``).
 Each unit is synthesized on its own for the large build through the flow (``syn/flow.sh UNIT large``), as for ``make pnr``, and the target first brings every netlist up to date, which runs synthesis again only when a source has changed.
 The netlist (``1_2_yosys.v``) is compiled with the ASAP7 cell models in ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro models in ``rtl/models``.
-Icarus reads the flip-flops' UDP tables as they are, but not the specify blocks of the cell models, so they are left out: the simulation has zero delay, and the delayed clock and data of each flip-flop become copies of its pins.
+Icarus reads the flip-flops' UDP tables as they are, but not the specify blocks of the cell models, so they are left out.
+The simulation therefore has zero delay, and the delayed clock and data of each flip-flop become copies of its pins.
 The netlist has no initial values, so every flip-flop starts at X.
 
 Each unit gets two checks.
