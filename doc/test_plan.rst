@@ -205,8 +205,8 @@ The other units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and ir
 ``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
 With zero delay each clock buffer passes the edge on one delta cycle later, so a flip-flop behind fewer buffers than another could change its output before the other samples it.
 ``run.py`` therefore first checks that every flip-flop and macro clock pin is the same number of buffers and inverters from ``i_clk``, and fails otherwise.
-A netlist of irb_vnu_front after clock tree synthesis and global routing, written from the database of a layout run on this RTL, has its clock tree four cells deep to each of its 2,685 flip-flops, and it passed both checks in 71 s.
-The netlists after detailed routing (``6_final.v``) have not been simulated.
+A layout of irb_vnu_front on this RTL, by the flow of ``make pnr`` with a later revision of ``syn/constraint.sdc``, gave a ``6_final.v`` whose clock tree is four cells deep to each of its 2,685 flip-flops, and that netlist passed both checks in 68 s.
+The other units' netlists after layout have not been simulated.
 The small build's netlists are not simulated.
 
 Coverage
