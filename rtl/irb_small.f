@@ -9,6 +9,7 @@ rtl/models/fakeram7_64x256.sv
 rtl/models/fakeregfile_128x64.sv
 rtl/models/fakeregfile_32x46.sv
 rtl/models/fakeregfile_64x64.sv
+rtl/irb_ram_pkg.sv
 rtl/irb_ram_array.sv
 rtl/irb_ram_macro_tile.sv
 rtl/irb_ram_sp.sv
@@ -85,4 +86,6 @@ rtl/irb_code_load.sv
 rtl/irb_code.sv
 rtl/irb_code_arb.sv
 rtl/irb_out.sv
+rtl/irb_top_host.sv
+rtl/irb_top_decoder.sv
 rtl/irb_top.sv

@@ -1,4 +1,4 @@
-# sw/irb_regs.h against the register package of the RTL and the tables of doc/interface.rst
+# sw/irb_regs.h against the constants of the RTL and the tables of doc/interface.rst
 import re
 from pathlib import Path
 
@@ -9,6 +9,18 @@ HEADER = ROOT / "sw" / "irb_regs.h"
 HOST_PKG = ROOT / "rtl" / "irb_host_pkg.sv"
 CFG_PKG = ROOT / "rtl" / "cfg" / "irb_cfg_{build}_pkg.sv"
 INTERFACE = ROOT / "doc" / "interface.rst"
+DMA_PKG = ROOT / "rtl" / "irb_dma_pkg.sv"
+CODE_LOAD = ROOT / "rtl" / "irb_code_load.sv"
+
+# Error details that engines set from their own constants
+ENGINE_DETAILS = {
+    "READ_IMAGE": (CODE_LOAD, "READ_DETAIL_IMAGE"),
+    "READ_SAMPLES": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_SAMPLES"),
+    "READ_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_READ_HARQ"),
+    "WRITE_HARQ": (ROOT / "rtl" / "irb_harq_job.sv", "DETAIL_WRITE_HARQ"),
+    "READ_INFORMATION": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_READ_INFO"),
+    "WRITE_OUTPUT": (ROOT / "rtl" / "irb_enc.sv", "DETAIL_WRITE_OUT"),
+}
 
 # Release 1.0
 VERSION_MAJOR = 1
@@ -20,6 +32,45 @@ FIELD_NAMES = {
     ("BUILD", "GF(256) supported"): "GF256",
     ("BUILD", "table slots"): "SLOTS",
     ("LIMITS", "HARQ processes"): "HARQ",
+}
+
+# Error details of irb_host_pkg as the header names them
+PACKAGE_DETAILS = {
+    "DETAIL_READ_DESC": "READ_DESCRIPTOR",
+    "DETAIL_WRITE_OUTPUT": "WRITE_OUTPUT",
+    "DETAIL_LOAD_BY_TAIL": "LOAD_DB_NOT_ANNOUNCED",
+    "DETAIL_LOAD_NOT_LOAD": "LOAD_DB_NOT_LOAD",
+    "DETAIL_LOAD_OTHER_SLOT": "LOAD_DB_OTHER_SLOT",
+    "DETAIL_MISSING_LATER": "MISSING_SKIPPED",
+    "DETAIL_MISSING_DEADLINE": "MISSING_DEADLINE",
+    "DETAIL_PASSED_WAITING": "PASSED_WAITING",
+    "DETAIL_PASSED_LOADED": "PASSED_LOADED",
+}
+
+# Read clients of irb_dma_pkg as the header names their IDs
+READ_CLIENTS = {"RD_DESC": "DESCRIPTOR", "RD_CODE": "TABLE", "RD_HARQ": "SAMPLES", "RD_ENC": "ENCODER"}
+
+# Fields named in the register map's Meaning column, in order, as the header names them
+MAP_FIELDS = {
+    "SEQ": ["SEQ_VALUE"],
+    "SLOTS": ["SLOTS_VALID", "SLOTS_GF256"],
+    "BULK_BASE": ["RING_BULK_BASE"],
+    "URG_BASE": ["RING_URG_BASE"],
+    "CPL_BASE": ["RING_CPL_BASE"],
+    "BULK_SIZE": ["RING_SIZE"],
+    "URG_SIZE": ["RING_SIZE"],
+    "CPL_SIZE": ["RING_SIZE"],
+    "BULK_HEAD": ["RING_INDEX"],
+    "BULK_TAIL": ["RING_INDEX"],
+    "URG_HEAD": ["RING_INDEX"],
+    "URG_TAIL": ["RING_INDEX"],
+    "CPL_HEAD": ["RING_INDEX"],
+    "CPL_TAIL": ["RING_INDEX"],
+    "BULK_LOAD": ["BULK_LOAD_SLOT"],
+    "IRQ_THRESH": ["IRQ_THRESH"],
+    "IRQ_COUNT": ["IRQ_COUNT"],
+    "IRQ_ACK": ["IRQ_ACK"],
+    "HARQ_BASE[p]": ["HARQ_BASE"],
 }
 
 # Descriptor and record words as the header names them
@@ -156,6 +207,23 @@ def test_register_offsets(header, package, tables, build):
 
 
 @ONE_BUILD
+def test_register_fields(header, tables, build):
+    rows = find_table(tables, ["Offset", "Name", "Access", "Reset", "Meaning"])
+    checked = set()
+    for _offset, name, _access, _reset, meaning in rows:
+        if name not in MAP_FIELDS:
+            continue
+        ranges = re.findall(r"\[\d+:\d+\]", meaning)
+        assert len(ranges) == len(MAP_FIELDS[name]), f"{name}: the map gives {ranges}"
+        for field, bits in zip(MAP_FIELDS[name], ranges):
+            _low, mask = bits_mask(bits)
+            assert f"{field}_MASK" in header, f"{field}_MASK missing from {HEADER.name}"
+            assert header[f"{field}_MASK"] == mask, f"{field}_MASK is {header[f'{field}_MASK']:#x}, {name} says {bits}"
+        checked.add(name)
+    assert checked == set(MAP_FIELDS), f"not in the register map: {sorted(set(MAP_FIELDS) - checked)}"
+
+
+@ONE_BUILD
 def test_identity_and_version(header, package, build):
     assert header["ID_VALUE"] == package["ID_VALUE"]
     assert header["VERSION_VALUE"] == package["VERSION_VALUE"]
@@ -240,7 +308,56 @@ def test_table_subcodes(header, tables, build):
     rows = find_table(tables, ["Sub-code", "Name", "The load fails when"])
     documented = {name: int(code, 16) for code, name, _rule in rows}
     in_header = {key[len("TABLE_"):]: value for key, value in header.items() if key.startswith("TABLE_")}
+    loader = package_constants(CODE_LOAD)
+    in_loader = {key[len("TAB_"):]: value for key, value in loader.items() if key.startswith("TAB_") and key != "TAB_OK"}
     assert in_header == documented, "header and table sub-codes disagree"
+    assert in_loader == documented, "irb_code_load and table sub-codes disagree"
+
+
+@ONE_BUILD
+def test_error_details(header, package, build):
+    for name, header_name in PACKAGE_DETAILS.items():
+        assert header[header_name] == package[name], f"{header_name} is {header[header_name]}, irb_host_pkg has {name}"
+    for header_name, (path, name) in ENGINE_DETAILS.items():
+        value = package_constants(path)[name]
+        assert header[header_name] == value, f"{header_name} is {header[header_name]}, {path.name} has {value}"
+
+
+@ONE_BUILD
+def test_read_ids(header, tables, build):
+    rows = find_table(tables, ["ARID", "Client", "Reads"])
+    documented = sorted(int(arid) for arid, _client, _reads in rows)
+    in_header = sorted(value for key, value in header.items() if key.startswith("ARID_"))
+    assert in_header == documented, "header and ARID table disagree"
+    dma = package_constants(DMA_PKG)
+    for port, name in READ_CLIENTS.items():
+        assert header[f"ARID_{name}"] == dma[port], f"ARID_{name} is {header[f'ARID_{name}']}, {port} is {dma[port]}"
+    assert header["ARID_URGENT"] == dma["RD_ID_URGENT"]
+    assert dma["RD_IDS"] == len(documented)
+
+    text = " ".join(INTERFACE.read_text().split())
+    match = re.search(r"At most (\d+) reads are outstanding at once, and at most (\d+) of them with an ARID other than (\d+)",
+                      text)
+    assert match, f"the read limits are not stated in {INTERFACE.name}"
+    assert int(match.group(1)) == dma["RD_SLOTS"], "reads outstanding"
+    assert int(match.group(3)) == dma["RD_ID_URGENT"], "urgent read ID"
+    assert "RD_SLOTS_BULK = RD_SLOTS - 1;" in DMA_PKG.read_text(), "the bulk read slots are no longer all but one"
+    assert int(match.group(2)) == dma["RD_SLOTS"] - 1, "reads outstanding other than the urgent ID"
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_image_limits(header, build):
+    config = package_constants(Path(str(CFG_PKG).format(build=build)))
+    capacity = 8 + config["N_MAX"] + config["M_MAX"] + config["E_MAX"]
+    assert header[f"IMAGE_WORDS_{build.upper()}"] == capacity, f"image capacity on the {build} build"
+    assert header["IMAGE_MAGIC"] == package_constants(CODE_LOAD)["MAGIC"], "image magic word"
+
+    text = " ".join(INTERFACE.read_text().split())
+    match = re.search(r"which is ([\d,]+) on the small build and ([\d,]+) on the large build", text)
+    assert match, f"the loader's capacity is not stated in {INTERFACE.name}"
+    stated = int(match.group(1 if build == "small" else 2).replace(",", ""))
+    assert stated == capacity, f"{INTERFACE.name} gives {stated} words on the {build} build"
+    assert f"word 0 is not {header['IMAGE_MAGIC']:#010x}" in text, f"{INTERFACE.name} gives another magic word"
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
@@ -252,7 +369,13 @@ def test_ring_limits(header, package, build):
     assert header["RING_INDEX_MASK"] == (1 << config["RING_SIZE_LIMIT"]) - 1
     assert header["RING_SIZE_MASK"] == (1 << package["SIZE_W"]) - 1
     assert header["LOADS_MAX"] == package["LOADS_MAX"]
+    assert header["DOORBELL_LOG_DEPTH"] == package["DB_LOG_DEPTH"]
     assert header["STREAM_QUEUE_DEPTH"] == package["STREAM_QUEUE"]
     assert header["RING_BULK_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
     assert header["RING_URG_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
     assert header["RING_CPL_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["CPL_SHIFT"]) - 1)
+
+    text = " ".join(INTERFACE.read_text().split())
+    match = re.search(r"Each ring keeps the numbers of at most (\d+) doorbell writes", text)
+    assert match, f"the doorbell log depth is not stated in {INTERFACE.name}"
+    assert int(match.group(1)) == package["DB_LOG_DEPTH"], "doorbell log depth"
