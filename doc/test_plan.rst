@@ -59,7 +59,8 @@ irb_ram_1r1w        Flip-flop, single-macro and tiled shapes: fill and read back
 irb_enc             Every code with shortening, puncturing, each redundancy version and repetition, codewords
                     checked by galois, error cases, reset in mid-job
 irb_out             Random output jobs of both contexts to memory and to the stream, back-pressure on every
-                    port, write errors, memory and stream contents and the done records in order per context
+                    port (the write ready held until a transfer, and toggling every cycle), write errors,
+                    memory and stream contents and the done records in order per context
 irb_harq            Jobs from memory and the stream, with and without combining and write-back, saturation,
                     error cases, reset in mid-job, circular buffers of 2 to 12 positions whose columns come back
                     within the accumulator's read-modify-write, a memory job's deadline at each point of its

@@ -185,7 +185,7 @@ class Bench:
             while self.mem_reqs[k] and len(self.mem_data[k]) >= -(-self.mem_reqs[k][0][1] // BEAT_BYTES):
                 addr, length = self.mem_reqs[k].popleft()
                 data = b"".join(self.mem_data[k].popleft() for _ in range(-(-length // BEAT_BYTES)))
-                err = rng.random() < 0.1
+                err = rng.random() < 0.25
                 if not err:
                     for offset in range(length):
                         self.memory[(addr + offset) & 0xFFFFFFFF] = data[offset]
@@ -296,11 +296,4 @@ async def traffic_toggling_ready(dut):
 
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_out(build):
-    irb_unit.run("irb_out", build, "test_out", extra_env={"COCOTB_TEST_FILTER": r"test_out\.traffic$"})
-
-
-@pytest.mark.known_issue(reason="irb_out withdraws a write request whose ready falls in its first cycle")
-@pytest.mark.parametrize("build", irb_unit.BUILDS)
-def test_irb_out_toggling_ready(build):
-    irb_unit.run("irb_out", build, "test_out", variant="toggling",
-                 extra_env={"COCOTB_TEST_FILTER": r"test_out\.traffic_toggling_ready$"})
+    irb_unit.run("irb_out", build, "test_out")
