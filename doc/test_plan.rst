@@ -175,26 +175,25 @@ irb_out has no model of its own, so its test (``dv/tests/unit/test_out.py::traff
 =============  ===============================================  ==========================================  ======
 Unit           Control outputs checked from X                   Test on the netlist                         Time
 =============  ===============================================  ==========================================  ======
-irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     191 s
+irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     89 s
                                                                 gf64_reset_in_row
-irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      57 s
+irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      33 s
                o_wr_data_valid, m_axis_tvalid, o_done_valid,
                o_busy
-irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             290 s
+irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             172 s
                                                                 gf64_reset_in_flight
-irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        134 s
+irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        80 s
                                                                 gf64_reset_in_flight
-irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         115 s
+irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         53 s
                                                                 gf64_reset_in_flight
-irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              47 s
-irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              133 s
+irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              23 s
+irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              113 s
                o_col_req, o_rd_req_valid, o_rd_rsp_ready,
                o_wr_req_valid, o_wr_data_valid, o_busy
 =============  ===============================================  ==========================================  ======
 
-In the last run, on this RTL, every unit passed both checks, in 564 s of wall time with the netlists up to date and two units at a time (``GLS_JOBS``), on a machine shared with other work.
-The times above are the two checks of each unit in that run, and irb_out's includes its RTL run.
-Synthesizing the seven units adds about six minutes.
+In the last run, on this RTL, every unit passed both checks in 606 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
+The times above are the two checks of each unit in that run, without its synthesis, and irb_out's includes its RTL run.
 None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.
 
 The target fails when Icarus 13, ``$FLOW_HOME``, a cell model or a netlist is missing, when a netlist is older than the RTL, when synthesis or the Icarus build fails, or when a test fails or a run holds another number of tests than listed.
@@ -206,7 +205,7 @@ The other units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and ir
 ``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
 With zero delay each clock buffer passes the edge on one delta cycle later, so a flip-flop behind fewer buffers than another could change its output before the other samples it.
 ``run.py`` therefore first checks that every flip-flop and macro clock pin is the same number of buffers and inverters from ``i_clk``, and fails otherwise.
-A layout of irb_vnu_front on this RTL, by the flow of ``make pnr`` with a later revision of ``syn/constraint.sdc``, gave a ``6_final.v`` whose clock tree is four cells deep to each of its 2,685 flip-flops, and that netlist passed both checks in 68 s.
+A layout of irb_vnu_front from the same irb_vnu_front RTL, by the flow of ``make pnr`` with a later revision of ``syn/constraint.sdc``, gave a ``6_final.v`` whose clock tree is four cells deep to each of its 2,685 flip-flops, and that netlist passed both checks in 68 s.
 The other units' netlists after layout have not been simulated.
 The small build's netlists are not simulated.
 
