@@ -23,3 +23,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
+
+# Pin spacing
+# irb_prep has 7,875 port bits, about twice the pin positions of its die at 40 % with the default
+# spacing of two tracks. We place its pins one track apart on a die at 30 %, about 9,200 positions.
+ifeq ($(DESIGN_NAME),irb_prep)
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif

@@ -5,9 +5,23 @@ set clk_period 2222
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Ports see a registered neighbour: 30% of the period outside for setup, a small hold requirement
+# Port reference register
+# A port is driven or sampled by a register of a neighbouring unit on the same clock tree, so every
+# port delay is taken from the clock pin of one of our own flip-flops and carries its propagated
+# insertion delay at each corner. Referenced to the ideal clock instead, every input that meets a
+# register directly fails hold after the clock tree by the whole insertion delay (180 ps at WC).
+set port_reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set port_reference [list -reference_pin $pin]
+    break
+  }
+}
+
+# Port delays
+# 30% of the period is left outside for setup, and 20 ps stands for the neighbour's clock-to-output
 set non_clock_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.3}] -clock core_clock $non_clock_inputs
-set_input_delay -min 20 -clock core_clock $non_clock_inputs
-set_output_delay -max [expr {$clk_period * 0.3}] -clock core_clock [all_outputs]
-set_output_delay -min 20 -clock core_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.3}] -clock core_clock {*}$port_reference $non_clock_inputs
+set_input_delay -min 20 -clock core_clock {*}$port_reference $non_clock_inputs
+set_output_delay -max [expr {$clk_period * 0.3}] -clock core_clock {*}$port_reference [all_outputs]
+set_output_delay -min 20 -clock core_clock {*}$port_reference [all_outputs]
