@@ -1181,3 +1181,43 @@ Unit        Cells before        Cells after         Flip-flops before   Flip-flo
 irb_chan    30,466              20,707              5,285               4,463
 irb_cnu     297,376             276,666             49,225              56,283
 ==========  ==================  ==================  ==================  ==================
+
+Layout
+------
+
+``make pnr`` takes each unit of ``PNR_UNITS`` in the large build through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
+``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
+The whole decoder and the units above 60,000 cells are not laid out (see the README's known issues).
+
+Port delays
+~~~~~~~~~~~
+
+Every port of a unit meets a register of a neighbouring unit, and that register hangs on the same clock tree as the unit's own.
+The constraint therefore takes every port delay from the clock pin of one of the unit's flip-flops (``-reference_pin``, the first flip-flop the timer lists), so the neighbour launches and captures with the propagated insertion delay of that pin at each corner.
+The values stay as they were: 30 % of the period outside for setup and 20 ps for the neighbour's clock-to-output.
+Before the clock tree exists the pin has no latency, so the timing of ``make synth`` does not change.
+
+With the delays on the ideal clock instead, every input that goes straight into a register fails hold after the clock tree by the whole insertion delay.
+irb_vnu_front then had 1,223 such endpoints at up to -188 ps and irb_vnu_back 1,006 at up to -166 ps, and the flow's hold repair stopped at its buffer limit in both.
+irb_out, laid out that way, passed with 3,447 hold buffers, about a tenth of its cells.
+The skew between the reference pin and the other registers is still timed, and the hold repair after the clock tree covers it.
+
+irb_prep has 7,875 port bits, about twice the pin positions of its die at 40 % utilization with the flow's spacing of two tracks.
+Its pins are placed one track apart on a die at 30 % (``syn/config.mk``).
+
+Results
+~~~~~~~
+
+Each row is one ``make pnr PNR_UNITS=<unit>`` run.
+Slacks are the worst over all paths at each corner after routing, and run time and peak memory are the flow's own totals for the run on two cores of a loaded machine.
+
+==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
+Unit            Cells   Area um2  Utilization  WC setup   WC hold   BC setup   BC hold   DRC  Run time  Peak memory
+==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
+irb_vnu_front   25,648  3,264     41.5 %       +327.6 ps  +42.2 ps  +1,087 ps  +23.8 ps  0    90 min    7.8 GB
+irb_out         33,685  4,450     43.8 %       +77.5 ps   +99.8 ps  +515.6 ps  +47.2 ps  0    168 min   9.8 GB
+==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
+
+irb_out's row was run with the port delays on the ideal clock, before the reference pin, and 3,447 of its cells are the hold buffers described above.
+irb_vnu_front spends 74 minutes of its 90 in detailed routing, which ends with no violation.
+irb_vnu_back, irb_prep, irb_chan and irb_ecn on the current RTL have not finished a run with this constraint, and irb_dma and the other units are not run.

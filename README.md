@@ -110,7 +110,8 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners, before the flush was added to it | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| irb_out (large build) placed and routed at 450 MHz: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_out (large build) placed and routed at 450 MHz, port delays on the ideal clock: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched -15.5 ps (flattened, netlist timing, convergence input to table position output) | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, every group of each build, on the RTL before the flush and the RAMs | small 98.1 %, 98.9 %, 8 of 8; large 97.6 %, 98.9 %, 10 of 10 | 90 %, 90 %, all | `make coverage` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
@@ -167,7 +168,7 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
 * Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. The split scheduler with the flush fails by 15.5 ps on a path from its convergence input to its table position output, which has 40 % of the period inside the unit (`make synth`, doc/architecture.rst, Synthesis and timing); registering the convergence input would fix it at the cost of one cycle on the converging flush, and is not done. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
-* Layout (`make pnr`): only irb_ecn (before the flush was added to it) and irb_out have been laid out. irb_vnu_back, irb_prep, irb_vnu_front and irb_chan are in `PNR_UNITS` and have not been run through it on this RTL. Layout runs one unit at a time, about 30,000 cells an hour on this machine while it also runs simulations, so the decoder as a whole and the units above 60,000 cells are not laid out, and the whole top of each build has not been run past synthesis.
+* Layout (`make pnr`): on the current RTL and constraint only irb_vnu_front has been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_ecn only before the flush was added to it. irb_vnu_back, irb_prep, irb_chan and irb_ecn are in `PNR_UNITS` and have not finished a run on this RTL. Earlier runs of irb_vnu_back and irb_vnu_front stopped at the clock tree's hold repair and one of irb_prep at pin placement, and the constraint and config were changed for them. A unit of about 25,000 cells takes an hour and a half on two cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units) and of a column repeated within irb_harq's forwarding depth are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the scheduler's interlock and T_row spacing proofs (`sched`, `sched_spacing`) run on the split scheduler at T_row 2, L_row 5 and START_LAT 3 with the flush, and are undecided: the base case holds for 16 cycles but the 16-step induction fails on the rule that a row issues only for a present job, from a state that no helper invariant rules out yet (about 4 minutes alone, time-out at 600 s in `make formal-known`). Both run only with `make formal-known`. The pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI.
