@@ -1201,6 +1201,7 @@ With the delays on the ideal clock instead, every input that goes straight into 
 irb_vnu_front then had 1,223 such endpoints at up to -188 ps and irb_vnu_back 1,006 at up to -166 ps, and the flow's hold repair stopped at its buffer limit in both.
 irb_out, laid out that way, passed with 3,447 hold buffers, about a tenth of its cells.
 The skew between the reference pin and the other registers is still timed, and the hold repair after the clock tree covers it.
+With the reference pin that repair finds no hold violation at all in irb_vnu_front and irb_vnu_back.
 
 irb_prep has 7,875 port bits, about twice the pin positions of its die at 40 % utilization with the flow's spacing of two tracks.
 Its pins are placed one track apart on a die at 30 % (``syn/config.mk``).
