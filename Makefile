@@ -91,8 +91,8 @@ mutants-all: venv
 equiv: venv
 	$(TIMED) $(PY) dv/mutants/equiv/prove.py
 
-# SymbiYosys proofs of the descriptor fetch, doorbells, job window, pending-load rule and completion ring.
-# formal-known runs the proofs listed in dv/formal/known.txt, which are undecided today.
+# SymbiYosys proofs of the descriptor fetch, doorbells, job window, pending-load rule, completion ring and
+# the scheduler's interlock and T_row spacing. formal-known runs the proofs listed in dv/formal/known.txt.
 formal:
 	$(TIMED) dv/formal/run.sh
 

@@ -5,21 +5,27 @@ It decodes with a layered mu-EMS decoder whose check nodes are bubble elementary
 The RTL is hand-written SystemVerilog, and a bit-accurate Python model (NumPy and galois) is the reference for every test.
 
 ```
- AXI4-Lite --> irb_host <------------------ completion records -------------------+
- IRQ <-------- rings, registers, interrupt                                        |
-                  | jobs in ring order                                            |
-      +-----------+-------------+-------------+                                   |
-      v           v             v             v                                   |
-  irb_code     irb_enc       irb_harq <-- AXI4-Stream samples                     |
-  4 table      encode,       de-rate-match,                                       |
-  slots        rate match    combine                                              |
-      | rows                    | sample buffers                                  |
-      v                         v                                                 |
-  irb_sched --issue--> P x [ irb_chan | irb_vnu_front > irb_cnu > irb_vnu_back ] --> irb_dec --> packed symbols
-  interlock, planner         posterior banks, edge RAMs, extrinsic rings            decisions,
-                                                                                    syndrome, stop
-  irb_dma: one 128-bit AXI4 manager shared by irb_host, irb_code, irb_enc, irb_harq and irb_dec
+ AXI4-Lite --> irb_host ----------------------------------------> completion records, o_irq
+               registers, bulk and urgent rings, stream matching, retirement, interrupt
+                  | loads            | encodes           | decodes
+                  v                  v                   v
+              irb_code           irb_enc             irb_harq <------------- AXI4-Stream samples
+              4 table slots      staircase encode,   de-rate-match, HARQ combine,
+              in 2 banks         rate matching       one engine per context
+                  |  rows           ^ columns, rows     | samples, hard decisions
+                  |                 |                   |
+                  |             irb_code_arb: columns for irb_harq and irb_enc, rows for irb_enc and irb_dec
+                  v                                     v
+              irb_core: irb_sched --issue--> P x irb_pipe [ irb_chan | irb_vnu_front > irb_cnu > irb_vnu_back ]
+                        irb_prep (channel list starts), sample and posterior stores,
+                        irb_dec (decisions, syndrome, stop rule, packing)
+                  | packed symbols
+                  v
+              irb_out ----> memory, or AXI4-Stream symbols
+ irb_dma: the 128-bit AXI4 manager shared by irb_host, irb_code, irb_enc, irb_harq and irb_out
 ```
+
+irb_top holds irb_dma and the wiring of its clients, and groups the other units in two: irb_top_host (irb_host, irb_enc, irb_harq and irb_out) and irb_top_decoder (irb_code, irb_code_arb and irb_core).
 
 ## Builds
 
@@ -66,7 +72,7 @@ Tests that fail today are marked `known_issue`, listed below, left out of `make 
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
-`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring and the completion ring, all by induction (`dv/formal/run.sh`, see `doc/test_plan.rst`), about 300 s of one core.
+`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring, the completion ring, and the scheduler's column interlock and T_row spacing, all by induction (`dv/formal/run.sh`, see `doc/test_plan.rst`). One run took 700 s of wall time, 11.5 minutes of one core, on the development machine while other work ran.
 CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
@@ -75,7 +81,8 @@ The testbench models are built at -O1 with only the top's ports public (the deco
 Outside CI:
 
 * `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the known issues.
-* `make formal-known` runs the SymbiYosys proofs that are undecided today (the scheduler's column interlock and its T_row spacing).
+* `make formal-known` runs the proofs listed in `dv/formal/known.txt`, none today.
+* `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit again when its sources have changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
 * `make coverage` builds the testbench models with Verilator's line and user coverage, runs the unit, decoder-core and top-level tests of both builds under it and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`).
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
@@ -110,9 +117,11 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners, before the flush was added to it | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
-| irb_out (large build) placed and routed at 450 MHz: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_out (large build) placed and routed at 450 MHz, port delays on the ideal clock: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +40.9 ps (flattened, netlist timing, bulk go input to launch output) | no negative slack | `make synth` |
-| Coverage: procedural lines, branch arms, cover points, every group of each build, on the RTL before the flush and the RAMs | small 98.1 %, 98.9 %, 8 of 8; large 97.6 %, 98.9 %, 10 of 10 | 90 %, 90 %, all | `make coverage` |
+| Coverage: procedural lines, branch arms, cover points, every group of each build | small 97.7 %, 98.8 %, 40 of 40; large 97.0 %, 98.8 %, 44 of 44 | 90 %, 90 %, all | `make coverage` |
+| Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
@@ -160,17 +169,42 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 `dv/tests/core/test_preempt.py::urgent_spacing` runs chains of urgent jobs one cycle short of that gap, at it and 20 cycles past it, and checks the rows the bulk job keeps between two flushes against the planner (`make core`). On the small build it keeps 0, 1 and 4 rows between flushes at gaps of 138, 139 and 159 cycles.
 `dv/tests/top/test_mixed.py::urgent_spacing_run` sends chains of urgent stream jobs as close as the last-beat hold allows (11 cycles from one stop to the next go on the small build) and near the gap (133 to 143 cycles), and checks the bulk jobs against T_bulk (`make top`, figures in `build/measure/top_spacing_<build>.txt`).
 
+## Release notes
+
+### 1.0
+
+Release 1.0 is the first complete version of the block, and VERSION reads 0x00010000 on both builds.
+It contains every unit of the requirements (irb_host, irb_dma, irb_code, irb_enc, irb_harq, irb_out and the decoder core with irb_sched, irb_prep, irb_chan, irb_vnu_front, irb_cnu, irb_vnu_back and irb_dec) on the small and the large build, with the ports, registers, descriptors and records of `doc/interface.rst`.
+The iteration costs of the three code shapes, the urgent start and output latencies and the ten-iteration frame are within their targets (`make core`, `make top`), the interlock and ring proofs are decided (`make formal`), every mutant row is killed or proved equivalent (`make mutants-all`, `make equiv`) and both builds meet the coverage targets (`make coverage`).
+
+It does not contain the requirements' later work (symbol demapping from 16- and 64-QAM, a trellis check node, a second decoder core, parity on the message memories and clock gating of idle pipelines).
+The release is not tagged yet, because two of the requirements' release checks are not met here: `make pnr` has laid out only some of the units, and the whole top's netlist has not been simulated.
+These issues remain, each given in full under Known issues:
+
+* Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`).
+* Only irb_vnu_front has been laid out on the current RTL and constraint, and the whole design has not been synthesized in one run (`make pnr`, `make synth`).
+* The top's netlist is not simulated at gate level, only seven units' netlists are (`make gls`).
+* The scheduler's proofs leave out the flush behind a converging row, and the pending-load rule of stream samples has no proof (`make formal`).
+* The urgent latency targets are checked only in the tests that run without write back-pressure, and the random mixed run's bulk bounds are loose.
+* A stream job's deadline is taken two cycles after a memory job's.
+* A table load reads one image word per cycle, and each ring refuses a doorbell write while 16 earlier ones still have entries to request.
+
+None of these is a data corruption or a hang.
+
 ## Known issues
 
-* The large decoder-core group (`make core-large`) has not been run in full since the flush. Its cases `switch_both_ways`, `switch_from_longer_rows`, `urgent_after_converged_urgent`, `gf256_urgent_behind_gf256_first_iteration` and `flush_at_converging_row` were run and pass.
+* The large decoder-core group has run in full since the flush only on the coverage models of `make coverage`, where its 26 tests passed. `make core-large` itself has not been run since the flush.
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
 * Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_sched's worst path, from a context's go input to its launch output, has 40 % of the period inside the unit and passes by 40.9 ps (`make synth`, doc/architecture.rst, Synthesis and timing), a thin margin for a port-to-port path whose input comes from a flip-flop in irb_core. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
-* Layout (`make pnr`): only irb_ecn (before the flush was added to it) and irb_out have been laid out. irb_vnu_back, irb_prep, irb_vnu_front and irb_chan are in `PNR_UNITS` and have not been run through it on this RTL. Layout runs one unit at a time, about 30,000 cells an hour on this machine while it also runs simulations, so the decoder as a whole and the units above 60,000 cells are not laid out, and the whole top of each build has not been run past synthesis.
+* Layout (`make pnr`): on the current RTL and constraint only irb_vnu_front has been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_ecn only before the flush was added to it. irb_vnu_back, irb_prep, irb_chan and irb_ecn are in `PNR_UNITS` and have not finished a run on this RTL. Earlier runs of irb_vnu_back and irb_vnu_front stopped at the clock tree's hold repair and one of irb_prep at pin placement, and the constraint and config were changed for them. A unit of about 25,000 cells takes an hour and a half on two cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
+* The synthesized netlist of the whole top is not simulated, because the top does not finish synthesis on this machine, so the release check of one top-level test and a reset from X on the top's netlist is not met. `make gls` holds seven units to it on their own netlists instead, with a unit test in place of a top-level test. The other units, and the netlists after layout except irb_vnu_front's, are not simulated at gate level.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the RTL before the flush and the register-file RAMs, measured 98.1 % of lines, 98.9 % of branch arms and 8 of 8 cover points on the small build, and 97.6 %, 98.9 % and 10 of 10 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 105 minutes with two groups at a time. The cover points of the flush (`c_flush_*` in irb_sched and the stage units), of a column repeated within irb_harq's forwarding depth and of the deadline in each context (`c_deadline_at_*_bulk` and `_urgent`) are new and have not been counted by a coverage run. Most missed points are in functions evaluated only at elaboration or are function return arms that Verilator 5.052 never counts, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
-* Formal proofs (`make formal`): the scheduler's interlock and T_row spacing proofs (`sched`, `sched_spacing`) run on the split scheduler at T_row 2, L_row 5 and START_LAT 3 with the flush, and are undecided: the base case holds for 16 cycles but the 16-step induction fails on the rule that a row issues only for a present job, from a state that no helper invariant rules out yet (about 4 minutes alone, time-out at 600 s in `make formal-known`). Both run only with `make formal-known`. The pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI.
-* Mutants: CI runs the rows caught by unit tests (new rows p1-01 to p1-11 on irb_harq's forwarding and deadline stop and p2-01 to p2-09 on irb_ram_1r1w, the span and irb_dma's write queue head among them), and the rows caught by decoder-core and top-level tests run only with `make mutants-all`, whose last run, before the flush, killed all 28 rows other than d1-08 (2,738 s with two copies at a time). d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. There are no rows yet on the flush (a row kept that should drop, a touched bit not rolled back, the kept row off by one) or on the testbench's bulk and urgent latency checks, and `make mutants-all` has not been run since the flush. `doc/test_plan.rst` (Mutants) names the tests that catch each row.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, with every test passing, measured 97.7 % of lines, 98.8 % of branch arms and 40 of 40 cover points on the small build, and 97.0 %, 98.8 % and 44 of 44 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 95 minutes with two groups at a time. That run came before the per-ring reload and per-context deadline cover points, the split of irb_top, the registered convergence input of irb_sched and irb_out's request rule, which have not been through a coverage run. Most missed points are function return arms that Verilator 5.052 never counts or lie in constant functions evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
+* Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
+* Mutants: CI (`make mutants`) runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the RTL with the flush, killed 51 of the 52 rows up to p3-03, the three flush rows among them, and left d1-08 waived (1,896 s with two copies at a time). The four rows on the scheduler's latency rules added since (p4-01 to p4-04) are killed by `dv/tests/core/test_preempt.py`. After the scheduler's convergence input was registered, the 14 rows on the scheduler, the flush and `test_core.py` ran again and were all killed (1,767 s); the other 38 rows were not run again on that RTL. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
+* The bulk latency bounds of `test_mixed.py::random_mixed_run` are too loose to see a bulk job held idle through each urgent job's sample intake: with mutant p4-03 (a context counts as ready before its go) on a copy, random_mixed_run passes on the small build, and only `urgent_spacing_run`'s own stimulus check and `test_preempt.py::phases` fail.
+* A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). No test pins either cycle.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
