@@ -246,8 +246,6 @@ duplicate symbols in one bubble round           irb_ecn              ``c_duplica
                                                                      ``c_duplicate_forwarded``,
                                                                      ``c_duplicate_flagged``
 a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_both_banks_bulk``, ``_urgent``
-a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start``,
-                                                                     ``c_deadline_at_launch`` (each context)
 a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start_bulk``,
                                                                      ``_urgent``,
                                                                      ``c_deadline_at_launch_bulk``, ``_urgent``
@@ -279,11 +277,9 @@ a flush reaching the unit                       irb_dec              ``c_flush_r
                                                                      ``c_flush_write_back``
 ==============================================  ===================  ==========================================
 
-The GF(256) properties are built only in the large build, so the small build has 8 cover points and the large build 10.
-The coverage data holds each deadline property as one point, so the report cannot tell the two contexts apart.
-The deadline properties are written once per context for the same reason.
-The RTL of this tree has no cover property yet for the phases of the pipeline flush or for a column repeated within the HARQ forwarding depth.
-The coverage data holds ``c_reload_both_banks`` and each deadline property as one point, so the report cannot tell the two rings or the two contexts apart.
+The GF(256) properties are built only in the large build.
+The coverage data holds the copies of a property in a generate loop as one point, so the reload and deadline properties are written once per ring and once per context.
+The coverage run above counted 40 points on the small build and 44 on the large build, before the reload and deadline properties were split, which brings the builds to 43 and 47 points that no coverage run has counted yet.
 
 Mutants
 -------
