@@ -130,7 +130,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, took 2,680 s on a tree that differs from the landed head only in four tests that `make top` did not select then (`test_latency.py::urgent_latency` and `::ten_iteration_frame_latency` on both builds, about 20 minutes of one core, run on their own and passed), two mutant rows on the flush and the repointed row d2-01 (whose old line was gone, the one failure of that run). Its groups took, in wall time: top-large 1,334 s, top-small 907 s, elab-large 578 s, core-small 509 s, mutants 444 s, unit-large 413 s, unit-small 324 s, formal 296 s, model 174 s, equiv 156 s, lint 39 and 75 s and elab-small 50 s. The landed head passed `.ci/run` pinned to six cores (`taskset -c 2-7`).
+CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, passed in 3,159 s on a tree that differs from the landed head only in README and document text and a Makefile comment. Its groups took, in wall time: top-large 1,467 s, top-small 886 s, formal 835 s, mutants 628 s, core-small 596 s, unit-large 451 s, unit-small 398 s, elab-large 231 s, model 188 s, equiv 180 s, lint 42 and 84 s and elab-small 53 s. The same tree passed `.ci/run` pinned to four cores (`taskset -c 2-5`) in 2,205 s.
 
 ### Latency bound
 
@@ -209,4 +209,4 @@ None of these is a data corruption or a hang.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores takes about 45 minutes (2,680 s, see Measured results), with the four urgent latency tests that now join `make top` adding about 20 minutes of one core, so about 55 minutes is expected: under the hour but not well under it, and over the half hour aimed at. `test_latency.py::urgent_deadline_launch`, which left the known issues with one code per field, adds 15 s (small) and 38 s (large) of one core on models already built. The two top-level groups take most of it. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores took 53 minutes (3,159 s, see Measured results) on a machine busy with other work: under the hour but not well under it, and over the half hour aimed at. The two top-level groups take most of it, and `make formal` now takes about 14 minutes of one core with the scheduler's proofs. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
