@@ -273,14 +273,18 @@ def lanes_set(handle, words, width):
         handle.value = sum(word << (k * width) for k, word in enumerate(words))
 
 
+def lane_bits(bits, k, width):
+    """Lane k of a packed bit string, MSB first."""
+    return bits[len(bits) - (k + 1) * width:len(bits) - k * width]
+
+
 def lane_value(handle, k, width):
     """Returns lane k of an array port as a bit string, MSB first."""
     from cocotb.handle import ArrayObject
 
     if isinstance(handle, ArrayObject):
         return str(handle[k].value)
-    bits = str(handle.value)
-    return bits[len(bits) - (k + 1) * width:len(bits) - k * width]
+    return lane_bits(str(handle.value), k, width)
 
 
 def lane_count(handle, width):

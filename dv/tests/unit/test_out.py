@@ -42,10 +42,6 @@ def value(text):
     return int(text, 2)
 
 
-def lane(text, k, width):
-    return text[len(text) - (k + 1) * width:len(text) - k * width]
-
-
 def bytes_max():
     """The longest packet: every symbol of the largest code, m bits each."""
     lay = irb_unit.current_layout()
@@ -172,14 +168,14 @@ class Bench:
         for k in range(CTX_N):
             if req_valid >> k & req_ready >> k & 1:
                 self.req_ready[k] = False
-                word = value(lane(out["o_wr_req"], k, REQ_W))
+                word = value(irb_unit.lane_bits(out["o_wr_req"], k, REQ_W))
                 addr, length = word >> (LEN_W + TAG_W), word >> TAG_W & ((1 << LEN_W) - 1)
                 self.check(length > 0, f"context {k}: write request of length 0")
                 self.mem_reqs[k].append((addr, length))
                 self.transfers["req"] += 1
             if data_valid >> k & data_ready >> k & 1:
                 self.data_ready[k] = False
-                word = value(lane(out["o_wr_data"], k, 8 * BEAT_BYTES))
+                word = value(irb_unit.lane_bits(out["o_wr_data"], k, 8 * BEAT_BYTES))
                 self.mem_data[k].append(word.to_bytes(BEAT_BYTES, "little"))
                 self.transfers["data"] += 1
             while self.mem_reqs[k] and len(self.mem_data[k]) >= -(-self.mem_reqs[k][0][1] // BEAT_BYTES):
@@ -245,7 +241,7 @@ def compare(cycle, seen, expected):
         bits = expected[valid]
         for k in range(len(bits)):
             if bits[len(bits) - 1 - k] == "1":
-                got, want = lane(seen[name], k, width), lane(expected[name], k, width)
+                got, want = irb_unit.lane_bits(seen[name], k, width), irb_unit.lane_bits(expected[name], k, width)
                 assert got == want, f"cycle {cycle}: {name} lane {k} {got}, RTL {want}"
 
 
