@@ -133,10 +133,10 @@ def built(dest):
                                 for d in sim.iterdir() if d.is_dir() for p in d.iterdir())
 
 
-def run_test(dest, test, build, timeout):
+def run_test(dest, test, build, timeout, case=None):
     """Returns (outcome, seconds) with outcome passed, failed, build error or timeout."""
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test,
-               "-k", selection(test, build)]
+    select = selection(test, build) + (f" and {case}" if case else "")
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test, "-k", select]
     env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
     began = time.time()
     with (dest / "run.log").open("w") as log:
@@ -197,6 +197,8 @@ def main():
                         help="skip the runs on unchanged copies, because the caller has just passed every "
                              "selected row's test on this tree (make mutants runs after make unit)")
     parser.add_argument("--locate", action="store_true", help="only report where each selected row's line is")
+    parser.add_argument("--test", help="run the selected rows against this test file instead of their own")
+    parser.add_argument("--case", help="only the decoder-core or top-level cases that match this pytest -k expression")
     args = parser.parse_args()
 
     rows = read_table()
@@ -217,6 +219,8 @@ def main():
         rows = [row for row in rows if "/unit/" in row["test"]]
     if not rows:
         sys.exit("mutants: no rows selected")
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
 
     if args.locate:
         lost = 0
@@ -239,7 +243,7 @@ def main():
         test, build = test_build
         dest = out / f"base-{unit_of(test)}-{build}"
         make_copy(dest)
-        outcome, seconds = run_test(dest, test, build, args.timeout)
+        outcome, seconds = run_test(dest, test, build, args.timeout, args.case)
         tidy(dest, args.keep)
         print(f"  baseline {unit_of(test):10} {build:5} {outcome:12} {seconds:7.0f} s", flush=True)
         return f"{test}[{build}]", outcome, seconds
@@ -251,7 +255,7 @@ def main():
             tidy(dest, False)
             result, seconds = "line gone", 0.0
         else:
-            outcome, seconds = run_test(dest, *test_and_build(row["test"], args.build), args.timeout)
+            outcome, seconds = run_test(dest, *test_and_build(row["test"], args.build), args.timeout, args.case)
             result = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
             if result == "survived" and row["waiver"].strip():
                 result = "waived"
