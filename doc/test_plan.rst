@@ -111,41 +111,46 @@ abort_before_go                             a start aborted before its go in eac
 The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
 The urgent path and the rarer host paths add these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
 
-===================  =========================================================================================
-File                 Cases
-===================  =========================================================================================
-test_stream.py       stream and memory urgent jobs, a second packet during the first job's first iteration,
-                     back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
-                     short and long packets, reset in mid-packet with an access in the first cycle after it,
-                     a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
-                     packet while the head job waits, a sample error or deadline in mid-packet after the core
-                     start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
-test_load.py         a job on the other bank passing a job held by a pending load, in each ring
-test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
-                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
-                     GF(256) rows of weight 8
-test_deadline.py     a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
-                     both contexts, bulk and urgent jobs whose deadline passes while they wait for their
-                     dispatch, deadlines swept over the dispatch, the sample stage and the go
-test_harq.py         a retransmission queued behind the job that writes its process, within one ring and across
-                     the rings with slow B responses, an urgent combining job's start latency, write-back and
-                     combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
-                     whose last record fills half a beat
-test_doorbells.py    sixteen doorbell writes kept unfetched per ring, the next one refused with
-                     ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
-                     taking its own sixteen, the refused writes accepted again after the fetch
-test_stream_skip.py  an urgent stream job whose packet is matched while a pending load holds it, and whose
-                     deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
-                     counted as a drop, the next stream job decoded
-test_mixed.py        a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
-                     every urgent job against the latency bound
-test_corners.py      a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
-                     (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
-                     all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
-                     fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
-test_weights.py      codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
-                     one-iteration jobs on tables in natural row order
-===================  =========================================================================================
+=====================  =========================================================================================
+File                   Cases
+=====================  =========================================================================================
+test_stream.py         stream and memory urgent jobs, a second packet during the first job's first iteration,
+                       back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
+                       short and long packets, reset in mid-packet with an access in the first cycle after it,
+                       a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
+                       packet while the head job waits, a sample error or deadline in mid-packet after the core
+                       start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
+test_load.py           a job on the other bank passing a job held by a pending load, in each ring
+test_preempt.py        urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
+                       during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
+                       GF(256) rows of weight 8
+test_deadline.py       a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
+                       both contexts, bulk and urgent jobs whose deadline passes while they wait for their
+                       dispatch, deadlines swept over the dispatch, the sample stage and the go
+test_harq.py           a retransmission queued behind the job that writes its process, within one ring and across
+                       the rings with slow B responses, an urgent combining job's start latency, write-back and
+                       combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
+                       whose last record fills half a beat
+test_doorbells.py      sixteen doorbell writes kept unfetched per ring, the next one refused with
+                       ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
+                       taking its own sixteen, the refused writes accepted again after the fetch
+test_stream_skip.py    an urgent stream job whose packet is matched while a pending load holds it, and whose
+                       deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
+                       counted as a drop, the next stream job decoded
+test_mixed.py          a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
+                       every urgent job against the latency bound
+test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job goes on to its go and is cut
+                       there) and one first offered at D + 2 (MISSING_PACKET, the beat still taken), a queued
+                       stream job with no packet and one matched while context 1 is full, both ending at
+                       D + 2, and the timestamps of stream jobs that fail in their sample stage (long and short
+                       packets, a HARQ read error) two cycles after their TLAST handshake
+test_corners.py        a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
+                       (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
+                       all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
+                       fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
+test_weights.py        codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
+                       one-iteration jobs on tables in natural row order
+=====================  =========================================================================================
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
