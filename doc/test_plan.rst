@@ -137,8 +137,12 @@ test_doorbells.py      sixteen doorbell writes kept unfetched per ring, the next
 test_stream_skip.py    an urgent stream job whose packet is matched while a pending load holds it, and whose
                        deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
                        counted as a drop, the next stream job decoded
-test_mixed.py          a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
-                       every urgent job against the latency bound
+test_mixed.py          random runs of urgent and bulk traffic on fixed seeds, with jobs posted up to 3,000 cycles
+                       apart, so that urgent jobs preempt running bulk jobs, and twice as densely, so that
+                       urgent jobs queue: every record once and in ring order, every urgent job against T, every
+                       bulk decode against T_bulk and every uncut one against its own plan plus one D_j per
+                       urgent go in its span; a bulk job cut while two urgent jobs decode, whose output leaves
+                       within 64 cycles of the latest cycle its cut can take
 test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job goes on to its go and is cut
                        there) and one first offered at D + 2 (MISSING_PACKET, the beat still taken), a queued
                        stream job with no packet and one matched while context 1 is full, both ending at
@@ -151,6 +155,13 @@ test_corners.py        a table reloaded with jobs for both banks queued, one-ent
 test_weights.py        codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
                        one-iteration jobs on tables in natural row order
 =====================  =========================================================================================
+
+The bulk span check in ``test_mixed.py`` places each urgent go at the urgent job's START_TS less 7 + START_LAT, which the microarchitecture specification (Scheduler, Urgent start path) gives for a job on an idle context or behind a flushed bulk job, instead of allowing the 64 cycles of the start target.
+An uncut bulk decode that runs alone then has exactly the STOP_TS - START_TS of its plan from empty pipelines, taken as the largest over the pipeline offsets, and each urgent go in its span adds at most D_j = U_j + START_LAT + L_row, with U_j from the flush (go + 3) to the resume launch (urgent STOP_TS + 7).
+The wider random run must preempt at least two bulk decodes as they run.
+A bulk job cut while it is suspended stops at the cut, which its STOP_TS (its last kept write-back) does not show.
+The cut comes in the first cycle in which a launch at its kept row would write back the rest of its iteration after the deadline, so at the latest D - START_LAT - W with W from the plan of that rest, and it can come after urgent jobs that the T_bulk sum leaves out.
+T_bulk is therefore checked for such a job with its end allowed up to 64 cycles past its deadline, and ``cut_while_suspended`` holds its output to 64 cycles after the latest cut.
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
