@@ -316,7 +316,9 @@ The p4 rows are a new job that waits for its first plan instead of launching on 
 p4-04 passes every case of ``test_preempt.py`` but the last, because only ``urgent_spacing`` counts the rows that a resumed bulk job keeps between two flushes at the progress gap, and a resume one cycle late loses exactly that row.
 Before the scheduler change described below, we also applied two p4 faults to copies run against the top-level latency tests, outside the table.
 With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles.
-With p4-03, ``test_mixed.py::random_mixed_run`` passes, so its bulk bounds are too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` fails only on its own check that some urgent go came within 10 cycles past the progress gap.
+With p4-03, ``test_mixed.py::random_mixed_run`` passed, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` failed only on its own check that some urgent go came within 10 cycles past the progress gap.
+With the bulk span check and the wider random run of Decoder core and top level, p4-03 now fails ``random_mixed_run`` on the small build (``run.py --ids p4-03`` with the row's test set to ``test_mixed.py``, 310 s with its baseline, which passed).
+Two bulk decodes that urgent jobs preempted as they ran exceed their span bound, by 283 and 272 cycles, and the first of them also exceeds its T_bulk, by 180 cycles.
 
 CI (``make mutants``) runs the rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
 The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
