@@ -144,7 +144,7 @@ The first 64 is the start target, C_1 and C the costs of the first and of every 
 Every launch finds empty pipelines, because a preemption flushes the bulk rows, so C_1 is the first iteration's cost of the job alone.
 Q is the time the last beat is held while context 1 decodes the previous urgent job, at most that job's decoding up to its stop.
 For the ten-iteration C64[142,71] frame on the small build with Q = 0 this is 64 + 10 x 720 + 110 + 64 = 7,438 cycles from the targets, and 64 + 10 x 648 + 104 + 64 = 6,712 with the measured C = C_1 = 648 and L_row = 104.
-`dv/tests/top/test_mixed.py` checks every urgent job of its random run against T with the measured C, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
+`dv/tests/top/test_mixed.py` checks every urgent job of its random runs against T with the measured C, and `test_latency.py::urgent_latency` writes C, C_1, Q and T per job to `build/measure/top_urgent_<build>.txt`.
 `test_latency.py::ten_iteration_frame_latency` measures that frame from its last sample beat to its last output beat, alone and behind a bulk job of the build's longest rows, and fails past 7,500 cycles (`make top`, figures in `build/measure/top_frame_<build>.txt`).
 
 A bulk job of I iterations takes, from its last sample read beat (or the previous bulk job's stop, when that is later) to its last output beat, at most
@@ -162,6 +162,9 @@ with the bulk job's START_LAT and L_row, where U_j runs from the flush to the bu
 At the ports, U_j is at most (STOP_TS_j - START_TS_j) + 68 cycles, because the urgent go comes at most 64 cycles before START_TS_j, the flush 3 cycles after the go, and the bulk job relaunches 5 cycles after the urgent stop, which follows STOP_TS_j by at most two cycles (after a convergence).
 An urgent job that issues no row leaves the bulk job waiting for its new plan, so U_j is then taken as M + 64.
 The model gives both bounds (`dv/model/irbmodel/jobs.py`, `latency_bound` and `bulk_latency_bound`), and `test_mixed.py` checks every bulk decode of its random runs against T_bulk.
+It also holds every bulk decode that is not cut to STOP_TS - START_TS of its own plan plus one D_j for each urgent go in that span, with the go placed 7 + START_LAT cycles before the urgent job's START_TS, as the microarchitecture specification (Scheduler, Urgent start path) gives it.
+T_bulk does not cover a bulk job that its deadline cuts while it is suspended, because the cut comes when a resume would miss the deadline, at the latest D - START_LAT - W (W the rest of its iteration), and that can be after urgent jobs that the sum leaves out.
+Its output leaves within 64 cycles of the cut, so the check allows such a job to end up to 64 cycles past its deadline, and `test_mixed.py::cut_while_suspended` holds it to 64 cycles after the latest cut.
 
 Urgent jobs that follow each other closely can starve a bulk job.
 After an urgent stop at its iteration limit, the bulk job relaunches 5 cycles later, issues its kept row 1 + START_LAT after that and keeps it only if that row writes back by the next flush, 3 cycles after the next urgent go.
@@ -186,8 +189,9 @@ These issues remain, each given in full under Known issues:
 * Only irb_vnu_front and irb_vnu_back have been laid out on the current RTL and constraint, and the whole design has not been synthesized in one run (`make pnr`, `make synth`).
 * The top's netlist is not simulated at gate level, only seven units' netlists are (`make gls`).
 * The scheduler's proofs leave out the flush behind a converging row, and the pending-load rule of stream samples has no proof (`make formal`).
-* The urgent latency targets are checked only in the tests that run without write back-pressure, and the random mixed run's bulk bounds are loose.
+* The urgent latency targets are checked only in the tests that run without write back-pressure.
 * A stream job's deadline is taken two cycles after a memory job's.
+* A stream job whose packet is one beat short takes its timestamps two to four cycles later than documented.
 * A table load reads one image word per cycle, and each ring refuses a doorbell write while 16 earlier ones still have entries to request.
 
 None of these is a data corruption or a hang.
@@ -203,8 +207,8 @@ None of these is a data corruption or a hang.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, with every test passing, measured 97.7 % of lines, 98.8 % of branch arms and 40 of 40 cover points on the small build, and 97.0 %, 98.8 % and 44 of 44 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 95 minutes with two groups at a time. That run came before the per-ring reload and per-context deadline cover points, the split of irb_top, the registered convergence input of irb_sched and irb_out's request rule, which have not been through a coverage run. Most missed points are function return arms that Verilator 5.052 never counts or lie in constant functions evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
 * Mutants: CI (`make mutants`) runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the RTL with the flush, killed 51 of the 52 rows up to p3-03, the three flush rows among them, and left d1-08 waived (1,896 s with two copies at a time). The four rows on the scheduler's latency rules added since (p4-01 to p4-04) are killed by `dv/tests/core/test_preempt.py`. After the scheduler's convergence input was registered, the 14 rows on the scheduler, the flush and `test_core.py` ran again and were all killed (1,767 s); the other 38 rows were not run again on that RTL. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
-* The bulk latency bounds of `test_mixed.py::random_mixed_run` are too loose to see a bulk job held idle through each urgent job's sample intake: with mutant p4-03 (a context counts as ready before its go) on a copy, random_mixed_run passes on the small build, and only `urgent_spacing_run`'s own stimulus check and `test_preempt.py::phases` fail.
-* A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). No test pins either cycle.
+* A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
+* A stream job whose packet is one beat short (STREAM_LENGTH with DETAIL 1) ends four to six cycles after its TLAST handshake instead of the two that doc/interface.rst (Completion records) gives for a stream job that fails in its sample stage (`test_stream_timing.py::short_packet_timestamps`, 4 cycles on the large build and 5 on the small build, and 6 with another pattern of stream gaps). A long packet and a HARQ read error end two cycles after TLAST, as documented (`::sample_stage_failure_timestamps`).
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
