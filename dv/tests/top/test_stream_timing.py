@@ -12,8 +12,8 @@ TESTS = ("last_beat_at_deadline", "queued_job_at_deadline", "sample_stage_failur
          "short_packet_timestamps")
 
 KNOWN = {
-    "short_packet_timestamps": "a packet one beat short ends its job six cycles after its TLAST handshake, "
-                               "not two (doc/interface.rst, Completion records)",
+    "short_packet_timestamps": "a packet one beat short ends its job four to six cycles after its TLAST "
+                               "handshake, not two (doc/interface.rst, Completion records)",
 }
 
 # A failed stream job's timestamps follow its packet's TLAST handshake by this many cycles
@@ -129,8 +129,10 @@ async def last_beat_at_deadline(dut):
     released = await hold.release_at(bench.now + 2)
     await bench.collect()
     if probe.in_packet is None:
+        bench.fail("the probe's packet was never taken")
         bench.finish()
-        return
+
+    # Monitor cycles count as TIMESTAMP does, which check_output holds every END_TS to
     delays = {1: probe.in_packet.last - released, 2: probe.in_packet.offered - released}
     bench.log.info("last beat offered %d and accepted %d cycles after its release", delays[2], delays[1])
 
