@@ -306,32 +306,44 @@ Mutants
 A row is killed when its test fails on the copy, and a failure of the testbench's cycle watchdog counts.
 A build error or a wall-clock time-out is reported as such and never counts as a kill.
 
-Rows d1 to d3 are drawn by ``dv/mutants/draw.py``, and rows p1 to p4 are placed by hand on logic that a draw is unlikely to reach:
+Rows d1 to d3 are drawn by ``dv/mutants/draw.py``, and rows p1 to p5 are placed by hand on logic that a draw is unlikely to reach:
 
 * p1, the HARQ forwarding and the deadline stop of irb_harq;
 * p2, the 1R1W wrapper, the first-iteration span and the head of irb_dma's write queue;
 * p3, the flush: a flushed row that still writes back (p3-01), a first touch that the rollback leaves set (p3-02) and the kept row off by one (p3-03);
-* p4, the scheduler's latency rules, each a fault that makes an urgent job start late or a bulk job keep fewer rows.
+* p4, the scheduler's latency rules, each a fault that makes an urgent job start late or a bulk job keep fewer rows;
+* p5, the deadline of stream jobs and the end of a stream job that fails in its sample stage.
 
 The p4 rows are a new job that waits for its first plan instead of launching on its table slot's span (p4-01), a converged job whose rows in flight drain instead of being flushed (p4-02), a context that counts as ready before its go, so that an urgent job preempts the bulk job as soon as it is started (p4-03), and an issuer that chooses the next context a cycle after a leave instead of in the same cycle (p4-04).
 p4-04 passes every case of ``test_preempt.py`` but the last, because only ``urgent_spacing`` counts the rows that a resumed bulk job keeps between two flushes at the progress gap, and a resume one cycle late loses exactly that row.
-Before the scheduler change described below, we also applied two p4 faults to copies run against the top-level latency tests, outside the table.
-With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles.
-With p4-03, ``test_mixed.py::random_mixed_run`` passed, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` failed only on its own check that some urgent go came within 10 cycles past the progress gap.
-With the bulk span check and the wider random run of Decoder core and top level, p4-03 now fails ``random_mixed_run`` on the small build (``run.py --ids p4-03`` with the row's test set to ``test_mixed.py``, 310 s with its baseline, which passed).
+
+We also run p4 faults against the top-level latency tests, outside the table, with ``run.py --test`` and ``--case``.
+With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles (run before the scheduler's convergence input was registered).
+With p4-03, ``test_mixed.py::random_mixed_run`` fails on the small build (``run.py --ids p4-03 --test dv/tests/top/test_mixed.py --case random_mixed_run``, 202 s with its baseline, which passed, on the RTL of the last run below).
 Two bulk decodes that urgent jobs preempted as they ran exceed their span bound, by 283 and 272 cycles, and the first of them also exceeds its T_bulk, by 180 cycles.
+It passed before the bulk span check and the wider random run of Decoder core and top level, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake.
 
-CI (``make mutants``) runs the rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
-The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
+The p5 rows move each of the two stream deadline compares by one cycle.
+The compare in irb_host_rings ends a dispatched stream job whose last beat is not in by D + 1, and p5-01 ends it a cycle early (a last beat at D + 1 is refused) and p5-02 a cycle late (a last beat at D + 2 still goes).
+The compare in irb_host_window ends a queued stream job, or one whose packet is matched before its dispatch, at D + 2, and p5-03 ends it at D + 1 and p5-04 at D + 3.
+p5-05 (a long packet) and p5-06 (a HARQ read error) give a stream job that fails in its sample stage its result at the error, and p5-07 leaves such a job with the timestamps that its window entry held before.
+In irb_harq_job only a job ended by its deadline gives its result before the rest of its packet is drained, so p5-05 and p5-06 also leave that rest at the port.
+The next stream job then never gets its packet, and ``sample_stage_failure_timestamps`` ends at its cycle watchdog before it checks the timestamps of the failed job.
+We found no one-line fault that moves the result to the error and still drains the packet.
 
-The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2``, pinned to two cores of the development machine while other work ran) took 1,896 s of wall time for the 52 rows up to p3-03 and their 16 baselines, on the RTL with the flush and the register-file RAMs.
-All baselines passed, 51 rows were killed and d1-08 survived as waived.
-The p4 rows were added afterwards and ran on the same tree with ``run.py --ids`` (p4-01 to p4-03 in 417 s, two at a time, and p4-04 in 575 s), and all four were killed.
-After the scheduler's convergence input was registered and its table request made from registers, the rows on the scheduler and on the pipeline's flush and the rows caught by ``test_core.py``, whose bench changed with it, ran again with their four baselines (14 rows with ``run.py --ids``, two at a time, 1,767 s).
-All baselines passed and all 14 rows were killed, each by the same cases as before, and the table gives the cases of this run.
-The other 38 rows were not run again, because the change touched none of their RTL and, of their tests, only one cycle of the model's bulk latency bound.
-d1-08 is proved equivalent on both builds by ``make equiv`` (204 s), whose control run, without one rule of the input contract, must and does find a difference.
-The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush and the latency rules also the check that failed.
+CI (``make mutants``) runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+The 22 rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
+
+The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2`` on the development machine while other work ran) took 2,642 s of wall time for the 56 rows up to p4-04 and their 16 baselines.
+It ran on the RTL with the registered convergence input of irb_sched, irb_top split into its host and decoder sides, and irb_out's write beats held until their request is taken.
+All baselines passed, 55 rows were killed and d1-08 survived as waived.
+d1-03 was then repointed at its drawn line, the output reset of irb_ecn, which had gained the flush, so that the runs before had applied the fault to the reset of the output banks' lengths.
+It ran again on the same RTL with its baseline (26 s) and was killed.
+The p5 rows came after that run, with ``dv/tests/top/test_stream_timing.py``, and ran on the same RTL with ``run.py --ids``.
+p5-01 to p5-06 took 616 s with their baseline, two at a time, and p5-07 took 223 s without one, right after that baseline had passed.
+All seven were killed.
+d1-08 is proved equivalent on both builds by ``make equiv`` (199 s on the same RTL), whose control run, without one rule of the input contract, must and does find a difference.
+The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush, the latency rules and the stream deadline also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
 
 =====  ================  ========  ================  ==============================================================================================================
@@ -393,6 +405,13 @@ p4-01  irb_sched         control   make mutants-all  test_preempt: urgent_back_t
 p4-02  irb_sched         control   make mutants-all  test_preempt: phases (a converging write-back with rows in flight and no flush)
 p4-03  irb_sched_ctx     control   make mutants-all  test_preempt: phases (cycle watchdog, the bulk job held behind the started urgent job)
 p4-04  irb_sched         control   make mutants-all  test_preempt: urgent_spacing (no bulk row kept between flushes at the progress gap, one expected)
+p5-01  irb_host_rings    control   make mutants-all  test_stream_timing: last_beat_at_deadline (the last beat at D + 1 ends the job with MISSING_PACKET)
+p5-02  irb_host_rings    control   make mutants-all  test_stream_timing: last_beat_at_deadline (a last beat first offered at D + 2 still goes, with no error)
+p5-03  irb_host_window   control   make mutants-all  test_stream_timing: queued_job_at_deadline (both waiting jobs end at D + 1)
+p5-04  irb_host_window   control   make mutants-all  test_stream_timing: queued_job_at_deadline (both waiting jobs end at D + 3)
+p5-05  irb_harq_job      control   make mutants-all  test_stream_timing: sample_stage_failure_timestamps (cycle watchdog, the stream job after the long packet never ends)
+p5-06  irb_harq_job      control   make mutants-all  test_stream_timing: sample_stage_failure_timestamps (cycle watchdog, the stream job after the read error never ends)
+p5-07  irb_host_result   control   make mutants-all  test_stream_timing: last_beat_at_deadline (the job ended at D + 2 has three different timestamps)
 =====  ================  ========  ================  ==============================================================================================================
 
 
