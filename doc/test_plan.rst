@@ -320,6 +320,7 @@ With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two
 With p4-03, ``test_mixed.py::random_mixed_run`` passed, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` failed only on its own check that some urgent go came within 10 cycles past the progress gap.
 With the bulk span check and the wider random run of Decoder core and top level, p4-03 now fails ``random_mixed_run`` on the small build (``run.py --ids p4-03`` with the row's test set to ``test_mixed.py``, 310 s with its baseline, which passed).
 Two bulk decodes that urgent jobs preempted as they ran exceed their span bound, by 283 and 272 cycles, and the first of them also exceeds its T_bulk, by 180 cycles.
+The same run on the large build (``--build large``, 899 s) fails it too, with two bulk decodes over their span bound by 293 and 256 cycles and over T_bulk by 180 and 134 cycles.
 
 CI (``make mutants``) runs the rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
 The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
