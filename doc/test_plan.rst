@@ -321,6 +321,7 @@ We also run p4 faults against the top-level latency tests, outside the table, wi
 With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles (run before the scheduler's convergence input was registered).
 With p4-03, ``test_mixed.py::random_mixed_run`` fails on the small build (``run.py --ids p4-03 --test dv/tests/top/test_mixed.py --case random_mixed_run``, 202 s with its baseline, which passed, on the RTL of the last run below).
 Two bulk decodes that urgent jobs preempted as they ran exceed their span bound, by 283 and 272 cycles, and the first of them also exceeds its T_bulk, by 180 cycles.
+The same run on the large build (``--build large``, 899 s) fails it too, with two bulk decodes over their span bound by 293 and 256 cycles and over T_bulk by 180 and 134 cycles.
 It passed before the bulk span check and the wider random run of Decoder core and top level, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake.
 
 The p5 rows move each of the two stream deadline compares by one cycle.
