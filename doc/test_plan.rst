@@ -331,6 +331,8 @@ p5-05 (a long packet) and p5-06 (a HARQ read error) give a stream job that fails
 In irb_harq_job only a job ended by its deadline gives its result before the rest of its packet is drained, so p5-05 and p5-06 also leave that rest at the port.
 The next stream job then never gets its packet, and ``sample_stage_failure_timestamps`` ends at its cycle watchdog before it checks the timestamps of the failed job.
 We found no one-line fault that moves the result to the error and still drains the packet.
+p5-07 is the row that the timestamp check itself catches.
+Its table test stops at ``last_beat_at_deadline``, and run alone against ``sample_stage_failure_timestamps`` (``--case``, 70 s) it fails that case too, with neither failed job's timestamps at two cycles after its TLAST handshake.
 
 CI (``make mutants``) runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
 The 22 rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
