@@ -435,7 +435,8 @@ Word   Bits     Field           Meaning
 
 TYPE, SLOT and TAG are zero when the descriptor read failed.
 END_TS is the cycle in which the last output beat is accepted on the output stream, or, for output to memory, the cycle after the handshake of the last B response of the output's writes, when the data is known to be in memory.
-A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), a stream job that ends with MISSING_PACKET, an encode job that fails its FIELD or LENGTH check, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
+A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), an encode job that fails its FIELD or LENGTH check, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
+A stream job that ends with MISSING_PACKET has all three equal to the cycle in which it ends, which Stream jobs gives.
 A stream job that fails in the sample stage ends once the rest of its packet has been consumed, so its three timestamps are two cycles after that packet's TLAST handshake rather than at the error (``dv/tests/top/test_stream.py``, harq_read_error_mid_packet, shows the case but does not check the cycle).
 A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
 Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.
@@ -708,7 +709,8 @@ A stream job that ends early, for example by a HARQ read error, still consumes t
 A stream job with deadline D whose last beat has not been accepted by the cycle in which the timestamp counter reads D + 1 ends with MISSING_PACKET (DETAIL 2).
 When its packet has been matched to it, the rest of the packet is consumed in the same way and is not counted as a drop either.
 A job that is still in the stream queue, or whose packet has been matched to it before its dispatch, ends in the cycle in which the counter reads D + 2.
-A dispatched job is ended by its sample engine, which first finishes the stored HARQ record read of a combining job.
+A dispatched job is ended by its sample engine, which first finishes the stored HARQ record read of a combining job and lets the samples it has already formed pass to the decoder core.
+It ends at the earliest when the counter reads D + 5, and it does not wait for the rest of its packet, which is consumed afterwards.
 Once its last beat is in, a stream job no longer ends with MISSING_PACKET or DEADLINE_PASSED, and the decoder core's deadline rules (see Deadlines of waiting jobs) apply from its go.
 A packet that arrives after its job has ended, including one whose job ended in the stream queue at its deadline, matches no queued job, is dropped and adds one to DROP_COUNT.
 Tags need only be unique among the queued stream jobs, and when two match, the older one takes the packet.
@@ -742,7 +744,8 @@ The latency targets of the requirements are measured at the ports with the times
 * A stream job's first row issues within 64 cycles of the acceptance of its last input beat (START_TS).
 * A job with samples in memory starts within 64 cycles of the later of its last sample read beat and the stop of the previous urgent job.
 * Its last output beat leaves within 64 cycles of its stop (END_TS - STOP_TS).
-* When the deadline cuts a job, STOP_TS is not later than the deadline.
+* When the deadline cuts a job whose last input beat was in before the deadline, STOP_TS is not later than the deadline.
+  A stream job whose last beat is accepted when the counter reads D + 1 still gets its go and is cut there with no iteration, so its STOP_TS is after D.
 
 From the cycle the last beat of an urgent packet is first offered to the cycle its last output beat is accepted, a job of I iterations takes at most
 
