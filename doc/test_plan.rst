@@ -111,41 +111,58 @@ abort_before_go                             a start aborted before its go in eac
 The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
 The urgent path and the rarer host paths add these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
 
-===================  =========================================================================================
-File                 Cases
-===================  =========================================================================================
-test_stream.py       stream and memory urgent jobs, a second packet during the first job's first iteration,
-                     back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
-                     short and long packets, reset in mid-packet with an access in the first cycle after it,
-                     a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
-                     packet while the head job waits, a sample error or deadline in mid-packet after the core
-                     start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
-test_load.py         a job on the other bank passing a job held by a pending load, in each ring
-test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
-                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
-                     GF(256) rows of weight 8
-test_deadline.py     a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
-                     both contexts, bulk and urgent jobs whose deadline passes while they wait for their
-                     dispatch, deadlines swept over the dispatch, the sample stage and the go
-test_harq.py         a retransmission queued behind the job that writes its process, within one ring and across
-                     the rings with slow B responses, an urgent combining job's start latency, write-back and
-                     combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
-                     whose last record fills half a beat
-test_doorbells.py    sixteen doorbell writes kept unfetched per ring, the next one refused with
-                     ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
-                     taking its own sixteen, the refused writes accepted again after the fetch
-test_stream_skip.py  an urgent stream job whose packet is matched while a pending load holds it, and whose
-                     deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
-                     counted as a drop, the next stream job decoded
-test_mixed.py        a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
-                     every urgent job against the latency bound
-test_corners.py      a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
-                     (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
-                     all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
-                     fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
-test_weights.py      codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
-                     one-iteration jobs on tables in natural row order
-===================  =========================================================================================
+=====================  =========================================================================================
+File                   Cases
+=====================  =========================================================================================
+test_stream.py         stream and memory urgent jobs, a second packet during the first job's first iteration,
+                       back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
+                       short and long packets, reset in mid-packet with an access in the first cycle after it,
+                       a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
+                       packet while the head job waits, a sample error or deadline in mid-packet after the core
+                       start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
+test_load.py           a job on the other bank passing a job held by a pending load, in each ring
+test_preempt.py        urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
+                       during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
+                       GF(256) rows of weight 8
+test_deadline.py       a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
+                       both contexts, bulk and urgent jobs whose deadline passes while they wait for their
+                       dispatch, deadlines swept over the dispatch, the sample stage and the go
+test_harq.py           a retransmission queued behind the job that writes its process, within one ring and across
+                       the rings with slow B responses, an urgent combining job's start latency, write-back and
+                       combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
+                       whose last record fills half a beat
+test_doorbells.py      sixteen doorbell writes kept unfetched per ring, the next one refused with
+                       ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
+                       taking its own sixteen, the refused writes accepted again after the fetch
+test_stream_skip.py    an urgent stream job whose packet is matched while a pending load holds it, and whose
+                       deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
+                       counted as a drop, the next stream job decoded
+test_mixed.py          random runs of urgent and bulk traffic on fixed seeds, with jobs posted up to 3,000 cycles
+                       apart, so that urgent jobs preempt running bulk jobs, and twice as densely, so that
+                       urgent jobs queue: every record once and in ring order, every urgent job against T, every
+                       bulk decode against T_bulk and every uncut one against its own plan plus one D_j per
+                       urgent go in its span; a bulk job cut while two urgent jobs decode, whose output leaves
+                       within 64 cycles of the latest cycle its cut can take
+test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job goes on to its go and is cut
+                       there) and one first offered at D + 2 (MISSING_PACKET, the beat still taken), a queued
+                       stream job with no packet and one matched while context 1 is full, both ending at
+                       D + 2, and the timestamps of stream jobs that fail in their sample stage (a long packet,
+                       a HARQ read error, and a short packet, a known issue) two cycles after their TLAST
+                       handshake
+test_corners.py        a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
+                       (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
+                       all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
+                       fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
+test_weights.py        codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
+                       one-iteration jobs on tables in natural row order
+=====================  =========================================================================================
+
+The bulk span check in ``test_mixed.py`` places each urgent go at the urgent job's START_TS less 7 + START_LAT, which the microarchitecture specification (Scheduler, Urgent start path) gives for a job on an idle context or behind a flushed bulk job, instead of allowing the 64 cycles of the start target.
+An uncut bulk decode that runs alone then has exactly the STOP_TS - START_TS of its plan from empty pipelines, taken as the largest over the pipeline offsets, and each urgent go in its span adds at most D_j = U_j + START_LAT + L_row, with U_j from the flush (go + 3) to the resume launch (urgent STOP_TS + 7).
+The wider random run must preempt at least two bulk decodes as they run.
+A bulk job cut while it is suspended stops at the cut, which its STOP_TS (its last kept write-back) does not show.
+The cut comes in the first cycle in which a launch at its kept row would write back the rest of its iteration after the deadline, so at the latest D - START_LAT - W with W from the plan of that rest, and it can come after urgent jobs that the T_bulk sum leaves out.
+T_bulk is therefore checked for such a job with its end allowed up to 64 cycles past its deadline, and ``cut_while_suspended`` holds its output to 64 cycles after the latest cut.
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
@@ -300,7 +317,10 @@ The p4 rows are a new job that waits for its first plan instead of launching on 
 p4-04 passes every case of ``test_preempt.py`` but the last, because only ``urgent_spacing`` counts the rows that a resumed bulk job keeps between two flushes at the progress gap, and a resume one cycle late loses exactly that row.
 Before the scheduler change described below, we also applied two p4 faults to copies run against the top-level latency tests, outside the table.
 With p4-01, ``test_latency.py::urgent_latency`` fails, because the second of two back-to-back urgent jobs issues its first row 126 cycles after its samples and misses its latency bound by 4 cycles.
-With p4-03, ``test_mixed.py::random_mixed_run`` passes, so its bulk bounds are too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` fails only on its own check that some urgent go came within 10 cycles past the progress gap.
+With p4-03, ``test_mixed.py::random_mixed_run`` passed, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake, and ``urgent_spacing_run`` failed only on its own check that some urgent go came within 10 cycles past the progress gap.
+With the bulk span check and the wider random run of Decoder core and top level, p4-03 now fails ``random_mixed_run`` on the small build (``run.py --ids p4-03`` with the row's test set to ``test_mixed.py``, 310 s with its baseline, which passed).
+Two bulk decodes that urgent jobs preempted as they ran exceed their span bound, by 283 and 272 cycles, and the first of them also exceeds its T_bulk, by 180 cycles.
+The same run on the large build (``--build large``, 899 s) fails it too, with two bulk decodes over their span bound by 293 and 256 cycles and over T_bulk by 180 and 134 cycles.
 
 CI (``make mutants``) runs the rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
 The rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
