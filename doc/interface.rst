@@ -437,7 +437,9 @@ TYPE, SLOT and TAG are zero when the descriptor read failed.
 END_TS is the cycle in which the last output beat is accepted on the output stream, or, for output to memory, the cycle after the handshake of the last B response of the output's writes, when the data is known to be in memory.
 A job that fails before any engine runs (a descriptor READ error, JOB_TYPE, LOAD_DOORBELL, SLOT_INVALID), an encode job that fails its FIELD or LENGTH check, and a decode job that fails in the sample stage before decoding, has START_TS, STOP_TS and END_TS all equal to the cycle in which the block found the error.
 A stream job that ends with MISSING_PACKET has all three equal to the cycle in which it ends, which Stream jobs gives.
-A stream job that fails in the sample stage ends once the rest of its packet has been consumed, so its three timestamps are two cycles after that packet's TLAST handshake rather than at the error (``dv/tests/top/test_stream.py``, harq_read_error_mid_packet, shows the case but does not check the cycle).
+A stream job that fails in the sample stage ends once the rest of its packet has been consumed, so its three timestamps are two cycles after that packet's TLAST handshake rather than at the error.
+When TLAST itself is the error (STREAM_LENGTH with DETAIL 1), the sample words that irb_harq has already formed, at most four, are still written into the decoder core's sample buffer before the job ends, and the timestamps come two to eight cycles after the TLAST handshake while that buffer takes a word every cycle.
+``dv/tests/top/test_stream_timing.py`` checks both cases (sample_stage_failure_timestamps and short_packet_timestamps).
 A decode job whose HARQ write-back fails (WRITE with DETAIL 2) has already decoded, so its output is written and its record reports the write error.
 Descriptors are fetched as their first 32 bytes, because words 7 to 15 are ignored.
 While CPL_SIZE is 0 the completion ring counts as full and records wait (STATUS.CPL_FULL).

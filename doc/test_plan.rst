@@ -146,9 +146,9 @@ test_mixed.py          random runs of urgent and bulk traffic on fixed seeds, wi
 test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job goes on to its go and is cut
                        there) and one first offered at D + 2 (MISSING_PACKET, the beat still taken), a queued
                        stream job with no packet and one matched while context 1 is full, both ending at
-                       D + 2, and the timestamps of stream jobs that fail in their sample stage (a long packet,
-                       a HARQ read error, and a short packet, a known issue) two cycles after their TLAST
-                       handshake
+                       D + 2, the timestamps of stream jobs that fail in their sample stage (a long packet and
+                       a HARQ read error) two cycles after their TLAST handshake, and those of packets cut
+                       short by 1 to 106 beats two to eight cycles after it
 test_corners.py        a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
                        (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
                        all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a

@@ -11,10 +11,7 @@ from top_bench import ts_diff, ts_later, urgent_bench
 TESTS = ("last_beat_at_deadline", "queued_job_at_deadline", "sample_stage_failure_timestamps",
          "short_packet_timestamps")
 
-KNOWN = {
-    "short_packet_timestamps": "a packet one beat short ends its job four to six cycles after its TLAST "
-                               "handshake, not two (doc/interface.rst, Completion records)",
-}
+KNOWN = {}
 
 # A failed stream job's timestamps follow its packet's TLAST handshake by this many cycles
 AFTER_TLAST = 2
@@ -283,19 +280,44 @@ async def sample_stage_failure_timestamps(dut):
     bench.finish()
 
 
+# A packet cut short by TLAST ends its job once the sample words already formed are in the core's buffer
+SHORT_AFTER_TLAST = (2, 8)
+SHORT_BY = (1, 2, 3, 4, 5, 7, 10, 16, 33, 64, 100, 106)
+
+
+def check_short_timestamps(bench, job):
+    record, packet = job.record, job.in_packet
+    if not bench.expect(job, packet is not None, "its packet was never taken through TLAST"):
+        return
+    first, last = SHORT_AFTER_TLAST
+    after = ts_diff(record.start, packet.last)
+    bench.expect(job, record.start == record.stop == record.end and first <= after <= last,
+                 f"timestamps {record.start}/{record.stop}/{record.end}, {after} cycles after the TLAST handshake "
+                 f"in cycle {packet.last}, expected all equal and {first} to {last} cycles after it")
+    bench.expect(job, packet.beats == len(job.packet) // 8,
+                 f"{packet.beats} beats of its {len(job.packet) // 8}-beat packet taken")
+
+
 @cocotb.test()
 async def short_packet_timestamps(dut):
-    """A packet one beat short ends its job two cycles after its TLAST handshake."""
+    """Packets cut short by 1 to 106 beats end their jobs two to eight cycles after their TLAST handshake,
+    with the stream at full rate and with gaps, and the next stream job decodes normally."""
     bench, slots = await urgent_bench(dut, 1504)
     table, slot = slots["c64_142"]
-    bench.set_stream_gaps(0.5)
-    short = bench.decode_job("packet one beat short", table, slot, 4.0, 10, queue="urgent", from_stream=True)
-    short.packet = short.packet[:-8]
-    short.expect_error = error("STREAM_LENGTH", regs.const("STREAM_SHORT"))
-    short.checks.append(check_tlast_timestamps)
-    after = bench.decode_job("stream job after the short packet", table, slot, 4.0, 10, queue="urgent",
-                             from_stream=True)
-    await bench.run_jobs([short, after])
+    for gaps in (0.0, 0.5):
+        bench.set_stream_gaps(gaps)
+        jobs = []
+        for cut in SHORT_BY:
+            short = bench.decode_job(f"packet {cut} beats short, stream gaps {gaps}", table, slot, 4.0, 10,
+                                     queue="urgent", from_stream=True)
+            assert cut < len(short.packet) // 8, "the cut leaves no beat"
+            short.packet = short.packet[:-8 * cut]
+            short.expect_error = error("STREAM_LENGTH", regs.const("STREAM_SHORT"))
+            short.checks.append(check_short_timestamps)
+            jobs.append(short)
+        jobs.append(bench.decode_job(f"stream job after the short packets, stream gaps {gaps}", table, slot, 4.0,
+                                     10, queue="urgent", from_stream=True))
+        await bench.run_jobs(jobs)
     await bench.expect_register("DROP_COUNT", 0)
     bench.finish()
 

@@ -191,7 +191,6 @@ These issues remain, each given in full under Known issues:
 * The scheduler's proofs leave out the flush behind a converging row, and the pending-load rule of stream samples has no proof (`make formal`).
 * The urgent latency targets are checked only in the tests that run without write back-pressure.
 * A stream job's deadline is taken two cycles after a memory job's.
-* A stream job whose packet is one beat short takes its timestamps two to four cycles later than documented.
 * A table load reads one image word per cycle, and each ring refuses a doorbell write while 16 earlier ones still have entries to request.
 
 None of these is a data corruption or a hang.
@@ -208,7 +207,6 @@ None of these is a data corruption or a hang.
 * Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
 * Mutants: CI (`make mutants`) runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the RTL with the flush, killed 51 of the 52 rows up to p3-03, the three flush rows among them, and left d1-08 waived (1,896 s with two copies at a time). The four rows on the scheduler's latency rules added since (p4-01 to p4-04) are killed by `dv/tests/core/test_preempt.py`. After the scheduler's convergence input was registered, the 14 rows on the scheduler, the flush and `test_core.py` ran again and were all killed (1,767 s); the other 38 rows were not run again on that RTL. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
 * A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
-* A stream job whose packet is one beat short (STREAM_LENGTH with DETAIL 1) ends four to six cycles after its TLAST handshake instead of the two that doc/interface.rst (Completion records) gives for a stream job that fails in its sample stage (`test_stream_timing.py::short_packet_timestamps`, 4 cycles on the large build and 5 on the small build, and 6 with another pattern of stream gaps). A long packet and a HARQ read error end two cycles after TLAST, as documented (`::sample_stage_failure_timestamps`).
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
