@@ -205,7 +205,7 @@ None of these is a data corruption or a hang.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, with every test passing, measured 97.7 % of lines, 98.8 % of branch arms and 40 of 40 cover points on the small build, and 97.0 %, 98.8 % and 44 of 44 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 95 minutes with two groups at a time. That run came before the per-ring reload and per-context deadline cover points, the split of irb_top, the registered convergence input of irb_sched and irb_out's request rule, which have not been through a coverage run. Most missed points are function return arms that Verilator 5.052 never counts or lie in constant functions evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
-* Mutants: CI (`make mutants`) runs the rows caught by unit tests, and the rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the RTL with the flush, killed 51 of the 52 rows up to p3-03, the three flush rows among them, and left d1-08 waived (1,896 s with two copies at a time). The four rows on the scheduler's latency rules added since (p4-01 to p4-04) are killed by `dv/tests/core/test_preempt.py`. After the scheduler's convergence input was registered, the 14 rows on the scheduler, the flush and `test_core.py` ran again and were all killed (1,767 s); the other 38 rows were not run again on that RTL. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
+* Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the current RTL, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran before `short_packet_timestamps` joined their test file, and `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
 * A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
