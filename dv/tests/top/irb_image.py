@@ -1,11 +1,15 @@
 # Code table images: reading the committed hex files and checking them as the loader must
+import json
+import os
 from dataclasses import dataclass
+from importlib.metadata import version
 from pathlib import Path
 
-import galois
+import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
 CODES = ROOT / "dv" / "codes"
+CACHE = Path(os.environ.get("IRB_GF_CACHE", ROOT / "build" / "gf_cache"))
 
 MAGIC = 0x31425249
 HEADER_WORDS = 8
@@ -40,12 +44,53 @@ class _Fields(dict):
     """Builds a field on its first use, because galois takes seconds to build one and most tests need none."""
 
     def __missing__(self, q):
+        import galois
+
         field = galois.GF(q, irreducible_poly=POLYS[q])
         self[q] = field
         return field
 
 
 FIELDS = _Fields()
+
+
+def _poly_mask(text):
+    mask = 0
+    for term in text.split("+"):
+        term = term.strip()
+        mask |= 1 << (int(term.split("^")[1]) if "^" in term else int(term == "x"))
+    return mask
+
+
+class _Inverses(dict):
+    """Inverse tables of the fields above, for the loader's h x h^-1 rule.
+
+    Every test loads its codes, so every test process would otherwise build both fields. The table is
+    built once with galois and kept in the build folder, named by the polynomial and the galois version.
+    """
+
+    def __missing__(self, q):
+        path = CACHE / f"bench_inv{q}_{_poly_mask(POLYS[q]):x}_{version('galois')}.json"
+        try:
+            table = json.loads(path.read_text())
+        except (OSError, ValueError):
+            field = FIELDS[q]
+            table = [0] + [int(np.reciprocal(field(a))) for a in range(1, q)]
+            try:
+                CACHE.mkdir(parents=True, exist_ok=True)
+                scratch = path.with_suffix(f".{os.getpid()}.tmp")
+                scratch.write_text(json.dumps(table))
+                os.replace(scratch, path)
+            except OSError:
+                pass
+        if len(table) != q:
+            raise ValueError(f"{path} holds {len(table)} inverses, expected {q}")
+        self[q] = table
+        return table
+
+
+INVERSES = _Inverses()
+
 VAL_BITS = {64: 9, 256: 10}
 
 
@@ -109,7 +154,7 @@ def row_errors(words, lim):
     head = header(words)
     n, k, m = head["n"], head["k"], head["m"]
     q = 256 if head["field"] else 64
-    field = FIELDS[q]
+    inverse = INVERSES[q]
     errors = set()
 
     columns = [(w & 0xFF, (w >> 8) & 0xFF) for w in words[HEADER_WORDS:HEADER_WORDS + n]]
@@ -149,7 +194,7 @@ def row_errors(words, lim):
             errors.add(0x18)
         for w in edge_words:
             h, hinv = (w >> 16) & 0xFF, w >> 24
-            if h == 0 or h >= q or hinv >= q or field(h) * field(hinv) != field(1):
+            if h == 0 or h >= q or hinv >= q or hinv != inverse[h]:
                 errors.add(0x19)
     if max(weight) > head["dv_max"]:
         errors.add(0x12)
