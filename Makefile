@@ -11,8 +11,18 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 all: check
 
-# What CI runs. make -j starts the prerequisites in this order, so the longest go first.
-check: test mutants equiv formal lint elab
+# Each formal proof is a make job of its own (formal-<proof>), so that make -j spreads them over the cores
+FORMAL_PROOFS := $(shell dv/formal/run.sh --list 2>/dev/null)
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+
+# What CI runs. make -j starts the prerequisites in this order, longest first by the wall times of a
+# two-core run, so that the cores stay busy to the end. The aggregate targets after CHECK_ORDER only
+# collect the groups listed in it and the short proofs.
+CHECK_ORDER := top-large top-small core-small $(filter formal-sched,$(FORMAL_TARGETS)) unit-large unit-small \
+	mutants elab-large model equiv $(filter formal-pick_bulk formal-pick_urg formal-fetch,$(FORMAL_TARGETS)) \
+	lint-large elab-small lint-small
+
+check: $(CHECK_ORDER) test mutants equiv formal lint elab
 
 $(VENV)/.stamp: dv/requirements.txt
 	$(PYTHON_BASE) -m venv $(VENV)
@@ -93,8 +103,14 @@ equiv: venv
 
 # SymbiYosys proofs of the descriptor fetch, doorbells, job window, pending-load rule, completion ring and
 # the scheduler's interlock and T_row spacing. formal-known runs the proofs listed in dv/formal/known.txt.
-formal:
-	$(TIMED) dv/formal/run.sh
+.PHONY: $(FORMAL_TARGETS)
+
+formal: $(FORMAL_TARGETS)
+	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: dv/formal/run.sh --list names no proof" >&2; exit 1; }
+	@dv/formal/run.sh --list >/dev/null
+
+$(FORMAL_TARGETS): formal-%:
+	$(TIMED) dv/formal/run.sh $*
 
 formal-known:
 	$(TIMED) dv/formal/run.sh --known

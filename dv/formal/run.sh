@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Run the SymbiYosys proofs of dv/formal, one line per proof
 #
-# Usage: dv/formal/run.sh [--known] [proof ...]
+# Usage: dv/formal/run.sh [--known] [--list] [proof ...]
 # Proofs listed in known.txt fail today and run only with --known. A bounded check (mode bmc) is reported
 # with its depth. Any failure, error, missing tool or time-out makes the exit status non-zero.
+# --list prints the names of the proofs a run would take, so that make can run them as separate jobs.
 set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
@@ -11,13 +12,35 @@ out="$root/build/formal"
 limit="${FORMAL_TIMEOUT:-600}"
 
 known=0
+list=0
 names=()
 for arg in "$@"; do
   case "$arg" in
     --known) known=1 ;;
+    --list) list=1 ;;
     *) names+=("$arg") ;;
   esac
 done
+
+known_list="$(grep -v '^#' "$here/known.txt" 2>/dev/null | awk '{print $1}')"
+is_known() { grep -qx "$1" <<<"$known_list"; }
+
+if [ ${#names[@]} -eq 0 ]; then
+  for file in "$here"/*.sby; do
+    name="$(basename "$file" .sby)"
+    if is_known "$name" && [ "$known" -eq 0 ]; then
+      echo "SKIP   $name (known failure, run with --known)" >&2
+      continue
+    fi
+    if ! is_known "$name" && [ "$known" -eq 1 ]; then continue; fi
+    names+=("$name")
+  done
+fi
+
+if [ "$list" -eq 1 ]; then
+  printf '%s\n' "${names[@]}"
+  exit 0
+fi
 
 missing=0
 for tool in sby yosys yosys-smtbmc yices-smt2; do
@@ -27,21 +50,6 @@ for tool in sby yosys yosys-smtbmc yices-smt2; do
   fi
 done
 [ "$missing" -eq 0 ] || exit 1
-
-known_list="$(grep -v '^#' "$here/known.txt" 2>/dev/null | awk '{print $1}')"
-is_known() { grep -qx "$1" <<<"$known_list"; }
-
-if [ ${#names[@]} -eq 0 ]; then
-  for file in "$here"/*.sby; do
-    name="$(basename "$file" .sby)"
-    if is_known "$name" && [ "$known" -eq 0 ]; then
-      echo "SKIP   $name (known failure, run with --known)"
-      continue
-    fi
-    if ! is_known "$name" && [ "$known" -eq 1 ]; then continue; fi
-    names+=("$name")
-  done
-fi
 
 mkdir -p "$out"
 fail=0
