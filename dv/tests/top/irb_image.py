@@ -1,4 +1,5 @@
 # Code table images: reading the committed hex files and checking them as the loader must
+import hashlib
 import json
 import os
 from dataclasses import dataclass
@@ -62,29 +63,45 @@ def _poly_mask(text):
     return mask
 
 
+def _digest(table):
+    return hashlib.sha256(json.dumps(table).encode()).hexdigest()
+
+
+def _is_inverse_table(q, table):
+    """A permutation of the nonzero symbols that is its own inverse, as every field's inversion is."""
+    return (isinstance(table, list) and len(table) == q and table[0] == 0
+            and sorted(table[1:]) == list(range(1, q)) and all(table[table[a]] == a for a in range(1, q)))
+
+
 class _Inverses(dict):
     """Inverse tables of the fields above, for the loader's h x h^-1 rule.
 
     Every test loads its codes, so every test process would otherwise build both fields. The table is
     built once with galois and kept in the build folder, named by the polynomial and the galois version.
+    A file that is truncated or altered is built again.
     """
 
     def __missing__(self, q):
         path = CACHE / f"bench_inv{q}_{_poly_mask(POLYS[q]):x}_{version('galois')}.json"
         try:
-            table = json.loads(path.read_text())
-        except (OSError, ValueError):
+            saved = json.loads(path.read_text())
+            table = saved["table"]
+            if saved["sha256"] != _digest(table) or not _is_inverse_table(q, table):
+                table = None
+        except (OSError, ValueError, KeyError, TypeError, IndexError):
+            table = None
+        if table is None:
             field = FIELDS[q]
             table = [0] + [int(np.reciprocal(field(a))) for a in range(1, q)]
+            if not _is_inverse_table(q, table):
+                raise RuntimeError(f"galois gave a GF({q}) inverse table that is not an involution")
             try:
                 CACHE.mkdir(parents=True, exist_ok=True)
                 scratch = path.with_suffix(f".{os.getpid()}.tmp")
-                scratch.write_text(json.dumps(table))
+                scratch.write_text(json.dumps({"table": table, "sha256": _digest(table)}))
                 os.replace(scratch, path)
             except OSError:
                 pass
-        if len(table) != q:
-            raise ValueError(f"{path} holds {len(table)} inverses, expected {q}")
         self[q] = table
         return table
 
