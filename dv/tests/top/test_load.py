@@ -8,7 +8,8 @@ import top_bench
 from top_bench import BUILD_CODES, Bench, ts_later
 
 TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors", "other_bank_passes_pending_load_bulk",
-         "other_bank_passes_pending_load_urgent")
+         "other_bank_passes_pending_load_urgent", "harq_job_waits_behind_held_job_bulk",
+         "harq_job_waits_behind_held_job_urgent")
 
 # The code in each bank, and the code bank 0 is reloaded with
 BANK_CODES = {"small": ("c64_142_small", "c64_142_small", "c64_w6_small"),
@@ -288,6 +289,44 @@ async def other_bank_passes_pending_load_urgent(dut):
                      f"START_TS {passing.record.start} is not before the STOP_TS {ahead.record.stop} of the bulk "
                      "decode, so it did not run at once")
     bench.finish()
+
+
+async def harq_job_waits_behind_held_job(dut, queue, seed):
+    """A job that would pass a held job on the same HARQ process waits behind it, in one ring."""
+    bench, table0, table2, _ = await bank_bench(dut, seed)
+    first, *_ = BANK_CODES[bench.build]
+    proc = 4
+    await bench.set_harq_base(proc, bench.harq_process(table0))
+
+    # Slot 0 is reloaded with the code it holds, so both banks decode the same code and the process combines
+    ahead = bench.decode_job("bulk decode on slot 0 ahead of the load", table0, 0, 0.5, 8)
+    assert ahead.model.iterations == 8, "the bulk frame converges"
+    load = bench.load_job(f"reload slot 0 with {first}", 0, irb_image.read_hex(first))
+    held = bench.decode_job(f"{queue} decode on slot 0 behind the load, writing process {proc}", table0, 0, 1.0, 6,
+                            queue=queue, harq=(proc, False))
+    free = bench.decode_job(f"{queue} decode on slot 2 without HARQ", table2, 2, 4.0, 6, queue=queue)
+    passing = bench.decode_job(f"{queue} decode on slot 2 combining process {proc}", table2, 2, 1.0, 6, rv=2,
+                               queue=queue, harq=(proc, True), info=held.info)
+    await bench.post([ahead])
+    await bench.post_load(load)
+    await bench.post([held, free, passing])
+    await bench.collect()
+    jobs = [ahead, load, held, free, passing]
+    await bench.check_all(jobs)
+    started_after_stop(bench, held, load, "a later job on the bank waits for the load")
+    started_before(bench, free, held, "a job on the other bank passes the job held by the pending load")
+    started_after_stop(bench, passing, held, "a job on the held job's HARQ process waits behind it")
+    bench.finish()
+
+
+@cocotb.test()
+async def harq_job_waits_behind_held_job_bulk(dut):
+    await harq_job_waits_behind_held_job(dut, "bulk", 106)
+
+
+@cocotb.test()
+async def harq_job_waits_behind_held_job_urgent(dut):
+    await harq_job_waits_behind_held_job(dut, "urgent", 107)
 
 
 @pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
