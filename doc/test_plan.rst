@@ -120,7 +120,8 @@ test_stream.py       stream and memory urgent jobs, a second packet during the f
                      a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
                      packet while the head job waits, a sample error or deadline in mid-packet after the core
                      start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
-test_load.py         a job on the other bank passing a job held by a pending load, in each ring
+test_load.py         a job on the other bank passing a job held by a pending load, in each ring, and a job on
+                     the held job's HARQ process waiting behind it while a job without HARQ passes
 test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
                      during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
                      GF(256) rows of weight 8
@@ -218,22 +219,30 @@ The summary also lists every cover point with its hits.
 The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
 The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
 
-The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work (core-large 3,789 s, top-large 3,783 s, top-small 1,099 s, core-small 1,027 s, unit-large 534 s, unit-small 438 s).
+The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
 Every test of the run passed.
-The large build's report first failed because the register-file macro model fakeregfile_64x64 has no instance in that build, and both reports were written again from the same data once the register-file models had joined the memory macro models in ``dv/coverage/exclude.txt``.
 
 =======  ======================  ======================  ============  ====
 Build    Procedural lines        Branch arms             Cover points  Runs
 =======  ======================  ======================  ============  ====
-small    97.7 % (4,633 / 4,742)  98.8 % (1,868 / 1,890)  40 of 40      104
-large    97.0 % (4,607 / 4,750)  98.8 % (1,873 / 1,896)  44 of 44      90
+small    98.7 % (4,634 / 4,695)  99.2 % (1,874 / 1,890)  43 of 43      106
+large    98.0 % (4,611 / 4,703)  99.0 % (1,877 / 1,896)  47 of 47      92
 =======  ======================  ======================  ============  ====
 
-In each build 37 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report.
-irb_ram_array (14.7 % of lines) and irb_ram_1r1w (29.0 %) are the lowest modules, because most of their procedural code is in constant tiling functions, which are evaluated only at elaboration.
-irb_host_irq misses two lines in both builds. One of its points, the age counter holding at 2^32 - 1, takes 2^32 cycles and cannot be reached in simulation, and the other missed line has not been looked at.
-On the large build irb_host_regs has 86.6 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
+The two ``harq_job_waits_behind_held_job`` cases of ``test_load.py`` were written after that run, because no test reached the rule that a job on the HARQ process of a job held by a pending load waits behind it.
+We ran them on the coverage models of both builds and merged their data with the run's (``dv/coverage/report.py --build``), which brings the small build to 98.8 % of lines (4,637 / 4,695) and 99.2 % of branch arms (1,875 / 1,890), and the large build to 98.1 % (4,614 / 4,703) and 99.1 % (1,878 / 1,896).
+irb_host_pick goes from 86.7 % to 91.7 % of its lines on the small build and from 91.7 % to 96.7 % on the large build.
+
+In each build 14 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report (11 of them in irb_planner).
+Of the other misses we looked at those of irb_cnu, irb_host_irq and irb_host_pick, and the rest have not been looked at.
+irb_cnu misses its constant function ``banks_needed``, which is evaluated only at elaboration, and on the small build also its GF(256) output arm.
+Both missed lines of irb_host_irq are the arm that holds the age counter at 2^32 - 1, which takes 2^32 cycles.
+irb_host_pick still misses a load held by an urgent doorbell write whose entries have not been fetched, in both builds, and on the small build also a load held by an older urgent job of its bank.
+On the large build irb_host_regs has 85.2 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
+
+The modules in ``dv/coverage/exclude.txt`` have no coverage point of any kind in any run of either build, or are the ASAP7 macro models.
+In particular irb_top, irb_top_host, irb_top_decoder and irb_dma hold only instances and continuous assignments, so leaving them out hides no line or branch arm.
 
 The cover properties are the corner cases of the requirements and the phases of a flush, each in the unit where the condition is visible:
 
@@ -279,7 +288,7 @@ a flush reaching the unit                       irb_dec              ``c_flush_r
 
 The GF(256) properties are built only in the large build.
 The coverage data holds the copies of a property in a generate loop as one point, so the reload and deadline properties are written once per ring and once per context.
-The coverage run above counted 40 points on the small build and 44 on the large build, before the reload and deadline properties were split, which brings the builds to 43 and 47 points that no coverage run has counted yet.
+That gives 43 points on the small build and 47 on the large build, and the run above hit every one.
 
 Mutants
 -------
