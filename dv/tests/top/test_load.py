@@ -9,13 +9,16 @@ from top_bench import BUILD_CODES, Bench, ts_later
 
 TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors", "other_bank_passes_pending_load_bulk",
          "other_bank_passes_pending_load_urgent", "harq_job_waits_behind_held_job_bulk",
-         "harq_job_waits_behind_held_job_urgent")
+         "harq_job_waits_behind_held_job_urgent", "load_behind_unfetched_urgent_doorbells")
 
 # The code in each bank, and the code bank 0 is reloaded with
 BANK_CODES = {"small": ("c64_142_small", "c64_142_small", "c64_w6_small"),
               "large": ("c64_142_large", "c64_142_large", "c256_106_large")}
 
 KNOWN = {}
+
+# Entries of a ring's dispatch window (JOBS of irb_host_pkg)
+URGENT_WINDOW = 8
 
 
 def slots_expected(loaded):
@@ -327,6 +330,38 @@ async def harq_job_waits_behind_held_job_bulk(dut):
 @cocotb.test()
 async def harq_job_waits_behind_held_job_urgent(dut):
     await harq_job_waits_behind_held_job(dut, "urgent", 107)
+
+
+@cocotb.test()
+async def load_behind_unfetched_urgent_doorbells(dut):
+    """A load numbered above urgent doorbells of its bank that wait unfetched behind a full urgent window."""
+    bench, table0, _, reload = await bank_bench(dut, 108)
+    new0 = top_bench.code_table(reload)
+
+    # Stream jobs whose packets are held fill the urgent window, so the last doorbells stay unfetched
+    urgent = []
+    for n in range(URGENT_WINDOW + 3):
+        job = bench.decode_job(f"urgent stream decode {n} on slot 0", table0, 0, 4.0, 6, queue="urgent",
+                               from_stream=True)
+        job.send = False
+        await bench.post([job])
+        urgent.append(job)
+    await bench.cycles(500)
+    load = bench.load_job(f"reload slot 0 with {reload}", 0, irb_image.read_hex(reload))
+    await bench.post_load(load)
+    after = bench.decode_job("urgent stream decode on slot 0 behind the load", new0, 0, 4.0, 6, queue="urgent",
+                             from_stream=True)
+    after.send = False
+    await bench.post([after])
+    await bench.cycles(500)
+    for job in urgent + [after]:
+        await bench.send_packet(job)
+    await bench.collect()
+    jobs = urgent + [load, after]
+    await bench.check_all(jobs)
+    started_after_stop(bench, load, urgent[-1], "a load waits for the earlier jobs on its bank in the other ring")
+    started_after_stop(bench, after, load, "a later job on the bank waits for the load")
+    bench.finish()
 
 
 @pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
