@@ -120,8 +120,9 @@ test_stream.py       stream and memory urgent jobs, a second packet during the f
                      a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
                      packet while the head job waits, a sample error or deadline in mid-packet after the core
                      start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
-test_load.py         a job on the other bank passing a job held by a pending load, in each ring, and a job on
-                     the held job's HARQ process waiting behind it while a job without HARQ passes
+test_load.py         a job on the other bank passing a job held by a pending load, in each ring, a job on the
+                     held job's HARQ process waiting behind it while a job without HARQ passes, a load
+                     behind urgent doorbells of its bank left unfetched by a full urgent window
 test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
                      during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
                      GF(256) rows of weight 8
@@ -229,15 +230,22 @@ small    98.7 % (4,634 / 4,695)  99.2 % (1,874 / 1,890)  43 of 43      106
 large    98.0 % (4,611 / 4,703)  99.0 % (1,877 / 1,896)  47 of 47      92
 =======  ======================  ======================  ============  ====
 
-The two ``harq_job_waits_behind_held_job`` cases of ``test_load.py`` were written after that run, because no test reached the rule that a job on the HARQ process of a job held by a pending load waits behind it.
-We ran them on the coverage models of both builds and merged their data with the run's (``dv/coverage/report.py --build``), which brings the small build to 98.8 % of lines (4,637 / 4,695) and 99.2 % of branch arms (1,875 / 1,890), and the large build to 98.1 % (4,614 / 4,703) and 99.1 % (1,878 / 1,896).
-irb_host_pick goes from 86.7 % to 91.7 % of its lines on the small build and from 91.7 % to 96.7 % on the large build.
+Three cases of ``test_load.py`` were written after that run, because no test reached two rules of irb_host_pick.
+``harq_job_waits_behind_held_job_bulk`` and ``_urgent`` check that a job on the HARQ process of a job held by a pending load waits behind it, and ``load_behind_unfetched_urgent_doorbells`` checks that a load waits for urgent doorbell writes of its bank that are numbered below it and not yet fetched.
+We ran them on the coverage models of both builds and merged their data with the run's (``dv/coverage/report.py --build``).
+That brings irb_host_pick to all of its lines and branch arms in both builds (from 86.7 % of lines on the small build and 91.7 % on the large build), and the totals to these figures:
+
+=======  ======================  ======================  ============  ====
+Build    Procedural lines        Branch arms             Cover points  Runs
+=======  ======================  ======================  ============  ====
+small    98.9 % (4,642 / 4,695)  99.3 % (1,877 / 1,890)  43 of 43      109
+large    98.2 % (4,616 / 4,703)  99.1 % (1,879 / 1,896)  47 of 47      95
+=======  ======================  ======================  ============  ====
 
 In each build 14 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report (11 of them in irb_planner).
-Of the other misses we looked at those of irb_cnu, irb_host_irq and irb_host_pick, and the rest have not been looked at.
+Of the other misses we looked at those of irb_cnu and irb_host_irq, and the rest have not been looked at.
 irb_cnu misses its constant function ``banks_needed``, which is evaluated only at elaboration, and on the small build also its GF(256) output arm.
 Both missed lines of irb_host_irq are the arm that holds the age counter at 2^32 - 1, which takes 2^32 cycles.
-irb_host_pick still misses a load held by an urgent doorbell write whose entries have not been fetched, in both builds, and on the small build also a load held by an older urgent job of its bank.
 On the large build irb_host_regs has 85.2 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
