@@ -359,6 +359,12 @@ async def load_behind_unfetched_urgent_doorbells(dut):
     await bench.collect()
     jobs = urgent + [load, after]
     await bench.check_all(jobs)
+
+    # The load must have been read while the last urgent doorbell was still unfetched
+    load_read, urgent_read = bench.fetch_cycle(load), bench.fetch_cycle(urgent[-1])
+    bench.expect(load, load_read is not None and urgent_read is not None and ts_later(urgent_read, load_read),
+                 f"load descriptor read in cycle {load_read}, not before the last urgent descriptor in cycle "
+                 f"{urgent_read}")
     started_after_stop(bench, load, urgent[-1], "a load waits for the earlier jobs on its bank in the other ring")
     started_after_stop(bench, after, load, "a later job on the bank waits for the load")
     bench.finish()
