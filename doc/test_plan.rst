@@ -111,9 +111,7 @@ abort_before_go                             a start aborted before its go in eac
 The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
 The urgent path and the rarer host paths add these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
 
-=====================  =========================================================================================
-File                   Cases
-=====================  =========================================================================================
+=====================  =======================================================================================================  =========================================================================================
 test_stream.py         stream and memory urgent jobs, a second packet during the first job's first iteration,
                        back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
                        short and long packets, reset in mid-packet with an access in the first cycle after it,
@@ -163,6 +161,44 @@ The wider random run must preempt at least two bulk decodes as they run.
 A bulk job cut while it is suspended stops at the cut, which its STOP_TS (its last kept write-back) does not show.
 The cut comes in the first cycle in which a launch at its kept row would write back the rest of its iteration after the deadline, so at the latest D - START_LAT - W with W from the plan of that rest, and it can come after urgent jobs that the T_bulk sum leaves out.
 T_bulk is therefore checked for such a job with its end allowed up to 64 cycles past its deadline, and ``cut_while_suspended`` holds its output to 64 cycles after the latest cut.
+=======
+===================  =========================================================================================
+File                 Cases
+===================  =========================================================================================
+test_stream.py       stream and memory urgent jobs, a second packet during the first job's first iteration,
+                     back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
+                     short and long packets, reset in mid-packet with an access in the first cycle after it,
+                     a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
+                     packet while the head job waits, a sample error or deadline in mid-packet after the core
+                     start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
+test_load.py         a job on the other bank passing a job held by a pending load, in each ring, a job on the
+                     held job's HARQ process waiting behind it while a job without HARQ passes, a load
+                     behind urgent doorbells of its bank left unfetched by a full urgent window
+test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
+                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
+                     GF(256) rows of weight 8
+test_deadline.py     a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
+                     both contexts, bulk and urgent jobs whose deadline passes while they wait for their
+                     dispatch, deadlines swept over the dispatch, the sample stage and the go
+test_harq.py         a retransmission queued behind the job that writes its process, within one ring and across
+                     the rings with slow B responses, an urgent combining job's start latency, write-back and
+                     combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
+                     whose last record fills half a beat
+test_doorbells.py    sixteen doorbell writes kept unfetched per ring, the next one refused with
+                     ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
+                     taking its own sixteen, the refused writes accepted again after the fetch
+test_stream_skip.py  an urgent stream job whose packet is matched while a pending load holds it, and whose
+                     deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
+                     counted as a drop, the next stream job decoded
+test_mixed.py        a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
+                     every urgent job against the latency bound
+test_corners.py      a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
+                     (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
+                     all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
+                     fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
+test_weights.py      codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
+                     one-iteration jobs on tables in natural row order
+===================  =========================================================================================
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 Tests that fail today are marked ``known_issue`` and listed in the README.
@@ -235,22 +271,37 @@ The summary also lists every cover point with its hits.
 The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
 The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
 
-The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work (core-large 3,789 s, top-large 3,783 s, top-small 1,099 s, core-small 1,027 s, unit-large 534 s, unit-small 438 s).
+The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
 Every test of the run passed.
-The large build's report first failed because the register-file macro model fakeregfile_64x64 has no instance in that build, and both reports were written again from the same data once the register-file models had joined the memory macro models in ``dv/coverage/exclude.txt``.
 
 =======  ======================  ======================  ============  ====
 Build    Procedural lines        Branch arms             Cover points  Runs
 =======  ======================  ======================  ============  ====
-small    97.7 % (4,633 / 4,742)  98.8 % (1,868 / 1,890)  40 of 40      104
-large    97.0 % (4,607 / 4,750)  98.8 % (1,873 / 1,896)  44 of 44      90
+small    98.7 % (4,634 / 4,695)  99.2 % (1,874 / 1,890)  43 of 43      106
+large    98.0 % (4,611 / 4,703)  99.0 % (1,877 / 1,896)  47 of 47      92
 =======  ======================  ======================  ============  ====
 
-In each build 37 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report.
-irb_ram_array (14.7 % of lines) and irb_ram_1r1w (29.0 %) are the lowest modules, because most of their procedural code is in constant tiling functions, which are evaluated only at elaboration.
-irb_host_irq misses two lines in both builds. One of its points, the age counter holding at 2^32 - 1, takes 2^32 cycles and cannot be reached in simulation, and the other missed line has not been looked at.
-On the large build irb_host_regs has 86.6 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
+Three cases of ``test_load.py`` were written after that run, because no test reached two rules of irb_host_pick.
+``harq_job_waits_behind_held_job_bulk`` and ``_urgent`` check that a job on the HARQ process of a job held by a pending load waits behind it, and ``load_behind_unfetched_urgent_doorbells`` checks that a load waits for urgent doorbell writes of its bank that are numbered below it and not yet fetched.
+We ran them on the coverage models of both builds and merged their data with the run's (``dv/coverage/report.py --build``).
+That brings irb_host_pick to all of its lines and branch arms in both builds (from 86.7 % of lines on the small build and 91.7 % on the large build), and the totals to these figures:
+
+=======  ======================  ======================  ============  ====
+Build    Procedural lines        Branch arms             Cover points  Runs
+=======  ======================  ======================  ============  ====
+small    98.9 % (4,642 / 4,695)  99.3 % (1,877 / 1,890)  43 of 43      109
+large    98.2 % (4,616 / 4,703)  99.1 % (1,879 / 1,896)  47 of 47      95
+=======  ======================  ======================  ============  ====
+
+In each build 14 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report (11 of them in irb_planner).
+Of the other misses we looked at those of irb_cnu and irb_host_irq, and the rest have not been looked at.
+irb_cnu misses its constant function ``banks_needed``, which is evaluated only at elaboration, and on the small build also its GF(256) output arm.
+Both missed lines of irb_host_irq are the arm that holds the age counter at 2^32 - 1, which takes 2^32 cycles.
+On the large build irb_host_regs has 85.2 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
+
+The modules in ``dv/coverage/exclude.txt`` have no coverage point of any kind in any run of either build, or are the ASAP7 macro models.
+In particular irb_top, irb_top_host, irb_top_decoder and irb_dma hold only instances and continuous assignments, so leaving them out hides no line or branch arm.
 
 The cover properties are the corner cases of the requirements and the phases of a flush, each in the unit where the condition is visible:
 
@@ -296,7 +347,7 @@ a flush reaching the unit                       irb_dec              ``c_flush_r
 
 The GF(256) properties are built only in the large build.
 The coverage data holds the copies of a property in a generate loop as one point, so the reload and deadline properties are written once per ring and once per context.
-The coverage run above counted 40 points on the small build and 44 on the large build, before the reload and deadline properties were split, which brings the builds to 43 and 47 points that no coverage run has counted yet.
+That gives 43 points on the small build and 47 on the large build, and the run above hit every one.
 
 Mutants
 -------

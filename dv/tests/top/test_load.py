@@ -8,13 +8,17 @@ import top_bench
 from top_bench import BUILD_CODES, Bench, ts_later
 
 TESTS = ("committed_tables", "corrupted_images", "load_doorbell_errors", "other_bank_passes_pending_load_bulk",
-         "other_bank_passes_pending_load_urgent")
+         "other_bank_passes_pending_load_urgent", "harq_job_waits_behind_held_job_bulk",
+         "harq_job_waits_behind_held_job_urgent", "load_behind_unfetched_urgent_doorbells")
 
 # The code in each bank, and the code bank 0 is reloaded with
 BANK_CODES = {"small": ("c64_142_small", "c64_142_small", "c64_w6_small"),
               "large": ("c64_142_large", "c64_142_large", "c256_106_large")}
 
 KNOWN = {}
+
+# Entries of a ring's dispatch window (JOBS of irb_host_pkg)
+URGENT_WINDOW = 8
 
 
 def slots_expected(loaded):
@@ -287,6 +291,82 @@ async def other_bank_passes_pending_load_urgent(dut):
         bench.expect(passing, ts_later(ahead.record.stop, passing.record.start),
                      f"START_TS {passing.record.start} is not before the STOP_TS {ahead.record.stop} of the bulk "
                      "decode, so it did not run at once")
+    bench.finish()
+
+
+async def harq_job_waits_behind_held_job(dut, queue, seed):
+    """A job that would pass a held job on the same HARQ process waits behind it, in one ring."""
+    bench, table0, table2, _ = await bank_bench(dut, seed)
+    first, *_ = BANK_CODES[bench.build]
+    proc = 4
+    await bench.set_harq_base(proc, bench.harq_process(table0))
+
+    # Slot 0 is reloaded with the code it holds, so both banks decode the same code and the process combines
+    ahead = bench.decode_job("bulk decode on slot 0 ahead of the load", table0, 0, 0.5, 8)
+    assert ahead.model.iterations == 8, "the bulk frame converges"
+    load = bench.load_job(f"reload slot 0 with {first}", 0, irb_image.read_hex(first))
+    held = bench.decode_job(f"{queue} decode on slot 0 behind the load, writing process {proc}", table0, 0, 1.0, 6,
+                            queue=queue, harq=(proc, False))
+    free = bench.decode_job(f"{queue} decode on slot 2 without HARQ", table2, 2, 4.0, 6, queue=queue)
+    passing = bench.decode_job(f"{queue} decode on slot 2 combining process {proc}", table2, 2, 1.0, 6, rv=2,
+                               queue=queue, harq=(proc, True), info=held.info)
+    await bench.post([ahead])
+    await bench.post_load(load)
+    await bench.post([held, free, passing])
+    await bench.collect()
+    jobs = [ahead, load, held, free, passing]
+    await bench.check_all(jobs)
+    started_after_stop(bench, held, load, "a later job on the bank waits for the load")
+    started_before(bench, free, held, "a job on the other bank passes the job held by the pending load")
+    started_after_stop(bench, passing, held, "a job on the held job's HARQ process waits behind it")
+    bench.finish()
+
+
+@cocotb.test()
+async def harq_job_waits_behind_held_job_bulk(dut):
+    await harq_job_waits_behind_held_job(dut, "bulk", 106)
+
+
+@cocotb.test()
+async def harq_job_waits_behind_held_job_urgent(dut):
+    await harq_job_waits_behind_held_job(dut, "urgent", 107)
+
+
+@cocotb.test()
+async def load_behind_unfetched_urgent_doorbells(dut):
+    """A load numbered above urgent doorbells of its bank that wait unfetched behind a full urgent window."""
+    bench, table0, _, reload = await bank_bench(dut, 108)
+    new0 = top_bench.code_table(reload)
+
+    # Stream jobs whose packets are held fill the urgent window, so the last doorbells stay unfetched
+    urgent = []
+    for n in range(URGENT_WINDOW + 3):
+        job = bench.decode_job(f"urgent stream decode {n} on slot 0", table0, 0, 4.0, 6, queue="urgent",
+                               from_stream=True)
+        job.send = False
+        await bench.post([job])
+        urgent.append(job)
+    await bench.cycles(500)
+    load = bench.load_job(f"reload slot 0 with {reload}", 0, irb_image.read_hex(reload))
+    await bench.post_load(load)
+    after = bench.decode_job("urgent stream decode on slot 0 behind the load", new0, 0, 4.0, 6, queue="urgent",
+                             from_stream=True)
+    after.send = False
+    await bench.post([after])
+    await bench.cycles(500)
+    for job in urgent + [after]:
+        await bench.send_packet(job)
+    await bench.collect()
+    jobs = urgent + [load, after]
+    await bench.check_all(jobs)
+
+    # The load must have been read while the last urgent doorbell was still unfetched
+    load_read, urgent_read = bench.fetch_cycle(load), bench.fetch_cycle(urgent[-1])
+    bench.expect(load, load_read is not None and urgent_read is not None and ts_later(urgent_read, load_read),
+                 f"load descriptor read in cycle {load_read}, not before the last urgent descriptor in cycle "
+                 f"{urgent_read}")
+    started_after_stop(bench, load, urgent[-1], "a load waits for the earlier jobs on its bank in the other ring")
+    started_after_stop(bench, after, load, "a later job on the bank waits for the load")
     bench.finish()
 
 
