@@ -473,7 +473,7 @@ p5-07  irb_host_result   control   make mutants-all  test_stream_timing: last_be
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.sh``, which runs SymbiYosys with the smtbmc engine on every ``.sby`` file in ``dv/formal`` and fails when a proof fails, errors, times out or stays undecided.
+``make formal`` runs ``dv/formal/run.sh`` once for every ``.sby`` file in ``dv/formal`` (``make formal-<proof>``, which ``make -j`` spreads over the cores), and each run calls SymbiYosys with the smtbmc engine and fails when its proof fails, errors, times out or stays undecided.
 The benches read a formal configuration package (``dv/formal/irb_cfg_formal_pkg.sv``) in place of the build's: GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4 and rings of at most 2^5 entries (RING_SIZE_LIMIT 5).
 The properties are stated at the ports of the unit, and helper invariants name its internal registers.
 Every proof is by k-induction at the depth given, and the times are the wall times of one run of ``make formal`` (700 s in all) on the development machine while other work ran.

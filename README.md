@@ -72,8 +72,8 @@ Tests that fail today are marked `known_issue`, listed below, left out of `make 
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
-`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring, the completion ring, and the scheduler's column interlock and T_row spacing, all by induction (`dv/formal/run.sh`, see `doc/test_plan.rst`). One run took 700 s of wall time, 11.5 minutes of one core, on the development machine while other work ran.
-CI (`.ci/run`) runs `make -k -j$(nproc) check`, longest group first, and each group prints its wall time and its user and system time.
+`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring, the completion ring, and the scheduler's column interlock and T_row spacing, all by induction (`dv/formal/run.sh`, see `doc/test_plan.rst`). The scheduler's interlock proof (`make formal-sched`) is the longest, at 525 s of one core in the last CI run.
+CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile starts the groups longest first (`CHECK_ORDER`) and runs every formal proof as a job of its own (`make formal-sched` and so on), so that both cores stay busy to the end, and each group or proof prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
 The testbench models are built at -O1 with only the top's ports public (the decoder-core bench also reads three scheduler signals), which runs the top-level tests several times faster than cocotb's default of every signal public.
@@ -121,7 +121,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +40.9 ps (flattened, netlist timing, bulk go input to launch output) | no negative slack | `make synth` |
-| Coverage: procedural lines, branch arms, cover points, every group of each build | small 97.7 %, 98.8 %, 40 of 40; large 97.0 %, 98.8 %, 44 of 44 | 90 %, 90 %, all | `make coverage` |
+| Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.7 %, 99.2 %, 43 of 43; large 98.0 %, 99.0 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
 
@@ -203,7 +203,7 @@ None of these is a data corruption or a hang.
 * Layout (`make pnr`): on the current RTL and constraint only irb_vnu_front and irb_vnu_back have been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_ecn only before the flush was added to it. irb_prep, irb_chan and irb_ecn are in `PNR_UNITS` and have not finished a run on this RTL. Earlier runs of irb_vnu_back and irb_vnu_front stopped at the clock tree's hold repair and one of irb_prep at pin placement, and the constraint and config were changed for them. A unit of about 25,000 cells takes an hour and a half on two cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
 * The synthesized netlist of the whole top is not simulated, because the top does not finish synthesis on this machine, so the release check of one top-level test and a reset from X on the top's netlist is not met. `make gls` holds seven units to it on their own netlists instead, with a unit test in place of a top-level test. The other units, and the netlists after layout except irb_vnu_front's, are not simulated at gate level.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, with every test passing, measured 97.7 % of lines, 98.8 % of branch arms and 40 of 40 cover points on the small build, and 97.0 %, 98.8 % and 44 of 44 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in about 95 minutes with two groups at a time. That run came before the per-ring reload and per-context deadline cover points, the split of irb_top, the registered convergence input of irb_sched and irb_out's request rule, which have not been through a coverage run. Most missed points are function return arms that Verilator 5.052 never counts or lie in constant functions evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
 * Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the current RTL, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran before `short_packet_timestamps` joined their test file, and `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
 * A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
