@@ -38,18 +38,25 @@ class GlsError(Exception):
 
 # Inputs of a run
 
-def netlist_path(unit):
+def netlist_path(unit, variant="base"):
     nick = f"{unit}_{BUILD}"
-    return ROOT / "build" / "flow" / nick / "results" / "asap7" / nick / "base" / "1_2_yosys.v"
+    return ROOT / "build" / "flow" / nick / "results" / "asap7" / nick / variant / "1_2_yosys.v"
 
 
-def synthesize(unit):
-    """Brings the unit's netlist up to date through the flow, which reruns synthesis only on changed sources."""
-    log = ROOT / "build" / "gls" / unit / "synth.log"
+def synthesize(unit, variant="base", parameters=None):
+    """Brings the unit's netlist up to date through the flow, which reruns synthesis only on changed sources.
+
+    A variant other than base is synthesized with the given top-level parameters in a folder of its own.
+    """
+    log = ROOT / "build" / "gls" / unit / f"synth_{variant}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ)
+    if variant != "base":
+        env["FLOW_VARIANT"] = variant
+        env["VERILOG_TOP_PARAMS"] = " ".join(f"{key} {value}" for key, value in parameters.items())
     with open(log, "w") as out:
-        code = subprocess.call([str(ROOT / "syn" / "flow.sh"), unit, BUILD, str(netlist_path(unit))],
-                               stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT)
+        code = subprocess.call([str(ROOT / "syn" / "flow.sh"), unit, BUILD, str(netlist_path(unit, variant))],
+                               stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT, env=env)
     if code != 0:
         raise GlsError(f"synthesis failed, see {log.relative_to(ROOT)}")
 
@@ -119,8 +126,46 @@ def clock_depths(netlist):
 
 # Simulation
 
-def simulate(unit, spec, ports, sources, work):
+def run_test(runner, label, toplevel, work, module, test_filter, count, env, plusargs=(), outputs=(), name=None):
+    """Runs one cocotb test module on a built simulation and gives (label, passed, detail, seconds).
+
+    The run passes only with exactly `count` tests, none failed, and every file in `outputs` written.
+    Its results and log are named after `name`, or else after the test module.
+    """
     from cocotb_tools.check_results import get_results
+
+    name = name or (module[-1] if isinstance(module, list) else module)
+    xml = work / f"{name}.xml"
+    log_path = work / f"{name}.log"
+    xml.unlink(missing_ok=True)
+    for path in outputs:
+        path.unlink(missing_ok=True)
+    began = time.monotonic()
+    crash = None
+    try:
+        runner.test(test_module=module, hdl_toplevel=toplevel, build_dir=work, test_dir=work,
+                    test_filter=test_filter, results_xml=str(xml), log_file=log_path, plusargs=list(plusargs),
+                    extra_env={"IRB_BUILD": BUILD, **env})
+    except (RuntimeError, SystemExit) as error:
+        crash = f"simulator failed ({error})"
+    seconds = time.monotonic() - began
+    see = f"see {log_path.relative_to(ROOT)}"
+    if not xml.is_file():
+        return label, False, f"{crash or 'no results'}, {see}", seconds
+    tests, failed = get_results(xml)
+    missing = [path.name for path in outputs if not path.is_file()]
+    passed = crash is None and tests == count and failed == 0 and not missing
+    detail = f"{tests - failed} of {tests} passed" + ("" if tests == count else f", expected {count} tests")
+    if crash:
+        detail += f", {crash}"
+    if missing:
+        detail += f", did not write {' '.join(missing)}"
+    if not passed:
+        detail += f", {see}"
+    return label, passed, detail, seconds
+
+
+def simulate(unit, spec, ports, sources, work):
     from cocotb_tools.runner import get_runner
 
     runner = get_runner("icarus")
@@ -138,78 +183,67 @@ def simulate(unit, spec, ports, sources, work):
     if unknown:
         raise GlsError(f"the unit table names outputs the netlist does not have: {' '.join(unknown)}")
 
-    checks = [("reset from X", "test_reset", None, 1, {
-        "GLS_INPUTS": " ".join(inputs),
-        "GLS_OUTPUTS": " ".join(outputs),
-        "GLS_CONTROL": " ".join(spec.control),
-        "GLS_RESET_CYCLES": str(RESET_CYCLES),
-    })]
-    reference = work / "rtl_trace.json"
-    env = {"GLS_REFERENCE": str(reference)} if spec.reference else {}
-    label = f"{spec.test_module} on the netlist" + (" against the RTL" if spec.reference else "")
-    checks.append((label, spec.test_module, spec.test_filter, spec.test_count, env))
-
     results = []
+    reference = work / "rtl_trace.json"
     if spec.reference:
         results.append(simulate_rtl(unit, spec, work / "rtl", reference))
         if not results[-1][1]:
             return results
 
-    for label, module, test_filter, count, env in checks:
-        xml = work / f"{module}.xml"
-        xml.unlink(missing_ok=True)
-        began = time.monotonic()
-        log_path = work / f"{module}.log"
-        crash = None
-        try:
-            modules = [module] if module == "test_reset" else ["gls_compat", module]
-            runner.test(test_module=modules, hdl_toplevel=unit, build_dir=work, test_dir=work,
-                        test_filter=test_filter, results_xml=str(xml), log_file=log_path,
-                        extra_env={"IRB_BUILD": BUILD, **env})
-        except (RuntimeError, SystemExit) as error:
-            crash = f"simulator failed ({error}), see {log_path.relative_to(ROOT)}"
-        seconds = time.monotonic() - began
-        if not xml.is_file():
-            results.append((label, False, crash or f"no results, see {log_path.relative_to(ROOT)}", seconds))
-            continue
-        tests, failed = get_results(xml)
-        passed = crash is None and tests == count and failed == 0
-        detail = f"{tests - failed} of {tests} passed" + ("" if tests == count else f", expected {count} tests")
-        if not passed:
-            detail += f", see {log_path.relative_to(ROOT)}"
-        results.append((label, passed, detail, seconds))
+    results.append(run_test(runner, "reset from X", unit, work, "test_reset", None, 1, {
+        "GLS_INPUTS": " ".join(inputs),
+        "GLS_OUTPUTS": " ".join(outputs),
+        "GLS_CONTROL": " ".join(spec.control),
+        "GLS_RESET_CYCLES": str(RESET_CYCLES),
+    }))
+    label = f"{spec.test_module} on the netlist" + (" against the RTL" if spec.reference else "")
+    env = {"GLS_REFERENCE": str(reference)} if spec.reference else {}
+    results.append(run_test(runner, label, unit, work, ["gls_compat", spec.test_module], spec.test_filter,
+                            spec.test_count, env))
     return results
 
 
 def simulate_rtl(unit, spec, work, trace):
     """The same test on the RTL under Verilator, with assertions on, writing the trace the netlist must match."""
-    from cocotb_tools.check_results import get_results
-
     import irb_unit
 
     label = f"{spec.test_module} on the RTL (Verilator)"
     began = time.monotonic()
-    trace.unlink(missing_ok=True)
     runner = irb_unit.verilator()
     runner.log.setLevel(logging.WARNING)
     work.mkdir(parents=True, exist_ok=True)
-    log_path = work / "run.log"
-    xml = work / f"{spec.test_module}.xml"
-    xml.unlink(missing_ok=True)
+    build_log = work / "build.log"
     try:
         runner.build(sources=[str(s) for s in read_filelist(BUILD)], hdl_toplevel=unit, build_dir=work,
-                     build_args=irb_unit.build_args(), timescale=("1ns", "1ps"), log_file=work / "build.log")
-        runner.test(test_module=spec.test_module, hdl_toplevel=unit, build_dir=work, test_dir=work,
-                    test_filter=spec.test_filter, results_xml=str(xml), log_file=log_path,
-                    plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-                    extra_env={"IRB_BUILD": BUILD, "GLS_TRACE_OUT": str(trace)})
+                     build_args=irb_unit.build_args(), timescale=("1ns", "1ps"), log_file=build_log)
     except (RuntimeError, SystemExit) as error:
-        return label, False, f"failed ({error}), see {log_path.relative_to(ROOT)}", time.monotonic() - began
-    seconds = time.monotonic() - began
-    tests, failed = get_results(xml) if xml.is_file() else (0, 0)
-    passed = tests == spec.test_count and failed == 0 and trace.is_file()
-    detail = f"{tests - failed} of {tests} passed" + ("" if passed else f", see {log_path.relative_to(ROOT)}")
-    return label, passed, detail, seconds
+        return label, False, f"Verilator build failed ({error}), see {build_log.relative_to(ROOT)}", \
+            time.monotonic() - began
+    built = time.monotonic() - began
+    label, passed, detail, seconds = run_test(
+        runner, label, unit, work, spec.test_module, spec.test_filter, spec.test_count, {"GLS_TRACE_OUT": str(trace)},
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"], outputs=[trace])
+    return label, passed, detail, built + seconds
+
+
+def checked_netlist(unit, netlist=None):
+    """The unit's netlist, once it is known to be newer than the RTL and safe to simulate without delays."""
+    if netlist is None:
+        netlist = netlist_path(unit)
+        if not netlist.is_file():
+            raise GlsError(f"no netlist at {netlist.relative_to(ROOT)} (make gls synthesizes it)")
+    elif not netlist.is_file():
+        raise GlsError(f"no netlist at {netlist}")
+    newer = [f.name for f in read_filelist(BUILD) if f.stat().st_mtime > netlist.stat().st_mtime]
+    if newer:
+        raise GlsError(f"the {unit} netlist is older than {' '.join(newer[:3])} (make gls synthesizes it again)")
+
+    # With zero delay, every clock pin must see the edge in the same delta cycle, or data can race it
+    depths = clock_depths(netlist)
+    if len(depths) != 1 or next(iter(depths))[1] != "i_clk":
+        found = ", ".join(f"{count} at {depth} cells from {root}" for (depth, root), count in sorted(depths.items()))
+        raise GlsError(f"{unit}: clock pins are not all the same number of buffers from i_clk: {found or 'none found'}")
+    return netlist
 
 
 def run_unit(unit, synth, netlist=None):
@@ -219,24 +253,22 @@ def run_unit(unit, synth, netlist=None):
     if synth:
         synthesize(unit)
     work = ROOT / "build" / "gls" / (f"{unit}-{netlist.stem}" if netlist else unit)
-    if netlist is None:
-        netlist = netlist_path(unit)
-        if not netlist.is_file():
-            raise GlsError(f"no netlist at {netlist.relative_to(ROOT)} (make gls synthesizes it)")
-    elif not netlist.is_file():
-        raise GlsError(f"no netlist at {netlist}")
-    newer = [f.name for f in read_filelist(BUILD) if f.stat().st_mtime > netlist.stat().st_mtime]
-    if newer:
-        raise GlsError(f"the netlist is older than {' '.join(newer[:3])} (make gls synthesizes it again)")
-    # With zero delay, every clock pin must see the edge in the same delta cycle, or data can race it
-    depths = clock_depths(netlist)
-    if len(depths) != 1 or next(iter(depths))[1] != "i_clk":
-        found = ", ".join(f"{count} at {depth} cells from {root}" for (depth, root), count in sorted(depths.items()))
-        raise GlsError(f"clock pins are not all the same number of buffers from i_clk: {found or 'none found'}")
+    netlist = checked_netlist(unit, netlist)
     work.mkdir(parents=True, exist_ok=True)
     ports = netlist_ports(netlist, unit)
     macros = sorted((ROOT / "rtl" / "models").glob("*.sv"))
     return simulate(unit, spec, ports, [*cell_models(), *macros, netlist], work)
+
+
+def write_summary(results, out):
+    """Prints (unit, label, passed, detail, seconds) rows as a table and keeps a copy in `out`."""
+    rows = [(unit, label, "pass" if passed else "FAIL", detail, f"{seconds:.0f} s")
+            for unit, label, passed, detail, seconds in results]
+    widths = [max(len(row[k]) for row in rows) for k in range(5)]
+    summary = "\n".join("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in rows)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(summary + "\n")
+    print(summary)
 
 
 def main():
@@ -268,17 +300,8 @@ def main():
     # The simulators run as subprocesses, so threads are enough to run units side by side
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = [row for rows in pool.map(unit_rows, args.units) for row in rows]
-    rows = [(unit, label, "pass" if passed else "FAIL", detail, f"{seconds:.0f} s")
-            for unit, label, passed, detail, seconds in results]
-    status = int(not all(passed for _, _, passed, _, _ in results))
-
-    widths = [max(len(row[k]) for row in rows) for k in range(5)]
-    summary = "\n".join("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in rows)
-    out = ROOT / "build" / "gls" / "summary.txt"
-    out.parent.mkdir(parents=True, exist_ok=True)
-    out.write_text(summary + "\n")
-    print(summary)
-    return status
+    write_summary(results, ROOT / "build" / "gls" / "summary.txt")
+    return int(not all(passed for _, _, passed, _, _ in results))
 
 
 if __name__ == "__main__":
