@@ -7,7 +7,7 @@ BUILDS := small large
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 .PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
-	synth pnr gls clean $(TEST_GROUPS)
+	synth pnr gls gls-top clean $(TEST_GROUPS)
 
 all: check
 
@@ -160,6 +160,12 @@ GLS_JOBS ?= 2
 
 gls: venv
 	$(TIMED) $(PY) dv/gls/run.py --synth --jobs $(GLS_JOBS) $(GLS_UNITS)
+
+# The large build's irb_top in Verilator with unit netlists in place of their RTL, outside CI
+# (dv/gls/top.py, netlists and tests listed in dv/gls/gls_units.py). It synthesizes what it needs
+# through the flow first, like make gls.
+gls-top: venv
+	$(TIMED) $(PY) dv/gls/top.py --synth
 
 clean:
 	rm -rf build
