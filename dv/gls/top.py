@@ -9,8 +9,8 @@ import time
 
 from gls_units import (BUILD, TOP_CONTROL, TOP_NETLISTS, TOP_ONLY_CONTROL, TOP_RESET_SEEDS, TOP_TESTS,
                        TOP_VARIANTS, UNITS)
-from run import (GLS_DIR, GlsError, ROOT, cell_models, checked_netlist, netlist_path, netlist_ports, run_test,
-                 synthesize, write_summary)
+from run import (GLS_DIR, GlsError, ROOT, cell_models, checked_netlist, clock_depths, netlist_path, netlist_ports,
+                 run_test, synthesize, write_summary)
 
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top"))
 import irb_unit  # noqa: E402
@@ -80,12 +80,24 @@ def instances(sources, units):
 
 # Build
 
+def top_netlist(unit, netlist=None):
+    """A checked netlist whose flip-flops take i_clk with no buffer between, as the RTL's flip-flops do.
+
+    A buffered clock would reach them a delta cycle after the RTL around them has already updated.
+    """
+    netlist = checked_netlist(unit, netlist)
+    depths = clock_depths(netlist)
+    if {depth for depth, _ in depths} != {0}:
+        raise GlsError(f"{unit}: clock pins are behind buffers, which races the RTL around them at zero delay")
+    return netlist
+
+
 def unit_netlists(unit, synth):
     """The files that stand for `unit` in the top, and a (netlist, module) pair that shows its ports."""
     if unit not in TOP_VARIANTS:
         if synth:
             synthesize(unit)
-        netlist = checked_netlist(unit)
+        netlist = top_netlist(unit)
         return [netlist], (netlist, unit)
 
     wrapper, variants = TOP_VARIANTS[unit]
@@ -93,7 +105,7 @@ def unit_netlists(unit, synth):
     for variant, module, parameters in variants:
         if synth:
             synthesize(unit, variant, parameters)
-        netlist = checked_netlist(unit, netlist_path(unit, variant))
+        netlist = top_netlist(unit, netlist_path(unit, variant))
         text = netlist.read_text()
         header = f"module {unit}("
         if text.count(header) != 1:
@@ -126,11 +138,13 @@ def build(units, synth):
     sources = [*cells, *[path for path in rtl if path not in replaced], *gates]
 
     # The cell models and netlists are not ours to lint. Their specify blocks hold only zero delays
-    # and timing checks, which Verilator ignores with a warning per block.
+    # and timing checks, which Verilator ignores with a warning per block. A flattened netlist drives
+    # bits of one output vector from other bits of it, which Verilator takes for a loop (UNOPTFLAT)
+    # and settles in extra passes.
     WORK.mkdir(parents=True, exist_ok=True)
     waivers = WORK / "netlists.vlt"
-    waivers.write_text("`verilator_config\n" + "".join(f'lint_off -file "{path}"\n' for path in
-                                                        [*cells, *gates]))
+    waivers.write_text("`verilator_config\n" + "".join(f'lint_off -file "{path}"\n' for path in [*cells, *gates])
+                       + "".join(f'lint_off -rule UNOPTFLAT -file "{path}"\n' for path in gates))
 
     control = {unit: UNITS[unit].control if unit in UNITS else TOP_ONLY_CONTROL[unit] for unit in units}
     unknown = [f"{unit}.{name}" for unit in units for name in control[unit] if name not in outputs[unit]]
