@@ -68,9 +68,9 @@ UNITS = {
 # tests run there. These are units with one instance in the top. irb_chan, irb_vnu_front and
 # irb_vnu_back have 32 instances each and irb_ecn has 72, and with them in place Verilator had not
 # finished elaborating the top after 26 minutes at 12 GB, nor one irb_pipe with its 24 netlists after
-# 7 minutes at 7.6 GB, so they run only on their own (make gls). irb_dma's netlist took 32 minutes to
-# elaborate inside the top and stopped at a warning that is now waived, and has not run since.
-# dv/gls/top.py --units takes any of them.
+# 7 minutes at 7.6 GB, so they run only on their own (make gls). With irb_dma's netlist added to the
+# three, Verilator took 32 minutes and stopped at a warning that is now waived, and that set has not
+# run since. dv/gls/top.py --units takes any of them.
 TOP_NETLISTS = ("irb_out", "irb_enc", "irb_prep")
 # Every ECN of the large check node has BANKS = 3, not the default of 2 that make gls synthesizes, and
 # the last level's are scaled. Each parameter set gets a netlist of its own, renamed, and a wrapper of
