@@ -178,10 +178,12 @@ gls: venv
 	$(TIMED) $(PY) dv/gls/run.py --synth --jobs $(GLS_JOBS) $(GLS_UNITS)
 
 # The large build's irb_top in Verilator with unit netlists in place of their RTL, outside CI
-# (dv/gls/top.py, netlists and tests listed in dv/gls/gls_units.py). It synthesizes what it needs
-# through the flow first, like make gls.
+# (dv/gls/top.py, netlists and tests listed in dv/gls/gls_units.py, or the netlists of GLS_TOP_UNITS).
+# It synthesizes what it needs through the flow first, like make gls.
+GLS_TOP_UNITS ?=
+
 gls-top: venv
-	$(TIMED) $(PY) dv/gls/top.py --synth
+	$(TIMED) $(PY) dv/gls/top.py --synth $(if $(strip $(GLS_TOP_UNITS)),--units $(GLS_TOP_UNITS))
 
 clean:
 	rm -rf build
