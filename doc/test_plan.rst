@@ -262,6 +262,26 @@ A layout of irb_vnu_front from the same irb_vnu_front RTL, by the flow of ``make
 The other units' netlists after layout have not been simulated.
 The small build's netlists are not simulated.
 
+Netlists in the top
+~~~~~~~~~~~~~~~~~~~
+
+``make gls-top`` (``dv/gls/top.py``) builds the large build's irb_top in Verilator 5.052 with the netlists of ``TOP_NETLISTS`` in ``dv/gls/gls_units.py`` (irb_out, irb_enc and irb_prep, or those of ``GLS_TOP_UNITS``) in place of their RTL modules, and the rest of the top as RTL.
+These are the units with one instance in the top.
+irb_chan, irb_vnu_front and irb_vnu_back have 32 instances each and irb_ecn has 72, and with their netlists in place Verilator had not finished building the top after 26 minutes at 12 GB, so they run only on their own.
+Verilator reads the library's combinational cells as they are and ignores their specify blocks.
+The one flip-flop of our netlists (DFFHQx4) is taken from ``dv/gls/verilator_flops.v`` instead of the library's UDP model, because with that model irb_prep's netlist failed irb_pipe's first-fetch assertion in the top and with ours it passes.
+Icarus is not used here because it cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors).
+
+Verilator has no X, so the reset check gives every flip-flop a random start (``+verilator+rand+reset+2``) under seeds 1 to 4 instead.
+The inputs stay idle through a five-cycle reset and 100 idle cycles, and then the identity registers are read.
+Some output of every netlist must differ between seeds before the first edge, and the control outputs of every netlist and of irb_top must be the same under all seeds in every idle cycle.
+Then the six C64[142,71] frames of ``test_decode.py``'s awgn_frames (``dv/gls/test_top_decode.py``) and ``test_faults.py``'s reset_mid_traffic run on the RTL and on the top with netlists, with the testbench's usual checks.
+The netlists' flip-flops must take ``i_clk`` with no buffer in front, as the RTL's do, so that both update on the same edge.
+irb_ecn's netlist from ``make gls`` is at BANKS = 2, and every ECN of the large check node has BANKS = 3, so ``dv/gls/top.py --units irb_ecn`` synthesizes two more variants (BANKS 3, SCALED 0 and 1) and a wrapper picks one per instance; that path has been linted inside irb_cnu but not simulated.
+
+In its last run, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
+The Verilator build took 1,014 s and the ten runs about a minute, with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
+
 Coverage
 --------
 

@@ -18,6 +18,7 @@ import top_bench  # noqa: E402
 
 WORK = ROOT / "build" / "gls" / "top"
 RANDOM_START = "+verilator+rand+reset+2"
+SEQUENTIAL_CELLS = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
 TEST_ENV = {"PYTHONWARNINGS": "ignore::DeprecationWarning", "COCOTB_REWRITE_ASSERTION_FILES": "test_*.py top_*.py"}
 
 
@@ -133,7 +134,9 @@ def build(units, synth):
     if absent:
         raise GlsError(f"not in the {BUILD} file list: {' '.join(absent)}")
     paths = instances(rtl, units)
-    cells = cell_models()
+    # The library's flip-flop model is swapped for ours (verilator_flops.v), and a netlist with any other
+    # sequential cell then fails to build
+    cells = [path for path in cell_models() if path.name != SEQUENTIAL_CELLS] + [GLS_DIR / "verilator_flops.v"]
     gates = [path for files in netlists.values() for path in files]
     sources = [*cells, *[path for path in rtl if path not in replaced], *gates]
 
