@@ -38,7 +38,7 @@ def _read(path, check):
         return None
 
 
-def _cached(name, make, check):
+def cached_table(name, make, check):
     """A table built by make, kept in the cache under the galois version that built it.
 
     A cache file that is missing, truncated or altered is built again. check must hold for every
@@ -94,12 +94,12 @@ def _inv_table(q):
 
 @lru_cache(maxsize=None)
 def mul_table(q):
-    return _cached(f"mul{q}", lambda: _mul_table(q), lambda table: _is_mul_table(q, table))
+    return cached_table(f"mul{q}", lambda: _mul_table(q), lambda table: _is_mul_table(q, table))
 
 
 @lru_cache(maxsize=None)
 def inv_table(q):
-    return _cached(f"inv{q}", lambda: _inv_table(q), lambda table: _is_inv_table(q, table))
+    return cached_table(f"inv{q}", lambda: _inv_table(q), lambda table: _is_inv_table(q, table))
 
 
 def mul(q, a, b):

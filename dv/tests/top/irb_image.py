@@ -1,16 +1,11 @@
 # Code table images: reading the committed hex files and checking them as the loader must
-import hashlib
-import json
-import os
 from dataclasses import dataclass
-from importlib.metadata import version
 from pathlib import Path
 
 import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
 CODES = ROOT / "dv" / "codes"
-CACHE = Path(os.environ.get("IRB_GF_CACHE", ROOT / "build" / "gf_cache"))
 
 MAGIC = 0x31425249
 HEADER_WORDS = 8
@@ -63,10 +58,6 @@ def _poly_mask(text):
     return mask
 
 
-def _digest(table):
-    return hashlib.sha256(json.dumps(table).encode()).hexdigest()
-
-
 def _is_inverse_table(q, table):
     """A permutation of the nonzero symbols that is its own inverse, as every field's inversion is."""
     return (isinstance(table, list) and len(table) == q and table[0] == 0
@@ -82,26 +73,13 @@ class _Inverses(dict):
     """
 
     def __missing__(self, q):
-        path = CACHE / f"bench_inv{q}_{_poly_mask(POLYS[q]):x}_{version('galois')}.json"
-        try:
-            saved = json.loads(path.read_text())
-            table = saved["table"]
-            if saved["sha256"] != _digest(table) or not _is_inverse_table(q, table):
-                table = None
-        except (OSError, ValueError, KeyError, TypeError, IndexError):
-            table = None
-        if table is None:
+        from irbmodel.gf import cached_table
+
+        def build():
             field = FIELDS[q]
-            table = [0] + [int(np.reciprocal(field(a))) for a in range(1, q)]
-            if not _is_inverse_table(q, table):
-                raise RuntimeError(f"galois gave a GF({q}) inverse table that is not an involution")
-            try:
-                CACHE.mkdir(parents=True, exist_ok=True)
-                scratch = path.with_suffix(f".{os.getpid()}.tmp")
-                scratch.write_text(json.dumps({"table": table, "sha256": _digest(table)}))
-                os.replace(scratch, path)
-            except OSError:
-                pass
+            return [0] + [int(np.reciprocal(field(a))) for a in range(1, q)]
+
+        table = cached_table(f"bench_inv{q}_{_poly_mask(POLYS[q]):x}", build, lambda table: _is_inverse_table(q, table))
         self[q] = table
         return table
 
