@@ -134,7 +134,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work ran on the other six, passed in 3,159 s on a tree that differs from the landed head only in README and document text and a Makefile comment. Its groups took, in wall time: top-large 1,467 s, top-small 886 s, formal 835 s, mutants 628 s, core-small 596 s, unit-large 451 s, unit-small 398 s, elab-large 231 s, model 188 s, equiv 180 s, lint 42 and 84 s and elab-small 53 s. The same tree passed `.ci/run` pinned to four cores (`taskset -c 2-5`) in 2,205 s.
+CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and gate-level runs used the others, passed in 2,869 s. That tree differs from the landed head in README and document text, the gate-level top script (`dv/gls`, outside CI) and the testbench's use of the model's table cache for its inverse tables. Its groups took, in wall time: top-large 1,299 s, top-small 708 s, core-small 505 s, formal-sched 500 s, mutants 447 s, unit-large 429 s, unit-small 304 s, elab-large 267 s, equiv 214 s, model 166 s, formal-pick_bulk 116 s, formal-pick_urg 111 s, lint 50 and 76 s, elab-small 48 s, formal-fetch 26 s and the other four proofs under 5 s each.
 
 ### Latency bound
 
@@ -185,7 +185,7 @@ It contains every unit of the requirements (irb_host, irb_dma, irb_code, irb_enc
 The iteration costs of the three code shapes, the urgent start and output latencies and the ten-iteration frame are within their targets (`make core`, `make top`), the interlock and ring proofs are decided (`make formal`), every mutant row is killed or proved equivalent (`make mutants-all`, `make equiv`) and both builds meet the coverage targets (`make coverage`).
 
 It does not contain the requirements' later work (symbol demapping from 16- and 64-QAM, a trellis check node, a second decoder core, parity on the message memories and clock gating of idle pipelines).
-The release is not tagged yet, because two of the requirements' release checks are not met here: `make pnr` has laid out only some of the units, and the whole top's netlist has not been simulated.
+The release is not tagged yet, because two of the requirements' release checks are not met here: `make pnr` has laid out only irb_vnu_front, irb_vnu_back and irb_prep on the current RTL and constraint, and the whole top's netlist has not been simulated.
 These issues remain, each given in full under Known issues:
 
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`).
@@ -215,4 +215,4 @@ None of these is a data corruption or a hang.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores took 53 minutes (3,159 s, see Measured results) on a machine busy with other work: under the hour but not well under it, and over the half hour aimed at. The two top-level groups take most of it, and `make formal` now takes about 14 minutes of one core with the scheduler's proofs. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores took 48 minutes (2,869 s, see Measured results) on a machine busy with other work: under the hour but over the half hour aimed at. The two top-level groups take 33 minutes of it, most of it the testbench's own work in each cycle (the monitor samples every port in every cycle, which the exact-cycle latency checks rely on), and the scheduler's interlock proof takes over 8 minutes of one core. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
