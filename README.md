@@ -215,4 +215,4 @@ None of these is a data corruption or a hang.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores took 48 minutes (2,869 s, see Measured results) on a machine busy with other work: under the hour but over the half hour aimed at. The two top-level groups take 33 minutes of it, most of it the testbench's own work in each cycle (the monitor samples every port in every cycle, which the exact-cycle latency checks rely on), and the scheduler's interlock proof takes over 8 minutes of one core. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores took 48 minutes (2,869 s, see Measured results) on a machine busy with other work: under the hour but over the half hour aimed at. The two top-level groups take 33 minutes of it, and the scheduler's interlock proof over 8 minutes of one core. Sampling the ports only in busy cycles would make the top-level testbench cheaper, but its exact-cycle latency checks count on the monitor's per-cycle clock, so it has not been changed. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
