@@ -1229,10 +1229,12 @@ Unit            Cells   Area um2  Utilization  WC setup   WC hold   BC setup   B
 irb_vnu_front   25,648  3,264     41.5 %       +327.6 ps  +42.2 ps  +1,087 ps  +23.8 ps  0    90 min    7.8 GB
 irb_vnu_back    20,144  2,712     42.6 %       +839.1 ps  +49.0 ps  +1,218 ps  +28.3 ps  0    66 min    6.7 GB
 irb_prep        32,924  4,329     35.8 %       +704.8 ps  +49.1 ps  +1,139 ps  +29.2 ps  0    174 min   12.7 GB
+irb_ecn         14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
 irb_out         33,685  4,450     43.8 %       +77.5 ps   +99.8 ps  +515.6 ps  +47.2 ps  0    168 min   9.8 GB
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out's row was run with the port delays on the ideal clock, before the reference pin, and 3,447 of its cells are the hold buffers described above.
 irb_vnu_front spends 74 minutes of its 90 in detailed routing, which ends with no violation.
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
-irb_chan and irb_ecn on the current RTL have not finished a run with this constraint, and irb_dma and the other units are not run.
+irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
+irb_chan on the current RTL has not finished a run with this constraint, and irb_dma and the other units are not run.

@@ -117,11 +117,11 @@ Figures from the tests and flows named beside them, on this repository as commit
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
-| irb_ecn (large build) placed and routed at 450 MHz, slow and fast corners, before the flush was added to it | setup slack +754 ps, hold slack +20.7 ps, 0 DRC, 14,772 cells | no negative slack | `make pnr` |
 | irb_out (large build) placed and routed at 450 MHz, port delays on the ideal clock: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
+| irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +40.9 ps (flattened, netlist timing, bulk go input to launch output) | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.7 %, 99.2 %, 43 of 43; large 98.0 %, 99.0 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
@@ -185,11 +185,11 @@ It contains every unit of the requirements (irb_host, irb_dma, irb_code, irb_enc
 The iteration costs of the three code shapes, the urgent start and output latencies and the ten-iteration frame are within their targets (`make core`, `make top`), the interlock and ring proofs are decided (`make formal`), every mutant row is killed or proved equivalent (`make mutants-all`, `make equiv`) and both builds meet the coverage targets (`make coverage`).
 
 It does not contain the requirements' later work (symbol demapping from 16- and 64-QAM, a trellis check node, a second decoder core, parity on the message memories and clock gating of idle pipelines).
-The release is not tagged yet, because two of the requirements' release checks are not met here: `make pnr` has laid out only irb_vnu_front, irb_vnu_back and irb_prep on the current RTL and constraint, and the whole top's netlist has not been simulated.
+The release is not tagged yet, because two of the requirements' release checks are not met here: `make pnr` has laid out only irb_vnu_front, irb_vnu_back, irb_prep and irb_ecn on the current RTL and constraint, and the whole top's netlist has not been simulated.
 These issues remain, each given in full under Known issues:
 
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`).
-* Only irb_vnu_front, irb_vnu_back and irb_prep have been laid out on the current RTL and constraint, and the whole design has not been synthesized in one run (`make pnr`, `make synth`).
+* Only irb_vnu_front, irb_vnu_back, irb_prep and irb_ecn have been laid out on the current RTL and constraint, and the whole design has not been synthesized in one run (`make pnr`, `make synth`).
 * The top's netlist is not simulated at gate level. Seven units' netlists are, on their own (`make gls`), and three of them inside the RTL top (`make gls-top`).
 * The scheduler's proofs leave out the flush behind a converging row, and the pending-load rule of stream samples has no proof (`make formal`).
 * The urgent latency targets are checked only in the tests that run without write back-pressure.
@@ -203,7 +203,7 @@ None of these is a data corruption or a hang.
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
 * Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_sched's worst path, from a context's go input to its launch output, has 40 % of the period inside the unit and passes by 40.9 ps (`make synth`, doc/architecture.rst, Synthesis and timing), a thin margin for a port-to-port path whose input comes from a flip-flop in irb_core. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
-* Layout (`make pnr`): on the current RTL and constraint irb_vnu_front, irb_vnu_back and irb_prep have been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_ecn only before the flush was added to it. irb_chan and irb_ecn are in `PNR_UNITS` and have not finished a run on this RTL, because the layouts run one at a time and irb_prep's took 174 minutes. A unit of about 25,000 cells takes an hour and a half to three hours on two or three cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
+* Layout (`make pnr`): on the current RTL and constraint irb_vnu_front, irb_vnu_back, irb_prep and irb_ecn have been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_chan, which is in `PNR_UNITS`, has not finished a run on this RTL, because the layouts run one at a time and irb_prep's took 174 minutes. irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. A unit of about 25,000 cells takes an hour and a half to three hours on two or three cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
 * The synthesized netlist of the whole top is not simulated, because the top does not finish synthesis on this machine, so the release check of one top-level test and a reset from X on the top's netlist is not met. `make gls` holds seven units to it on their own netlists in Icarus, with a unit test in place of a top-level test. `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
