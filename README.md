@@ -134,7 +134,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and gate-level runs used the others, passed in 2,869 s. That tree differs from the landed head in README and document text, the gate-level top script (`dv/gls`, outside CI) and the testbench's use of the model's table cache for its inverse tables. Its groups took, in wall time: top-large 1,299 s, top-small 708 s, core-small 505 s, formal-sched 500 s, mutants 447 s, unit-large 429 s, unit-small 304 s, elab-large 267 s, equiv 214 s, model 166 s, formal-pick_bulk 116 s, formal-pick_urg 111 s, lint 50 and 76 s, elab-small 48 s, formal-fetch 26 s and the other four proofs under 5 s each.
+CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and gate-level runs used the others, passed in 2,869 s. That tree differs from the landed head in README and document text, the gate-level top script (`dv/gls`, outside CI) and the testbench's use of the model's table cache for its inverse tables. Its groups took, in wall time: top-large 1,299 s, top-small 708 s, core-small 505 s, formal-sched 500 s, mutants 447 s, unit-large 429 s, unit-small 304 s, elab-large 267 s, equiv 214 s, model 166 s, formal-pick_bulk 116 s, formal-pick_urg 111 s, lint 50 and 76 s, elab-small 48 s, formal-fetch 26 s and the other four proofs under 5 s each. The tree as landed, whose code differs from that one only in the testbench's table cache, passed `.ci/run` the same way in 3,138 s while a second CI run on three cores (`taskset -c 2,3,4`, passed in 2,197 s) and a layout shared the machine.
 
 ### Latency bound
 
@@ -215,4 +215,4 @@ None of these is a data corruption or a hang.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores took 48 minutes (2,869 s, see Measured results) on a machine busy with other work: under the hour but over the half hour aimed at. The two top-level groups take 33 minutes of it, and the scheduler's interlock proof over 8 minutes of one core. Sampling the ports only in busy cycles would make the top-level testbench cheaper, but its exact-cycle latency checks count on the monitor's per-cycle clock, so it has not been changed. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores took 48 to 52 minutes (2,869 s and 3,138 s, see Measured results) on a machine busy with other work: under the hour but over the half hour aimed at. The two top-level groups take 33 minutes of it, and the scheduler's interlock proof over 8 minutes of one core. Sampling the ports only in busy cycles would make the top-level testbench cheaper, but its exact-cycle latency checks count on the monitor's per-cycle clock, so it has not been changed. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
