@@ -61,17 +61,25 @@ class LastBeatHold:
         return self.bench.now
 
 
-def check_tlast_timestamps(bench, job):
-    """A stream job that fails in its sample stage ends two cycles after its packet's TLAST handshake."""
-    record, packet = job.record, job.in_packet
-    if not bench.expect(job, packet is not None, "its packet was never taken through TLAST"):
-        return
-    end = (packet.last + AFTER_TLAST) % 2**32
-    bench.expect(job, record.start == record.stop == record.end == end,
-                 f"timestamps {record.start}/{record.stop}/{record.end}, expected {end}, two cycles after the "
-                 f"TLAST handshake in cycle {packet.last}")
-    bench.expect(job, packet.beats == len(job.packet) // 8,
-                 f"{packet.beats} beats of its {len(job.packet) // 8}-beat packet taken")
+def tlast_timestamps(first, last):
+    """A check that the job's three timestamps are equal and `first` to `last` cycles after its packet's
+    TLAST handshake, and that the whole packet was taken."""
+    def check(bench, job):
+        record, packet = job.record, job.in_packet
+        if not bench.expect(job, packet is not None, "its packet was never taken through TLAST"):
+            return
+        after = ts_diff(record.start, packet.last)
+        window = f"{first}" if first == last else f"{first} to {last}"
+        bench.expect(job, record.start == record.stop == record.end and first <= after <= last,
+                     f"timestamps {record.start}/{record.stop}/{record.end}, {after} cycles after the TLAST "
+                     f"handshake in cycle {packet.last}, expected all equal and {window} cycles after it")
+        bench.expect(job, packet.beats == len(job.packet) // 8,
+                     f"{packet.beats} beats of its {len(job.packet) // 8}-beat packet taken")
+    return check
+
+
+# A stream job that fails in its sample stage ends two cycles after its packet's TLAST handshake
+check_tlast_timestamps = tlast_timestamps(AFTER_TLAST, AFTER_TLAST)
 
 
 def check_deadline_end(bench, job):
@@ -285,17 +293,7 @@ SHORT_AFTER_TLAST = (2, 8)
 SHORT_BY = (1, 2, 3, 4, 5, 7, 10, 16, 33, 64, 100, 106)
 
 
-def check_short_timestamps(bench, job):
-    record, packet = job.record, job.in_packet
-    if not bench.expect(job, packet is not None, "its packet was never taken through TLAST"):
-        return
-    first, last = SHORT_AFTER_TLAST
-    after = ts_diff(record.start, packet.last)
-    bench.expect(job, record.start == record.stop == record.end and first <= after <= last,
-                 f"timestamps {record.start}/{record.stop}/{record.end}, {after} cycles after the TLAST handshake "
-                 f"in cycle {packet.last}, expected all equal and {first} to {last} cycles after it")
-    bench.expect(job, packet.beats == len(job.packet) // 8,
-                 f"{packet.beats} beats of its {len(job.packet) // 8}-beat packet taken")
+check_short_timestamps = tlast_timestamps(*SHORT_AFTER_TLAST)
 
 
 @cocotb.test()
