@@ -106,19 +106,38 @@ gf256_urgent_behind_gf256_first_iteration   a GF(256) urgent go at every cycle o
                                             iteration (large build)
 abort_before_go                             a start aborted before its go in each context, at once, with half the
                                             samples in and after planning, followed by a job that must complete
+switch_both_ways                            urgent jobs behind bulk rows of another largest row weight, or on the
+                                            large build also of the other field, both ways round
+flush_at_write_back                         a flush one cycle before, in and one cycle after a bulk row's
+                                            write-back
+flush_at_converging_row                     a flush from two cycles before to two cycles after the bulk job's
+                                            converging write-back
+flush_in_last_rows                          a flush in the last L_row cycles of a bulk job at its iteration limit
+                                            and of one cut by its deadline at an iteration boundary
+converging_flush                            a converging row with rows of its job behind it, in each context, and
+                                            the context's next job gone right after the converging write-back
+preemption_sweep                            urgent goes whose flush falls on every step of a whole bulk iteration
+                                            and its last rows
+urgent_spacing                              chains of urgent jobs over a bulk job, each gone one cycle short of
+                                            the progress gap after the previous urgent stop, at it and 20 cycles
+                                            past it
 ==========================================  ======================================================================
 
 The top-level tests load the committed tables and corrupted images, run encode jobs with every rate-matching option, decode jobs from the bulk ring with output to memory and to the stream, AXI error responses on each client, a full completion ring, reset in mid-traffic with an access in the first cycle after reset, and the output latency after the stop.
 The urgent path and the rarer host paths add these files in ``dv/tests/top``, each checked against the model with backpressure on the AXI ports and the output stream.
 
-=====================  =======================================================================================================  =========================================================================================
+=====================  =========================================================================================
+File                   Cases
+=====================  =========================================================================================
 test_stream.py         stream and memory urgent jobs, a second packet during the first job's first iteration,
                        back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
                        short and long packets, reset in mid-packet with an access in the first cycle after it,
                        a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
                        packet while the head job waits, a sample error or deadline in mid-packet after the core
                        start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
-test_load.py           a job on the other bank passing a job held by a pending load, in each ring
+test_load.py           a job on the other bank passing a job held by a pending load, in each ring, a job on the
+                       held job's HARQ process waiting behind it while a job without HARQ passes, a load
+                       behind urgent doorbells of its bank left unfetched by a full urgent window
 test_preempt.py        urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
                        during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
                        GF(256) rows of weight 8
@@ -139,8 +158,15 @@ test_mixed.py          random runs of urgent and bulk traffic on fixed seeds, wi
                        apart, so that urgent jobs preempt running bulk jobs, and twice as densely, so that
                        urgent jobs queue: every record once and in ring order, every urgent job against T, every
                        bulk decode against T_bulk and every uncut one against its own plan plus one D_j per
-                       urgent go in its span; a bulk job cut while two urgent jobs decode, whose output leaves
-                       within 64 cycles of the latest cycle its cut can take
+                       urgent go in its span; chains of urgent stream jobs as close as the held last beat
+                       allows and near the bulk job's progress gap; a bulk job cut while two urgent jobs
+                       decode, whose output leaves within 64 cycles of the latest cycle its cut can take
+test_latency.py        the output of bulk jobs within 64 cycles of the stop, END_TS at the last output beat,
+                       the urgent start and output of every code from the stream and from memory, alone, back
+                       to back and preempting a bulk job, against 64 cycles and T, urgent jobs with a deadline
+                       that start as early as the same jobs without one, on an idle context and queued behind
+                       another urgent job, and the ten-iteration C64[142,71] frame, alone and behind the
+                       build's longest rows, against 7,500 cycles
 test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job goes on to its go and is cut
                        there) and one first offered at D + 2 (MISSING_PACKET, the beat still taken), a queued
                        stream job with no packet and one matched while context 1 is full, both ending at
@@ -161,47 +187,9 @@ The wider random run must preempt at least two bulk decodes as they run.
 A bulk job cut while it is suspended stops at the cut, which its STOP_TS (its last kept write-back) does not show.
 The cut comes in the first cycle in which a launch at its kept row would write back the rest of its iteration after the deadline, so at the latest D - START_LAT - W with W from the plan of that rest, and it can come after urgent jobs that the T_bulk sum leaves out.
 T_bulk is therefore checked for such a job with its end allowed up to 64 cycles past its deadline, and ``cut_while_suspended`` holds its output to 64 cycles after the latest cut.
-=======
-===================  =========================================================================================
-File                 Cases
-===================  =========================================================================================
-test_stream.py       stream and memory urgent jobs, a second packet during the first job's first iteration,
-                     back-to-back packets with the last beat held, missing packet, wrong tag and extra packet,
-                     short and long packets, reset in mid-packet with an access in the first cycle after it,
-                     a HARQ read error while the job's packet waits at the port (its rest is no drop), a stale
-                     packet while the head job waits, a sample error or deadline in mid-packet after the core
-                     start followed by an urgent job, CTRL.EN cleared with an urgent descriptor unfetched
-test_load.py         a job on the other bank passing a job held by a pending load, in each ring, a job on the
-                     held job's HARQ process waiting behind it while a job without HARQ passes, a load
-                     behind urgent doorbells of its bank left unfetched by a full urgent window
-test_preempt.py      urgent arrival in every phase of a bulk job, preemption near convergence, urgent output
-                     during long bulk write-backs to memory and to the stream, a GF(64) urgent job behind
-                     GF(256) rows of weight 8
-test_deadline.py     a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
-                     both contexts, bulk and urgent jobs whose deadline passes while they wait for their
-                     dispatch, deadlines swept over the dispatch, the sample stage and the go
-test_harq.py         a retransmission queued behind the job that writes its process, within one ring and across
-                     the rings with slow B responses, an urgent combining job's start latency, write-back and
-                     combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
-                     whose last record fills half a beat
-test_doorbells.py    sixteen doorbell writes kept unfetched per ring, the next one refused with
-                     ERR.RING_FULL and nothing posted, BULK_LOAD refused the same way, the other ring still
-                     taking its own sixteen, the refused writes accepted again after the fetch
-test_stream_skip.py  an urgent stream job whose packet is matched while a pending load holds it, and whose
-                     deadline passes first: MISSING_PACKET, the whole packet taken after the deadline and not
-                     counted as a drop, the next stream job decoded
-test_mixed.py        a random run of urgent and bulk traffic on fixed seeds, every record once and in ring order,
-                     every urgent job against the latency bound
-test_corners.py      a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
-                     (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
-                     all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
-                     fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
-test_weights.py      codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
-                     one-iteration jobs on tables in natural row order
-===================  =========================================================================================
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
-Tests that fail today are marked ``known_issue`` and listed in the README.
+A test that fails is marked ``known_issue`` and listed in the README, and none is marked today.
 The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
 
 Gate-level simulation
