@@ -5,10 +5,10 @@ Before design work began, the plan was checked by working concrete cases through
 Each row below is a case that failed against the plan as first written, with the fix that the plan or the specification now carries.
 Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass over the fixed plan and are settled in the interface specification (``doc/interface.rst``).
 Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
-Rows 20 to 23, 25 and 26 are applied, row 19 needed no change, and row 24 is applied for a previous job that stopped at its iteration limit. What remains of them is listed among the README's known issues.
-Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24, and they are applied. The top-level test of row 29 still fails for an urgent job queued behind another one and is a known issue.
+Row 19 needed no change, and rows 20 to 26 are applied.
+Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24 for a previous job that converged, and they are applied.
 
-A covering test is named with the make target that runs it. A test listed as a known issue runs with ``make known`` and stays out of ``make test`` until it passes (see the README).
+A covering test is named with the make target that runs it. None of them is marked as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +33,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - An urgent frame's last sample arrives just after a bulk iteration starts. Waiting for the bulk iteration boundary (648 to 1,000 cycles) breaks the 64-cycle start and the ten-iteration bound.
      - high
      - The urgent job preempts at the next row slot. The bulk job resumes at its next row with an identical result.
-     - ``dv/tests/core/test_preempt.py::phases`` (``make core``), arrival during loading, mid-iteration, around an iteration boundary, drain and packing, with the bulk result against the model and the start against 64 cycles; ``dv/tests/top/test_preempt.py::urgent_every_phase`` at the ports, a known issue for its start latency
+     - ``dv/tests/core/test_preempt.py::phases`` (``make core``), arrival during loading, mid-iteration, around an iteration boundary, drain and packing, with the bulk result against the model and the start against 64 cycles; ``dv/tests/top/test_preempt.py::urgent_every_phase`` at the ports, with the urgent start and output each within 64 cycles (``make top``)
    * - 4
      - While urgent job U1 is in its first iteration, U2's packet is accepted into context 1's only sample buffer, and U1's first-touch lists are built from U2's samples.
      - high
@@ -43,22 +43,22 @@ A covering test is named with the make target that runs it. A test listed as a k
      - A suspended bulk job with a deadline 1,000 cycles ahead waits behind a 7,300-cycle urgent job and is found cut only when it resumes, 6,300 cycles late.
      - high
      - Waiting and suspended jobs are checked every cycle and stop when the rest of their iteration no longer fits. irb_dec packs and runs the syndrome pass of one context while the other decodes.
-     - ``dv/tests/core/test_preempt.py::suspended_deadline`` and ``::deadline_points`` (``make core``); ``dv/tests/top/test_deadline.py::suspended_job_deadline`` at the ports, a known issue for the urgent start latency
+     - ``dv/tests/core/test_preempt.py::suspended_deadline`` and ``::deadline_points`` (``make core``); ``dv/tests/top/test_deadline.py::suspended_job_deadline`` at the ports (``make top``)
    * - 6
      - A 384-beat bulk HARQ write-back sits ahead of an urgent job's decisions on the single write queue, and the urgent output leaves hundreds of cycles after its stop. A bulk packet on the output stream does the same.
      - high
      - Urgent and bulk write queues, urgent first at every burst boundary, a burst's address issued only with all its data ready, one read slot kept for urgent reads, and urgent packets first on the output stream.
-     - ``dv/tests/top/test_preempt.py::urgent_output_during_bulk_writes``, memory and stream, a known issue for the urgent start latency (its output after the stop is within 64 cycles)
+     - ``dv/tests/top/test_preempt.py::urgent_output_during_bulk_writes``, memory and stream, with the urgent start and the output after the stop each within 64 cycles (``make top``)
    * - 7
      - A bulk job has 65 of its 71 rows satisfied when an urgent job starts. A shared run counter lets the urgent job's first 6 rows complete the run and report converged with a nonzero syndrome, and clearing it instead makes the bulk result depend on timing.
      - high
      - Run length, change flag and row position are kept per context.
-     - ``dv/tests/core/test_preempt.py::near_convergence`` for 0, 3, 5, 8, M/2 and M rows short (``make core``); ``dv/tests/top/test_preempt.py::preempt_near_convergence``, a known issue for the urgent start latency
+     - ``dv/tests/core/test_preempt.py::near_convergence`` for 0, 3, 5, 8, M/2 and M rows short (``make core``); ``dv/tests/top/test_preempt.py::preempt_near_convergence`` at the ports (``make top``)
    * - 8
      - A table load and an urgent job are both pending on bank 0, and which table the job uses depends on when the previous urgent job ends. Steady urgent traffic on bank 0 also starves the load, and bulk jobs on bank 1 wait behind it.
      - high
      - Every doorbell write gets a sequence number, and a load applies to exactly the jobs posted after it in both rings. Bulk jobs on the other bank pass a pending load, and records still leave in ring order.
-     - ``dv/tests/top/test_corners.py::reload_both_banks_queued`` for the bulk ring (``make top``); ``::urgent_behind_long_bulk_queue`` with the urgent ring, a known issue
+     - ``dv/tests/top/test_corners.py::reload_both_banks_queued`` for the bulk ring and ``::urgent_behind_long_bulk_queue`` with the urgent ring (``make top``)
    * - 9
      - A reset in mid-packet leaves the source finishing the old packet, which is taken for the next urgent job, so every later job decodes its predecessor's samples.
      - high
@@ -83,7 +83,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - An urgent job that combines with a stored HARQ process reads up to 142 beats after dispatch, so it starts about 200 cycles after its last sample.
      - medium
      - The stored process is read at dispatch with read priority, the stream waits until it is in, and GF(64) records are 64 bits.
-     - ``dv/tests/top/test_harq.py::urgent_combine_start_latency``, a known issue because the start misses 64 cycles
+     - ``dv/tests/top/test_harq.py::urgent_combine_start_latency``, with the start within 64 cycles (``make top``)
    * - 14
      - Two bulk jobs on HARQ process 3, a first transmission and a retransmission that combines. The second job reads process 3 while the first one's write-back is still queued or waiting for its B response, so it combines with stale sums and its own write-back loses the first job's samples, with no error. The same happens across the two rings.
      - high
@@ -93,7 +93,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - Thirty bulk decodes, then a load of slot 0, then an urgent decode on slot 0. The urgent descriptor is fetched long before the load's, no pending load is known, and the urgent job decodes with the old table.
      - high
      - Loads are posted through the BULK_LOAD doorbell, which names the slot. The block keeps up to four pending loads with their sequence numbers on chip, refuses a fifth with SLVERR, and checks them before dispatching any job (interface specification, Sequence numbers and table loads).
-     - ``dv/tests/top/test_corners.py::fifth_load_refused`` (``make top``); ``::urgent_behind_long_bulk_queue``, a known issue
+     - ``dv/tests/top/test_corners.py::fifth_load_refused`` and ``::urgent_behind_long_bulk_queue`` (``make top``)
    * - 16
      - Stream jobs with tags 5, 6 and 7 are queued and packet 5 never comes. Packets 6 and 7 are dropped as mismatches, job 5 never completes, and in-order retirement blocks the urgent ring for good.
      - high
@@ -103,7 +103,7 @@ A covering test is named with the make target that runs it. A test listed as a k
      - On the large build a GF(64) urgent job of row weight 4 becomes ready just after every pipeline has issued a row of a GF(256) bulk job of row weight 8. Its first row must write back after those rows, so with the plan's L_row budgets (110 and 200) it cannot issue for about 90 cycles, and with the published latencies (104 and 160) still at least 56, past the plan's 40-cycle switch wait and the 64-cycle start.
      - high
      - Replaced by the flush: the bulk rows in flight are dropped three cycles after the urgent go and replayed later, so the urgent job starts on empty pipelines (row 31).
-     - ``dv/tests/core/test_preempt.py::switch_from_longer_rows``, ``dv/tests/top/test_preempt.py::switch_from_longer_rows`` and ``dv/tests/top/test_corners.py::urgent_with_heavier_rows`` on the large build, known issues because the larger-L_row rule is not built and the launch waits for the drain
+     - ``dv/tests/core/test_preempt.py::switch_from_longer_rows`` (``make core``), and on the large build ``dv/tests/top/test_preempt.py::switch_from_longer_rows``, where the urgent job's STOP_TS - START_TS must equal its plan alone, and ``dv/tests/top/test_corners.py::urgent_with_heavier_rows`` (``make top``)
    * - 18
      - Two urgent C64[142,71] jobs back to back on the small build. Packet 2 is accepted into the second sample buffer while job 1 runs ten iterations, so job 2 starts about 7,000 cycles after its last sample and its output leaves after more than 14,000 cycles.
      - high
@@ -138,17 +138,17 @@ A covering test is named with the make target that runs it. A test listed as a k
      - The second of two back-to-back urgent jobs starts only after the first job's done plus M + 11 cycles of planning, so its first row comes 117 cycles or more after the first job's stop, and for a stream job the held last beat adds to Q beyond the first job's stop, past the latency bound.
      - medium
      - A job that has not launched since its start may launch before its first plan when its first iteration fits its deadline on its table slot's span (row 29). After an urgent job that converged, the rows behind the converging row are flushed, so the next one does not wait for them (row 28).
-     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` (42 cycles after the previous stop on the small build, ``make core``) and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` (``make top``). The converged case is ``::urgent_after_converged_urgent``, a known issue at 135 (small) and 143 to 153 (large) cycles after the converging write-back
+     - ``dv/tests/core/test_preempt.py::urgent_back_to_back`` and, for a previous job that converged, ``::urgent_after_converged_urgent``, each holding the second job's first row to 64 cycles after the previous stop (``make core``), and ``dv/tests/top/test_stream.py::back_to_back_urgent_latency`` against the start target and the latency bound (``make top``). The README's Measured results give the figures
    * - 25
      - On the large build a GF(256) urgent job arrives while a GF(256) bulk job is in its first iteration. The last bulk announcement holds a generator for up to 38 cycles, and the urgent launch waits for it, so its first row can come about 75 cycles after the go.
      - medium
      - Announcements made at a row's issue wait in the scheduler until their pipeline's generators are free, and a leave drops the waiting ones, so the left job's last announcements no longer hold a generator.
-     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` on the large build, 54 to 64 cycles from the go (``make regress``)
+     - ``dv/tests/core/test_preempt.py::gf256_urgent_behind_gf256_first_iteration`` on the large build, every start within 64 cycles of the go (``make regress``)
    * - 26
      - The urgent ring dispatches strictly in ring order, so an urgent job on bank 1 waits behind an urgent job on bank 0 that waits for a pending load, while the interface specification's example says it runs at once. The same rule for bulk jobs holds a job on the other bank until the held job's samples are in.
      - medium
      - In both rings a job on the other bank passes a job held by a pending load, except a later job with HARQ_EN on the held job's HARQ process, which waits behind it so that it cannot combine before the held job's write-back.
-     - ``dv/tests/top/test_load.py::other_bank_passes_pending_load_bulk`` and ``::other_bank_passes_pending_load_urgent`` (``make top``). The HARQ exception has no test
+     - ``dv/tests/top/test_load.py::other_bank_passes_pending_load_bulk`` and ``::other_bank_passes_pending_load_urgent``, and for the HARQ exception ``::harq_job_waits_behind_held_job_bulk`` and ``::harq_job_waits_behind_held_job_urgent``, where a job without HARQ on the other bank passes the held job and one on its HARQ process starts only after the held job's stop (``make top``)
    * - 27 (F1)
      - A bulk job at its iteration limit issues its last row in cycle t and stops there, and an urgent go comes at t + 20. The flush drops the job's last rows, which write back after t + L_row, but the job has already stopped, so its done, status and packet report a job whose last rows never wrote back. A job cut at an iteration boundary fails the same way, and its cut no longer holds once its dropped rows are replayed later.
      - high
