@@ -22,7 +22,7 @@ Decoder core           ``dv/tests/core``           Whole jobs through ``irb_core
                                                    against the planner, and the iteration-cost measurement
 Top level              ``dv/tests/top``            Jobs through the registers, rings and AXI ports of ``irb_top``
 Mutants                ``dv/mutants``              Deliberate one-line faults on copies of the tree, each to be caught
-                                                   by its unit's test
+                                                   by the test file that its row names
 =====================  ==========================  =====================================================================
 
 Unit tests
@@ -405,7 +405,8 @@ The p5 rows came after that run, with ``dv/tests/top/test_stream_timing.py``, an
 p5-01 to p5-06 took 616 s with their baseline, two at a time, and p5-07 took 223 s without one, right after that baseline had passed.
 All seven were killed.
 Those runs came before ``short_packet_timestamps`` became a regular case of that file, and before its two timestamp checks were made one check with a window.
-For the failed jobs of ``sample_stage_failure_timestamps`` that window is the single cycle two after the TLAST handshake, so the three cases that catch the p5 rows check what they checked in those runs, but the rows have not been run against the file as it is now.
+The seven rows then ran again on the same RTL against the file as it is now (``run.py --ids p5-01,...,p5-07 --jobs 2``, 551 s with the file's baseline, which passed), and each was killed by the same case as before.
+p5-07 run alone against ``sample_stage_failure_timestamps`` (``--case``, 117 s) fails it with the windowed check as well.
 d1-08 is proved equivalent on both builds by ``make equiv`` (199 s on the same RTL), whose control run, without one rule of the input contract, must and does find a difference.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush, the latency rules and the stream deadline also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
