@@ -404,7 +404,7 @@ It ran again on the same RTL with its baseline (26 s) and was killed.
 The p5 rows came after that run, with ``dv/tests/top/test_stream_timing.py``, and ran on the same RTL with ``run.py --ids``.
 p5-01 to p5-06 took 616 s with their baseline, two at a time, and p5-07 took 223 s without one, right after that baseline had passed.
 All seven were killed.
-Those runs came before ``short_packet_timestamps`` became a regular case of that file, and before its two timestamp checks were made one check with a window.
+Those runs came before ``short_packet_timestamps`` became a regular case of that file, and before the file's two TLAST timestamp checks were made one check with a window.
 The seven rows then ran again on the same RTL against the file as it is now (``run.py --ids p5-01,...,p5-07 --jobs 2``, 551 s with the file's baseline, which passed), and each was killed by the same case as before.
 p5-07 run alone against ``sample_stage_failure_timestamps`` (``--case``, 117 s) fails it with the windowed check as well.
 d1-08 is proved equivalent on both builds by ``make equiv`` (199 s on the same RTL), whose control run, without one rule of the input contract, must and does find a difference.
