@@ -68,7 +68,7 @@ make check
 which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
 `make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
 Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on this RTL in 1,242 s of wall time, 23 minutes of one core, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 16 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
-Tests that fail today are marked `known_issue`, listed below, left out of `make test` and run by `make known`.
+A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. None is marked today.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
@@ -80,7 +80,7 @@ The testbench models are built at -O1 with only the top's ports public (the deco
 
 Outside CI:
 
-* `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the known issues.
+* `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the tests marked `known_issue` (none today).
 * `make formal-known` runs the proofs listed in `dv/formal/known.txt`, none today.
 * `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit again when its sources have changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
 * `make gls-top` builds the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (`dv/gls/top.py`, or the netlists of `GLS_TOP_UNITS`), checks that every control output leaves reset the same under four random starts, and runs a decode test and a reset in mid-traffic on the RTL and on the netlists (`doc/test_plan.rst`, Netlists in the top).
@@ -208,7 +208,7 @@ None of these is a data corruption or a hang.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
-* Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the current RTL, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran before `short_packet_timestamps` joined their test file, and `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
+* Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the current RTL, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran again on the same RTL against their test file as it is now, with `short_packet_timestamps` in it and its TLAST timestamp checks made one windowed check, and all seven were killed by the same cases (551 s). `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
 * A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
