@@ -19,7 +19,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # two-core run, so that the cores stay busy to the end. The aggregate targets after CHECK_ORDER only
 # collect the groups listed in it and the short proofs.
 CHECK_ORDER := top-large top-small core-small $(filter formal-sched,$(FORMAL_TARGETS)) unit-large unit-small \
-	mutants elab-large model equiv $(filter formal-pick_bulk formal-pick_urg formal-fetch,$(FORMAL_TARGETS)) \
+	mutants elab-large model equiv $(filter formal-stream formal-pick_bulk_other formal-pick_urg_other,$(FORMAL_TARGETS)) \
 	lint-large elab-small lint-small
 
 check: $(CHECK_ORDER) test mutants equiv formal lint elab
@@ -101,8 +101,9 @@ mutants-all: venv
 equiv: venv
 	$(TIMED) $(PY) dv/mutants/equiv/prove.py
 
-# SymbiYosys proofs of the descriptor fetch, doorbells, job window, pending-load rule, completion ring and
-# the scheduler's interlock and T_row spacing. formal-known runs the proofs listed in dv/formal/known.txt.
+# SymbiYosys proofs of the descriptor fetch, doorbells, job window, pending-load rule (at dispatch and at the
+# input stream), completion ring and the scheduler's interlock and T_row spacing. formal-known runs the proofs
+# listed in dv/formal/known.txt.
 .PHONY: $(FORMAL_TARGETS)
 
 formal: $(FORMAL_TARGETS)

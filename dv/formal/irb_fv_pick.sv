@@ -53,6 +53,23 @@ module irb_fv_pick
   // Numbers in use stay within a quarter of the number space behind the counter
   localparam seq_t SPAN = seq_t'(1 << (SEQ_W - 2));
 
+  // Descriptor fields the stage reads
+  typedef struct packed {
+    logic [3:0] job_type;
+    slot_t      slot;
+    logic       harq_en;
+    proc_t      harq_proc;
+  } desc_used_t;
+
+  function automatic desc_used_t used(desc_t desc);
+    desc_used_t fields;
+    fields.job_type = desc.job_type;
+    fields.slot = desc.slot;
+    fields.harq_en = desc.harq_en;
+    fields.harq_proc = desc.harq_proc;
+    return fields;
+  endfunction
+
   logic started = 1'b0;
   logic check;
 
@@ -104,7 +121,7 @@ module irb_fv_pick
   logic [JOBS-1:0] filled_prev_r;
   logic [JOBS-1:0] done_prev_r;
   logic [JOBS-1:0] disp_prev_r;
-  desc_t [JOBS-1:0] desc_prev_r;
+  desc_used_t [JOBS-1:0] desc_prev_r;
   seq_t [JOBS-1:0] seq_prev_r;
   logic [JOBS-1:0] other_live_prev_r;
   logic [JOBS-1:0] other_known_prev_r;
@@ -128,7 +145,7 @@ module irb_fv_pick
     filled_prev_r <= i_filled;
     done_prev_r <= i_done;
     disp_prev_r <= i_disp;
-    desc_prev_r <= i_desc;
+    for (int i = 0; i < JOBS; i++) desc_prev_r[i] <= used(i_desc[i]);
     seq_prev_r <= i_seq;
     other_live_prev_r <= i_other_live;
     other_known_prev_r <= i_other_known;
@@ -180,13 +197,12 @@ module irb_fv_pick
   for (genvar i = 0; i < JOBS; i++) begin : g_entry
     always_comb begin
       if (i_valid[i]) assume (recent(i_seq[i], next_r));
-      if (i_checked[i]) assume (i_valid[i] && i_filled[i]);
       if (i_other_live[i]) assume (recent(i_other_seq[i], next_r));
       if (check && seen_r) begin
         if (valid_prev_r[i] && i_valid[i]) begin
           assume (i_seq[i] == seq_prev_r[i] && (!filled_prev_r[i] || i_filled[i]));
           assume ((!done_prev_r[i] || i_done[i]) && (!disp_prev_r[i] || i_disp[i]));
-          if (filled_prev_r[i]) assume (i_desc[i] == desc_prev_r[i]);
+          if (filled_prev_r[i]) assume (used(i_desc[i]) == desc_prev_r[i]);
         end
         if (i_checked[i]) assume (filled_prev_r[i] && valid_prev_r[i]);
         if (valid_prev_r[i] && !i_valid[i]) assume (done_prev_r[i] && head_prev_r == job_idx_t'(i));
@@ -258,12 +274,34 @@ module irb_fv_pick
     log_ahead = i_other_log_valid && seq_before(i_other_log_seq, cand_seq);
   end
 
+  // Each rule is a proof of its own (FV_TABLE, FV_OWN or FV_OTHER), because the three together take several
+  // times as long as the three apart
+`ifdef FV_TABLE
+  localparam logic RULE_TABLE = 1'b1;
+  localparam logic RULE_OWN = 1'b0;
+  localparam logic RULE_OTHER = 1'b0;
+`elsif FV_OWN
+  localparam logic RULE_TABLE = 1'b0;
+  localparam logic RULE_OWN = 1'b1;
+  localparam logic RULE_OTHER = 1'b0;
+`else
+  localparam logic RULE_TABLE = 1'b0;
+  localparam logic RULE_OWN = 1'b0;
+  localparam logic RULE_OTHER = 1'b1;
+`endif
+
   always_comb begin
     if (check) begin
       a_cand_entry : assert (!cand_valid || (i_valid[cand_idx] && i_filled[cand_idx]));
-      a_table_job : assert (!(cand_valid && !cand_load) || load_ahead == '0);
-      a_load_own_ring : assert (!(cand_valid && cand_load) || older_ahead == '0);
-      a_load_other_ring : assert (!(cand_valid && cand_load) || (other_ahead == '0 && !log_ahead));
+      a_cand_desc :
+      assert (!cand_valid || (cand_desc.job_type == i_desc[cand_idx].job_type &&
+          cand_desc.slot == i_desc[cand_idx].slot));
+      if (RULE_TABLE) a_table_job : assert (!(cand_valid && !cand_load) || load_ahead == '0);
+      if (RULE_OWN) a_load_own_ring : assert (!(cand_valid && cand_load) || older_ahead == '0);
+      if (RULE_OTHER) begin
+        a_load_other_ring :
+        assert (!(cand_valid && cand_load) || (other_ahead == '0 && !log_ahead));
+      end
     end
   end
 

@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DFV_URGENT irb_cfg_formal_pkg.sv irb_pkg.sv irb_host_pkg.sv irb_host_pick.sv irb_fv_pick.sv --top irb_fv_pick
+read_slang -DFORMAL -DSYNTHESIS -DFV_TABLE irb_cfg_formal_pkg.sv irb_pkg.sv irb_host_pkg.sv irb_host_pick.sv irb_fv_pick.sv --top irb_fv_pick
 prep -top irb_fv_pick
 
 [files]
