@@ -496,33 +496,45 @@ Formal proofs
 ``make formal`` runs ``dv/formal/run.sh`` once for every ``.sby`` file in ``dv/formal`` (``make formal-<proof>``, which ``make -j`` spreads over the cores), and each run calls SymbiYosys with the smtbmc engine and fails when its proof fails, errors, times out or stays undecided.
 The benches read a formal configuration package (``dv/formal/irb_cfg_formal_pkg.sv``) in place of the build's: GF(64), N_MAX 16, M_MAX 4, DC_MAX 3, two pipelines, BANK_DEPTH 4 and rings of at most 2^5 entries (RING_SIZE_LIMIT 5).
 The properties are stated at the ports of the unit, and helper invariants name its internal registers.
-Every proof is by k-induction at the depth given, and the times are the wall times of one run of ``make formal`` (700 s in all) on the development machine while other work ran.
+Every proof is by k-induction at the depth given.
+The times of the scheduler's proofs are the wall times of one run of ``make formal`` (700 s in all) on the development machine while other work ran.
+The other proofs give two wall times of ``make formal-<proof>``, alone / loaded, taken on the eight-core development machine while other work kept it busy (a load average of 11 to 23).
+Alone is the proof on one core with no other proof of ours running, and loaded is the proof on two cores (``taskset -c 0,1``) shared with a second proof and ``make unit-small``.
+The time limit of each proof is 600 s (``FORMAL_TIMEOUT`` in ``dv/formal/run.sh``), and CI requires less than a third of it under load.
 
 =============  ==============================  ==========================================================  ==============  ======
 Proof          Unit                            Property                                                    Engine, depth   Time
 =============  ==============================  ==========================================================  ==============  ======
-fetch          irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     95 s
+fetch          irb_host_fetch                  HEAD and the fetch index stay below 2^SIZE, entries are     bitwuzla, 1     35 / 53 s
                                                requested in ring order, once posted and once each, at
                                                BASE + 64 i, and responses advance HEAD in order. The
                                                doorbell log holds, oldest first, every doorbell whose
                                                entries are not all requested, and each requested entry
                                                carries its own doorbell's sequence number (SIZE 2 to 5).
-doorbell       irb_host_regs and the fetch of  a TAIL or BULK_LOAD write that posts entries while its      bitwuzla, 2     3 s
+doorbell       irb_host_regs and the fetch of  a TAIL or BULK_LOAD write that posts entries while its      bitwuzla, 2     1 / 2 s
                both rings                      ring keeps 16 doorbells is refused with SLVERR and posts
                                                nothing, one with room is accepted, and no log ever holds
                                                more than 16 doorbells
-window         irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     2 s
+window         irb_host_window                 the window holds exactly the entries requested and not      bitwuzla, 2     3 / 3 s
                                                retired, in ring order from the head with sequence numbers
                                                that never fall, the filled entries are the oldest, and a
                                                filled job once done stays done until it retires
-pick_bulk      irb_host_pick, bulk ring        a decode or encode job is never offered to the engine       bitwuzla, 3     139 s
-                                               checks while a pending load of its bank with a smaller
-                                               number is unfinished, and a load never while an older job
-                                               of its bank in its ring, a job of its bank with a smaller
-                                               number in the other ring or an unfetched doorbell of the
-                                               other ring with a smaller number is unfinished
-pick_urg       irb_host_pick, urgent ring      the same for the urgent ring, which has no loads            bitwuzla, 3     136 s
-retire         irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       2 s
+pick_bulk_*    irb_host_pick, bulk ring        ``_table``: a decode or encode job is never offered to      bitwuzla, 3     _table 24 / 22 s
+                                               the engine checks while a pending load of its bank with a                   _own 5 / 7 s
+                                               smaller number is unfinished. ``_own``: a load is never                     _other 42 / 57 s
+                                               offered while an older job of its bank in its ring is
+                                               unfinished. ``_other``: nor while a job of its bank with a
+                                               smaller number in the other ring or an unfetched doorbell
+                                               of the other ring with a smaller number is unfinished.
+                                               Each also checks that the candidate is a filled entry and
+                                               carries that entry's type and slot.
+pick_urg_*     irb_host_pick, urgent ring      the same three for the urgent ring, which has no loads      bitwuzla, 3     _table 23 / 20 s
+                                                                                                                           _own 7 / 7 s
+                                                                                                                           _other 42 / 58 s
+stream         irb_host_window, irb_host_pick  a beat of the input stream is offered to irb_harq only      bitwuzla, 2     122 / 124 s
+               and irb_host_stream of the      while no pending load of its owner's bank with a smaller
+               urgent ring                     number is unfinished
+retire         irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       1 / 2 s
                                                record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
                                                QUEUE and SEQ, CPL_TAIL advances only on a good B
                                                response, nothing after a fatal error
@@ -540,7 +552,16 @@ The window proof assumes that irb_harq gives a job's go, if any, before it repor
 
 The pick proofs cover the pending-load rule (a load applies to exactly the jobs posted after it, in both rings) at the first dispatch stage.
 Their environment hands out doorbell numbers in rising order, keeps every number in use within 2^14 of the newest, adds new jobs behind every job in the window and gives a new job of the other ring the number of the oldest doorbell in that ring's log.
-The rule that a job takes no stream samples while a pending load holds it (``irb_host_stream``) has no proof.
+An entry's checked bit is only assumed to follow a valid, filled entry by a cycle, as irb_host_window drives it, so the bit may still be set in the cycle after the entry retires.
+Each of the three rules is a proof of its own (``FV_TABLE``, ``FV_OWN`` and ``FV_OTHER`` in ``irb_fv_pick``), because one proof of all three took about twice the CPU time of the three apart (62 s against 29 s for the urgent ring, ``make formal-pick_urg`` before the split).
+
+The stream proof covers the same rule where the samples of an urgent stream job enter: a job is not given stream samples until every pending load on its bank with a smaller number has finished (interface specification, Sequence numbers and table loads).
+Its bench (``irb_fv_stream``) holds the urgent ring's irb_host_window, irb_host_pick and irb_host_stream, wired as irb_host_ring and irb_host wire them, with the owner's beats let through once the window has marked the job sent to irb_harq.
+The second dispatch stage is modelled as the ring's, except that irb_harq takes a live decode candidate whenever the environment chooses.
+The environment fetches, fills, reports engine progress and retires as the window proof's does, keeps the pending loads as the pick proofs do, and drives the input stream, the deadlines and the other ring freely.
+The helper invariants tie the window's valid bits to its count and allocation pointer, repeat the first stage's rule for every entry it lets through, and state that every valid entry sent to irb_harq is a filled decode job with no pending load of its bank numbered below it.
+The property is stated for an owner that is still in the window.
+A packet whose job has retired before its last beat is not covered.
 
 The scheduler's bench (``irb_fv_sched``) starts, gives the go to and aborts jobs on both contexts as irb_core does, and holds a fixed table of up to four valid rows of full weight.
 Its row pipelines write every issued row back exactly L_row after its issue unless the flush drops it, and a shadow of the rows in flight, built from the issue, write-back and flush ports alone, gives the busy columns of each context.
