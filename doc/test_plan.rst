@@ -563,6 +563,11 @@ The helper invariants tie the window's valid bits to its count and allocation po
 The property is stated for an owner that is still in the window.
 A packet whose job has retired before its last beat is not covered.
 
+A bounded check on the same bench (``stream_owner``, 16 cycles, ``make formal-known``) fails, and it is listed in ``dv/formal/known.txt``.
+It asks that beats reach irb_harq only while the owner's window slot still holds the job that the packet was matched to, with irb_harq, the core and the output writer reporting only on jobs sent to irb_harq.
+In the counterexample (cycle 14, 111 s alone) a stream job is matched and dispatched, irb_harq ends it without a go, and it retires before the rest of its packet arrives.
+Its slot is allocated to the next urgent job two cycles later, which clears the slot's sent bit and stalls the packet, and once the new job is dispatched the rest of the old packet is offered to irb_harq as the new job's samples.
+
 The scheduler's bench (``irb_fv_sched``) starts, gives the go to and aborts jobs on both contexts as irb_core does, and holds a fixed table of up to four valid rows of full weight.
 Its row pipelines write every issued row back exactly L_row after its issue unless the flush drops it, and a shadow of the rows in flight, built from the issue, write-back and flush ports alone, gives the busy columns of each context.
 The scheduler runs with the flush at T_row 2, L_row 5 and START_LAT 3, without convergence.

@@ -376,6 +376,28 @@ module irb_fv_stream
     end
   end
 
+`ifdef FV_OWNER
+  // Bounded check: beats reach irb_harq only while the owner's slot still holds the job its packet was matched
+  // to. It fails today (dv/formal/known.txt).
+  logic owner_moved_r;
+
+  // irb_harq, the core and the output writer report only on jobs sent to irb_harq
+  always_comb begin
+    if (i_harq_done || i_harq_go || i_harq_passed) assume (valid[i_harq_idx] && sent[i_harq_idx]);
+    if (i_core_stat) assume (valid[i_core_idx] && sent[i_core_idx]);
+    if (i_out_done) assume (valid[i_out_idx] && sent[i_out_idx]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || match) owner_moved_r <= 1'b0;
+    else if (owner_valid && i_alloc && alloc_ptr == owner_idx) owner_moved_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (check) a_owner_job_kept : assert (!(strm_valid && owner_moved_r));
+  end
+`endif
+
   logic unused;
   assign unused = ^{tready, strm_data, strm_last, strm_hold_last, drop, busy, wait_queue, announced,
                     index, load_id, empty, queue_full, queue_busy, s_axis_tdata};
