@@ -43,7 +43,7 @@ if [ "$list" -eq 1 ]; then
 fi
 
 missing=0
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
     echo "ERROR  formal: $tool not found"
     missing=1
