@@ -500,7 +500,7 @@ Every proof is by k-induction at the depth given.
 The times of the scheduler's proofs are the wall times of one run of ``make formal`` (700 s in all) on the development machine while other work ran.
 The other proofs give two wall times of ``make formal-<proof>``, alone / loaded, taken on the eight-core development machine while other work kept it busy (a load average of 11 to 23).
 Alone is the proof on one core with no other proof of ours running, and loaded is the proof on two cores (``taskset -c 0,1``) shared with a second proof and ``make unit-small``.
-The stream, fetch and ``_other`` proofs were timed twice each way, and the table gives the slower run (the stream proof took 46 s alone and 76 s loaded in the other).
+The stream proof was timed twice alone and three times loaded, the fetch and ``_other`` proofs twice loaded, and the table gives the slowest run (the stream proof also took 46 s alone and 73 and 76 s loaded).
 The time limit of each proof is 600 s (``FORMAL_TIMEOUT`` in ``dv/formal/run.sh``), and CI requires less than a third of it under load.
 
 =============  ==============================  ==========================================================  ==============  ======
