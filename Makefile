@@ -153,18 +153,20 @@ elab-%:
 # syn/synth_runs.txt, and layout unit by unit (the decoder is far past what this flow lays out in an
 # hour). Each layout is timed at both corners on its extracted parasitics (syn/corners.tcl), and
 # syn/check_flow.py fails on negative slack, DRC or a missing or unparsed report.
+# An entry is a unit of the large build, or unit:build for another build (irb_enc:small).
 PNR_UNITS ?= irb_ecn irb_out irb_vnu_back irb_prep irb_vnu_front irb_chan
 
 synth:
 	syn/synth.sh $(BUILDS)
 
 pnr:
-	status=0; for unit in $(PNR_UNITS); do \
-	  if syn/flow.sh $$unit large finish && \
-	    RUN_SCRIPT=$$PWD/syn/corners.tcl RUN_LOG_NAME_STEM=corners syn/flow.sh $$unit large run; then \
-	    python3 syn/check_flow.py build/flow/$${unit}_large $${unit}_large finish || status=1; \
+	status=0; for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%:*}; build=large; case $$entry in *:*) build=$${entry#*:};; esac; \
+	  if syn/flow.sh $$unit $$build finish && \
+	    RUN_SCRIPT=$$PWD/syn/corners.tcl RUN_LOG_NAME_STEM=corners syn/flow.sh $$unit $$build run; then \
+	    python3 syn/check_flow.py build/flow/$${unit}_$$build $${unit}_$$build finish || status=1; \
 	  else \
-	    echo "pnr: flow failed on $$unit" >&2; status=1; \
+	    echo "pnr: flow failed on $$entry" >&2; status=1; \
 	  fi; \
 	done; exit $$status
 
