@@ -160,7 +160,6 @@ module irb_core
 
   // Go: the loaded halves become the job's own, and the scheduler may launch it
   logic                           go_fire;
-  logic      [CTX_N-1:0]          go_r;
   slot_t     [CTX_N-1:0]          job_slot_r;
   code_par_t [CTX_N-1:0]          job_par_r;
   logic      [CTX_N-1:0][COL_W:0] job_info_r;
@@ -169,17 +168,6 @@ module irb_core
   logic      [  COL_W:0]          go_info;
 
   assign go_fire = i_go_valid && alive_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      go_r <= '0;
-    end else begin
-      for (int c = 0; c < CTX_N; c++) begin
-        if (go_fire && i_go_ctx == ctx_t'(c)) go_r[c] <= 1'b1;
-        else if (start_fire && i_start_ctx == ctx_t'(c)) go_r[c] <= 1'b0;
-      end
-    end
-  end
 
   // A job that failed in its sample stage leaves the scheduler without a record. Its loaded halves are
   // never swapped in, so the next job's loads simply overwrite them.
@@ -284,7 +272,8 @@ module irb_core
       .i_start_max_iter   (i_start_max_iter),
       .i_start_deadline   (i_start_deadline),
       .i_start_offset     ('0),
-      .i_go               (go_r),
+      .i_go_valid         (go_fire),
+      .i_go_ctx           (i_go_ctx),
       .i_abort            (abort),
       .i_slot_span        (i_slot_span),
       .o_tab_req          (o_tab_req),
@@ -648,15 +637,6 @@ module irb_core
   // No hard decision is taken in the cycle of its context's go
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_fire |-> !(|init_write && i_init_ctx == i_go_ctx));
-
-  // Abort only a started job without its go, and never with a start or go of its context
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort_valid |-> busy[i_abort_ctx] && !go_r[i_abort_ctx] &&
-      !(go_fire && i_go_ctx == i_abort_ctx) && !(start_fire && i_start_ctx == i_abort_ctx));
-
-  // Go follows its own start, once
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      go_fire |-> (start_fire && i_start_ctx == i_go_ctx) || (busy[i_go_ctx] && !go_r[i_go_ctx]));
 
   // Nothing leaves while reset is low or in its first cycle after
   assert property (@(posedge i_clk) !alive_r |-> o_start_ready == '0 && !o_smp_ready);

@@ -40,7 +40,10 @@ module irb_sched
     input  iter_t                 i_start_max_iter,
     input  ts_t                   i_start_deadline,
     input  pipe_t                 i_start_offset,
-    input  logic      [CTX_N-1:0] i_go,
+
+    // Go of a started job, a one-cycle pulse
+    input logic i_go_valid,
+    input ctx_t i_go_ctx,
 
     // Release of a started job before its go, without a done record
     input logic [CTX_N-1:0] i_abort,
@@ -167,6 +170,22 @@ module irb_sched
 
   assign start_fire = i_start_valid && o_start_ready[i_start_ctx];
   assign o_start_ready = ~present;
+
+  // Go, held from the cycle after the pulse until the context's next start. The go register sits here
+  // rather than in irb_core because the go reaches the issue, the leave and the launch output late in
+  // the cycle, and from an input port that path would have only 40 % of the period.
+  logic [CTX_N-1:0] go_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      go_r <= '0;
+    end else begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (i_go_valid && i_go_ctx == ctx_t'(c)) go_r[c] <= 1'b1;
+        else if (start_fire && i_start_ctx == ctx_t'(c)) go_r[c] <= 1'b0;
+      end
+    end
+  end
 
   // Issuer choice. A leave chooses the next context in the same cycle. An urgent job that stops at its
   // go has nothing to issue, so it does not preempt.
@@ -414,7 +433,7 @@ module irb_sched
 
   always_comb begin
     launch_ok = state_r == ISS_WAIT && !leave && (launch_ready[act_r] || bound_ready[act_r]) &&
-        i_go[act_r] && flight == '0 && !flush_block && gens_free && head_valid && next_plan_ok &&
+        go_r[act_r] && flight == '0 && !flush_block && gens_free && head_valid && next_plan_ok &&
         (ROW_W + 1)'(pending) >= launch_queued;
   end
 
@@ -434,7 +453,7 @@ module irb_sched
   assign cols_free = ~|(head_mask & busy[act_r] & ~clear_mask[act_r]);
   assign pipe_free = pipe_wait_r[head_pipe] == '0;
   assign boundary = head.pos == '0 && !fresh[act_r];
-  assign issue_basic = state_r == ISS_RUN && head_valid && i_go[act_r] && pipe_free && cols_free &&
+  assign issue_basic = state_r == ISS_RUN && head_valid && go_r[act_r] && pipe_free && cols_free &&
       !stop_conv[act_r] && !ended[act_r] && !(act_r != ctx_t'(URGENT) && ready[URGENT]);
   assign boundary_ok = plan_ready[act_r] && plan_iter[act_r] == head.iter && fits;
   assign issue = issue_basic && (!boundary || boundary_ok);
@@ -563,7 +582,7 @@ module irb_sched
         .i_start_max_iter(i_start_max_iter),
         .i_start_deadline(i_start_deadline),
         .i_start_offset  (i_start_offset),
-        .i_go            (i_go[c]),
+        .i_go            (go_r[c]),
         .i_abort         (i_abort[c]),
         .i_launched_now  (act_here && (state_r == ISS_LAUNCH || state_r == ISS_RUN)),
         .i_launch        (launch_go && act_here),
@@ -738,7 +757,14 @@ module irb_sched
   for (genvar c = 0; c < CTX_N; c++) begin : g_abort_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_abort[c] |-> !(state_r != ISS_IDLE && act_r == ctx_t'(c)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_abort[c] |-> present[c] && !go_r[c] && !(i_go_valid && i_go_ctx == ctx_t'(c)) &&
+        !(start_fire && i_start_ctx == ctx_t'(c)));
   end
+
+  // Go follows its own start, once
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_go_valid |-> (start_fire && i_start_ctx == i_go_ctx) || (present[i_go_ctx] && !go_r[i_go_ctx]));
 
   // Deadline reached in the cycle an iteration would start, or a waiting job would launch, per context.
   // Each context has its own property name, because the coverage data holds a loop's copies as one point.
