@@ -434,7 +434,7 @@ Planner
   A planner starts from a launch row with empty pipelines, at virtual cycle 0 for the launch row, and plans the rest of that iteration and then each next iteration once the issuer has started the one before.
   The planner of a new job starts when the job is started, so its first plan is usually made while the samples load.
   It needs about M + 11 cycles and shares the table port with the issuer, which reads first, except that a launch that waits for its plan lets its own planner read first.
-  The issuer's read request is made from registers alone, because the core's go reaches the issue and the leave late in the cycle and the table port is an output of the unit.
+  The issuer's read request is made from registers alone, because the issue and the leave are settled late in the cycle and the table port is an output of the unit.
   So a row that issues makes room in the issuer's queue only from the next cycle, and the issuer still reads in the cycle it leaves a context, a read that is then dropped.
   A new job that launches on its bound reports the plan of its first iteration after I_1, but always before the iteration's last row issues, because an iteration costs at least ceil(M/P) T_row.
   After a flush the planner of the job whose rows it dropped starts over from the kept row in f + 1, and no other planner starts over.
@@ -463,11 +463,30 @@ Deadline
 
 Start and status
   irb_core accepts a start for a context when that context's scheduler has no job, which is from the cycle after its previous job's done.
+  irb_core passes the go of a job to irb_sched in the same cycle g, and irb_sched holds it in a flip-flop per context from g + 1 until the context's next start.
+  Everything that waits for the go (the ready job, the choice of the issuer, the launch, the issue and the stop of a job with zero iterations) sees it from g + 1.
+  The flip-flop is in irb_sched and not in irb_core because the go reaches the issue, the leave and the launch and table outputs within one cycle, and from an input port that path would have only 40 % of the period (see Synthesis and timing).
   A job that has been started and has not had its go can be aborted (``i_abort``, one bit per context), for example when its sample stage fails.
   The abort clears the context's job and planner without a done record, and the context takes a new start from the next cycle.
   The new job can then load, decode and be packed while the previous job's status waits on the status port.
   irb_core keeps the kept-row count and the timestamps of two jobs per context, and the statuses of a context leave in job order.
   A third job's done waits until the oldest status of its context has been taken, so no record is overwritten.
+
+  The start, go and abort ports of irb_sched obey these rules, which irb_core keeps and assertions in irb_sched check:
+
+  ==================  =====  ==================  =====================================================================
+  Port                Dir    Type                Meaning
+  ==================  =====  ==================  =====================================================================
+  ``i_start_valid``   in     logic               start of a job on ``i_start_ctx``, taken when ``o_start_ready`` of that context is high
+  ``o_start_ready``   out    logic [CTX_N]       the context has no job
+  ``i_go_valid``      in     logic               go of the job on ``i_go_ctx``, a one-cycle pulse
+  ``i_go_ctx``        in     ctx_t               context of the go
+  ``i_abort``         in     logic [CTX_N]       release of the context's job, a one-cycle pulse
+  ==================  =====  ==================  =====================================================================
+
+  A go is given once per started job, in the cycle of its start or later, and never for a context without a job or whose job has had its go.
+  A go in the cycle of its context's start belongs to that start.
+  An abort is given only for a context whose job has been started and has had no go, and never in the cycle of a start or a go of that context.
 
 ======================  ================================================================
 Quantity                Value

@@ -144,6 +144,7 @@ module irb_sched
   logic       [CTX_N-1:0]             ready;
   logic       [CTX_N-1:0]             ended;
   logic       [CTX_N-1:0]             stop;
+  logic       [CTX_N-1:0]             stop_idle;
   logic       [CTX_N-1:0]             stop_conv;
   logic       [CTX_N-1:0]             stop_cut;
   logic       [CTX_N-1:0]             replan;
@@ -194,6 +195,13 @@ module irb_sched
   assign leave = state_r != ISS_IDLE && (stop[act_r] || preempt);
   assign choose_ctx = avail[URGENT] ? ctx_t'(URGENT) : ctx_t'(0);
   assign choose = (state_r == ISS_IDLE || leave) && avail[choose_ctx];
+
+  // The leave of a waiting context. Nothing issues in the wait state, so the stops are those of a
+  // cycle without an issue, and the launch output does not wait for the issue logic.
+  logic leave_wait;
+
+  assign leave_wait = stop_idle[act_r] ||
+      (act_r != ctx_t'(URGENT) && ready[URGENT] && !stop_idle[URGENT]);
 
   // Convergence. irb_dec reports it in the cycle after the converging write-back, and we register it
   // once more, so that its stop and the leave after it reach no output of the unit in that cycle.
@@ -432,7 +440,7 @@ module irb_sched
   assign launch_queued = (launch_rows < (ROW_W + 1)'(PIPES)) ? launch_rows : (ROW_W + 1)'(PIPES);
 
   always_comb begin
-    launch_ok = state_r == ISS_WAIT && !leave && (launch_ready[act_r] || bound_ready[act_r]) &&
+    launch_ok = state_r == ISS_WAIT && !leave_wait && (launch_ready[act_r] || bound_ready[act_r]) &&
         go_r[act_r] && flight == '0 && !flush_block && gens_free && head_valid && next_plan_ok &&
         (ROW_W + 1)'(pending) >= launch_queued;
   end
@@ -449,8 +457,22 @@ module irb_sched
   logic                                  boundary;
   logic                                  issue_basic;
   logic                                  boundary_ok;
+  logic      [CTX_N-1:0]                 cols_hit;
+  logic      [CTX_N-1:0][    DC_MAX-1:0] lane_touched;
 
-  assign cols_free = ~|(head_mask & busy[act_r] & ~clear_mask[act_r]);
+  // The head is checked against both contexts' busy and touched bits, and the active context picks its
+  // result last. Selecting the context's bits first puts the issuer's context behind a fan-out to
+  // every column, which left the issue and first-touch outputs short of the clock.
+  always_comb begin
+    for (int c = 0; c < CTX_N; c++) begin
+      cols_hit[c] = |(head_mask & busy[c] & ~clear_mask[c]);
+      for (int l = 0; l < DC_MAX; l++) begin
+        lane_touched[c][l] = touched[c][head.row.edges[l].bank][head.row.edges[l].addr];
+      end
+    end
+  end
+
+  assign cols_free = !cols_hit[act_r];
   assign pipe_free = pipe_wait_r[head_pipe] == '0;
   assign boundary = head.pos == '0 && !fresh[act_r];
   assign issue_basic = state_r == ISS_RUN && head_valid && go_r[act_r] && pipe_free && cols_free &&
@@ -462,8 +484,7 @@ module irb_sched
 
   always_comb begin
     for (int l = 0; l < DC_MAX; l++) begin
-      o_iss_first_touch[l] = dc_t'(l) < head.row.dc &&
-          !touched[act_r][head.row.edges[l].bank][head.row.edges[l].addr];
+      o_iss_first_touch[l] = dc_t'(l) < head.row.dc && !lane_touched[act_r][l];
     end
   end
 
@@ -512,10 +533,11 @@ module irb_sched
   end
 
   // Write-back record
-  logic     kept_valid;
-  ctx_t     kept_ctx;
-  row_idx_t kept_pos;
-  iter_t    kept_iter;
+  logic     [CTX_N-1:0] wb_now;
+  logic                 kept_valid;
+  ctx_t                 kept_ctx;
+  row_idx_t             kept_pos;
+  iter_t                kept_iter;
 
   irb_sched_record #(
       .CTX_N       (CTX_N),
@@ -530,6 +552,7 @@ module irb_sched
       .i_issue_pos  (head.pos),
       .i_issue_iter (head.iter),
       .o_clear_mask (clear_mask),
+      .o_wb_now     (wb_now),
       .i_flush      (flush_f_r),
       .o_kept_valid (kept_valid),
       .o_kept_ctx   (kept_ctx),
@@ -552,16 +575,8 @@ module irb_sched
 
   for (genvar c = 0; c < CTX_N; c++) begin : g_ctx
     logic act_here;
-    logic wb_here;
 
     assign act_here = act_r == ctx_t'(c);
-
-    always_comb begin
-      wb_here = 1'b0;
-      for (int p = 0; p < PIPES; p++) begin
-        if (i_wb_valid[p] && i_wb_ctx[p] == ctx_t'(c)) wb_here = 1'b1;
-      end
-    end
 
     irb_sched_ctx #(
         .ROWS_W         (ROWS_W),
@@ -595,7 +610,7 @@ module irb_sched
         .i_launch_ready  (launch_ready[c]),
         .i_launch_fits   (launch_fits[c]),
         .i_clear_mask    (clear_mask[c]),
-        .i_wb            (wb_here),
+        .i_wb            (wb_now[c]),
         .i_conv          (conv_valid_r && conv_ctx_r == ctx_t'(c)),
         .i_flush         (flush_f_r),
         .i_flush_own     (flush_f_r && flush_ctx_f_r == ctx_t'(c)),
@@ -617,6 +632,7 @@ module irb_sched
         .o_ready         (ready[c]),
         .o_ended         (ended[c]),
         .o_stop          (stop[c]),
+        .o_stop_idle     (stop_idle[c]),
         .o_stop_conv     (stop_conv[c]),
         .o_stop_cut      (stop_cut[c]),
         .o_replan        (replan[c]),
@@ -680,6 +696,9 @@ module irb_sched
       issue |-> 32'(head_pipe) == (32'(head.pos) + 32'(offset[act_r])) % PIPES);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> head.pos == next_pos[act_r] && head.iter == next_iter[act_r]);
+
+  // The launch decision's own leave
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ISS_WAIT |-> leave_wait == leave);
 
   // No bulk row issues while an urgent job is ready
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

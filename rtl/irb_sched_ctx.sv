@@ -70,6 +70,7 @@ module irb_sched_ctx
     output logic                     o_ready,
     output logic                     o_ended,
     output logic                     o_stop,
+    output logic                     o_stop_idle,
     output logic                     o_stop_conv,
     output logic                     o_stop_cut,
     output logic                     o_replan,
@@ -152,6 +153,11 @@ module irb_sched_ctx
   assign o_stop_cut = o_ready && !i_launched_now && i_launch_ready && !i_launch_fits &&
       job_r.max_iter != '0 && flight_r == '0 && next_iter_r <= job_r.max_iter;
   assign o_stop = o_stop_conv || stop_zero || stop_end || o_stop_cut;
+
+  // The stop in a cycle without an issue or a boundary cut of ours, which the launch decision uses so
+  // that it does not wait for the issue logic
+  assign o_stop_idle = o_stop_conv || stop_zero || o_stop_cut ||
+      (present_r && !stopped_r && ended_r && flight_r == flight_t'(i_wb));
 
   // Rollback, unless the job has converged: a converging write-back in the flush cycle or the one
   // before is seen after the rollback and then stops the job as it stands
@@ -336,6 +342,8 @@ module irb_sched_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_pend_r || stopped_r);
   h_ctx_stopped_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stopped_r || present_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_issue && !i_end_cut |-> o_stop_idle == o_stop);
 
   // The job's timing follows its field and row weight
   h_ctx_timing :

@@ -1,6 +1,6 @@
 // Write-back record of the scheduler
-// The columns a write-back frees must not come from the write-back ports, whose path through the
-// interlock to the issue and prepare outputs misses the clock. The pipelines only hold rows of one
+// The write-backs and the columns they free must not come from the write-back ports, whose paths
+// through the interlock and the stop to the issue, launch and stop outputs miss the clock. The pipelines only hold rows of one
 // context, so every row in flight has the same L_row and rows write back in issue order, at most one
 // per cycle, exactly L_row after their issue. We keep our own queue of them, form the clear mask one
 // cycle ahead, and at a flush name the oldest row that has not written back.
@@ -22,8 +22,9 @@ module irb_sched_record
     input row_idx_t i_issue_pos,
     input iter_t    i_issue_iter,
 
-    // Columns freed by this cycle's write-back
+    // This cycle's write-back and the columns it frees
     output col_mask_t [CTX_N-1:0] o_clear_mask,
+    output logic      [CTX_N-1:0] o_wb_now,
 
     // Flush cycle, and the oldest row that writes back after it
     input  logic     i_flush,
@@ -121,7 +122,8 @@ module irb_sched_record
 
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
-      o_clear_mask[c] = (wb_now_r && wb_now_ctx_r == ctx_t'(c)) ? wb_now_mask_r : '0;
+      o_wb_now[c]     = wb_now_r && wb_now_ctx_r == ctx_t'(c);
+      o_clear_mask[c] = o_wb_now[c] ? wb_now_mask_r : '0;
     end
   end
 
@@ -130,9 +132,9 @@ module irb_sched_record
   assign o_kept_pos   = fq_r[fq_rd_r].pos;
   assign o_kept_iter  = fq_r[fq_rd_r].iter;
 
-  // The rows written back are only checked against our own record
-  logic unused_wb_row;
-  assign unused_wb_row = ^{i_wb_row, i_issue_row.row};
+  // The write-back ports are only checked against our own record
+  logic unused_wb;
+  assign unused_wb = ^{i_wb_valid, i_wb_ctx, i_wb_row, i_issue_row.row};
 
 `ifndef SYNTHESIS
   // Room for every row in flight, and no issue in a flush cycle
