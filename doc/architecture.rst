@@ -1102,7 +1102,7 @@ Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placem
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
 irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
 irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
-irb_sched's last two rows are with its convergence input registered (``conv``) and then with its table request made from registers alone (see Planner).
+irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
 A register-file macro counts as one cell with its Liberty area, and the flip-flop share is the flow's area of sequential cells.
 
@@ -1130,7 +1130,8 @@ irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (ou
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
 irb_sched (conv)    159,999  21,842     -151.3 ps    not run     table slot (output) from the urgent go (input)
-irb_sched           162,222  21,871     +40.9 ps     not run     launch (output) from the bulk go (input)
+irb_sched (table)   162,222  21,871     +40.9 ps     not run     launch (output) from the bulk go (input)
+irb_sched           166,055  22,265     +564.4 ps    not run     table position (output) from the issuer's context
 irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
 irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================
@@ -1162,6 +1163,14 @@ The write-back ports only feed an assertion that checks the record, and the anno
 No event moved, so START_LAT, the issue rule and the planner are unchanged.
 The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched, because the hierarchical run takes over two and a half hours here, against 20 minutes flattened, and it has no hold check.
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
+
+In the ``table`` row the go still came from a flip-flop in irb_core, through the issue and the leave to the launch output, and passed by only 40.9 ps.
+The units that were laid out lost 420 to 500 ps of setup slack from this timing to their routed timing, and irb_sched is too large to be laid out here, so it must keep at least 500 ps in ``make synth``.
+The go flip-flop of each context is now in irb_sched (see Start and status), so the go path starts inside the unit and its launch and table outputs have 70 % of the period.
+That alone gave +331.7 ps, with the issuer's context register fanning out to both contexts' busy and touched bits on its way to the first-touch output, and with the write-back input reaching the launch and stop outputs through the count of rows in flight (+402.5 ps).
+So the scheduler now also takes its write-backs from its own record, as it already did the columns they free, checks the head row against both contexts and selects the active one last, and decides a launch on the stops of a cycle without an issue, which is all that the wait state sees.
+No event moved, at irb_core's ports or inside the unit, and irb_sched has no path from an input to an output any more.
+Its worst path (the last row) runs from the issuer's context register through the planners' read requests to the table position output.
 
 Before the level copies described below (the ring row), the check node's worst path started at a level's row descriptor, fanned out through the slot and row-weight selection of the ECN inputs and ended in the bubble candidate register of the last forward ECN.
 The level copies take the slot selection out of that path, and its worst path now ends at its list output, at +836 ps.
