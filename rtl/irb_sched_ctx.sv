@@ -322,6 +322,10 @@ module irb_sched_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) roll |-> flight_nxt != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wb || flight_r != '0 || i_issue);
 
+  // Without an issue or a boundary cut the stop is that of an idle cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_issue && !i_end_cut |-> o_stop_idle == o_stop);
+
   // A flush comes only where every row in flight may be dropped
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_issue && !i_launch);
 
@@ -342,8 +346,6 @@ module irb_sched_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_pend_r || stopped_r);
   h_ctx_stopped_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stopped_r || present_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_issue && !i_end_cut |-> o_stop_idle == o_stop);
 
   // The job's timing follows its field and row weight
   h_ctx_timing :
