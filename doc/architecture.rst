@@ -294,8 +294,8 @@ Issue rule
   A row may issue in cycle t when its pipeline took its previous row at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
   It issues in the first such cycle.
   Busy bits per context and column are set at issue and cleared at write-back.
-  The scheduler clears them from its own record of the rows in flight, not from the pipelines' write-back ports.
-  Rows write back in issue order, at most one per cycle, exactly L_row after their issue, so the record gives the columns of the next write-back a cycle ahead and no port-to-port path runs through the interlock.
+  The scheduler clears them, and counts its rows in flight down, from its own record of the rows in flight, not from the pipelines' write-back ports.
+  Rows write back in issue order, at most one per cycle, exactly L_row after their issue, so the record gives the next write-back and its columns a cycle ahead and no port-to-port path runs through the interlock or the stop.
   An assertion compares the record with the write-back ports.
 
 Issue-side end and stop
