@@ -294,8 +294,8 @@ Issue rule
   A row may issue in cycle t when its pipeline took its previous row at t - T_row or earlier and every column of the row has had its previous writer's write-back at or before t.
   It issues in the first such cycle.
   Busy bits per context and column are set at issue and cleared at write-back.
-  The scheduler clears them from its own record of the rows in flight, not from the pipelines' write-back ports.
-  Rows write back in issue order, at most one per cycle, exactly L_row after their issue, so the record gives the columns of the next write-back a cycle ahead and no port-to-port path runs through the interlock.
+  The scheduler clears them, and counts its rows in flight down, from its own record of the rows in flight, not from the pipelines' write-back ports.
+  Rows write back in issue order, at most one per cycle, exactly L_row after their issue, so the record gives the next write-back and its columns a cycle ahead and no port-to-port path runs through the interlock or the stop.
   An assertion compares the record with the write-back ports.
 
 Issue-side end and stop
@@ -434,7 +434,7 @@ Planner
   A planner starts from a launch row with empty pipelines, at virtual cycle 0 for the launch row, and plans the rest of that iteration and then each next iteration once the issuer has started the one before.
   The planner of a new job starts when the job is started, so its first plan is usually made while the samples load.
   It needs about M + 11 cycles and shares the table port with the issuer, which reads first, except that a launch that waits for its plan lets its own planner read first.
-  The issuer's read request is made from registers alone, because the core's go reaches the issue and the leave late in the cycle and the table port is an output of the unit.
+  The issuer's read request is made from registers alone, because the issue and the leave are settled late in the cycle and the table port is an output of the unit.
   So a row that issues makes room in the issuer's queue only from the next cycle, and the issuer still reads in the cycle it leaves a context, a read that is then dropped.
   A new job that launches on its bound reports the plan of its first iteration after I_1, but always before the iteration's last row issues, because an iteration costs at least ceil(M/P) T_row.
   After a flush the planner of the job whose rows it dropped starts over from the kept row in f + 1, and no other planner starts over.
@@ -463,11 +463,30 @@ Deadline
 
 Start and status
   irb_core accepts a start for a context when that context's scheduler has no job, which is from the cycle after its previous job's done.
+  irb_core passes the go of a job to irb_sched in the same cycle g, and irb_sched holds it in a flip-flop per context from g + 1 until the context's next start.
+  Everything that waits for the go (the ready job, the choice of the issuer, the launch, the issue and the stop of a job with zero iterations) sees it from g + 1.
+  The flip-flop is in irb_sched and not in irb_core because the go reaches the issue, the leave and the launch and table outputs within one cycle, and from an input port that path would have only 40 % of the period (see Synthesis and timing).
   A job that has been started and has not had its go can be aborted (``i_abort``, one bit per context), for example when its sample stage fails.
   The abort clears the context's job and planner without a done record, and the context takes a new start from the next cycle.
   The new job can then load, decode and be packed while the previous job's status waits on the status port.
   irb_core keeps the kept-row count and the timestamps of two jobs per context, and the statuses of a context leave in job order.
   A third job's done waits until the oldest status of its context has been taken, so no record is overwritten.
+
+  The start, go and abort ports of irb_sched obey these rules, which irb_core keeps and assertions in irb_sched check:
+
+  ==================  =====  ==================  =====================================================================
+  Port                Dir    Type                Meaning
+  ==================  =====  ==================  =====================================================================
+  ``i_start_valid``   in     logic               start of a job on ``i_start_ctx``, taken when ``o_start_ready`` of that context is high
+  ``o_start_ready``   out    logic [CTX_N]       the context has no job
+  ``i_go_valid``      in     logic               go of the job on ``i_go_ctx``, a one-cycle pulse
+  ``i_go_ctx``        in     ctx_t               context of the go
+  ``i_abort``         in     logic [CTX_N]       release of the context's job, a one-cycle pulse
+  ==================  =====  ==================  =====================================================================
+
+  A go is given once per started job, in the cycle of its start or later, and never for a context without a job or whose job has had its go.
+  A go in the cycle of its context's start belongs to that start.
+  An abort is given only for a context whose job has been started and has had no go, and never in the cycle of a start or a go of that context.
 
 ======================  ================================================================
 Quantity                Value
@@ -1083,7 +1102,7 @@ Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placem
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
 irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
 irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
-irb_sched's last two rows are with its convergence input registered (``conv``) and then with its table request made from registers alone (see Planner).
+irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
 A register-file macro counts as one cell with its Liberty area, and the flip-flop share is the flow's area of sequential cells.
 
@@ -1111,7 +1130,8 @@ irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (ou
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
 irb_sched (conv)    159,999  21,842     -151.3 ps    not run     table slot (output) from the urgent go (input)
-irb_sched           162,222  21,871     +40.9 ps     not run     launch (output) from the bulk go (input)
+irb_sched (table)   162,222  21,871     +40.9 ps     not run     launch (output) from the bulk go (input)
+irb_sched           166,055  22,265     +564.4 ps    not run     table position (output) from the issuer's context
 irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check register (``chk1_old_r``)
 irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================
@@ -1143,6 +1163,14 @@ The write-back ports only feed an assertion that checks the record, and the anno
 No event moved, so START_LAT, the issue rule and the planner are unchanged.
 The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched, because the hierarchical run takes over two and a half hours here, against 20 minutes flattened, and it has no hold check.
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
+
+In the ``table`` row the go still came from a flip-flop in irb_core, through the issue and the leave to the launch output, and passed by only 40.9 ps.
+The units that were laid out lost 420 to 500 ps of setup slack from this timing to their routed timing, and irb_sched is too large to be laid out here, so it must keep at least 500 ps in ``make synth``.
+The go flip-flop of each context is now in irb_sched (see Start and status), so the go path starts inside the unit and its launch and table outputs have 70 % of the period.
+That alone gave +331.7 ps, with the issuer's context register fanning out to both contexts' busy and touched bits on its way to the first-touch output, and with the write-back input reaching the launch and stop outputs through the count of rows in flight (+402.5 ps).
+So the scheduler now also takes its write-backs from its own record, as it already did the columns they free, checks the head row against both contexts and selects the active one last, and decides a launch on the stops of a cycle without an issue, which is all that the wait state sees.
+No event moved, at irb_core's ports or inside the unit, and irb_sched has no path from an input to an output any more.
+Its worst path (the last row) runs from the issuer's context register through the planners' read requests to the table position output.
 
 Before the level copies described below (the ring row), the check node's worst path started at a level's row descriptor, fanned out through the slot and row-weight selection of the ECN inputs and ended in the bubble candidate register of the last forward ECN.
 The level copies take the slot selection out of that path, and its worst path now ends at its list output, at +836 ps.
