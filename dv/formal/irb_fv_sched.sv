@@ -20,6 +20,7 @@ module irb_fv_sched
     input logic  [      1:0] i_go_req,
     input logic  [      1:0] i_abort_req,
     input logic  [      1:0] i_done_hold,
+    input logic              i_conv_req,
     input row_t  [M_MAX-1:0] i_table,
     input logic  [  ROW_W:0] i_m
 );
@@ -139,6 +140,8 @@ module irb_fv_sched
   logic                   iss_first_iter;
   logic      [DC_MAX-1:0] iss_first_touch;
   logic      [ PIPES-1:0] wb_valid;
+  logic                   conv_valid;
+  ctx_t                   conv_ctx;
   ctx_t      [ PIPES-1:0] wb_ctx;
   row_t      [ PIPES-1:0] wb_row;
   logic      [ CTX_N-1:0] stop;
@@ -218,8 +221,8 @@ module irb_fv_sched
       .i_wb_valid         (wb_valid),
       .i_wb_ctx           (wb_ctx),
       .i_wb_row           (wb_row),
-      .i_conv_valid       (1'b0),
-      .i_conv_ctx         ('0),
+      .i_conv_valid       (conv_valid),
+      .i_conv_ctx         (conv_ctx),
       .o_stop             (stop),
       .i_done_hold        (i_done_hold),
       .o_done_valid       (done_valid),
@@ -330,6 +333,33 @@ module irb_fv_sched
       end
     end
   end
+
+  // Convergence: irb_dec reports it in the cycle after the converging write-back, which can be any
+  // write-back
+  logic wb_any_d1_r;
+  ctx_t wb_ctx_d1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_any_d1_r <= 1'b0;
+    else wb_any_d1_r <= wb_valid != '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_ctx_d1_r <= '0;
+    for (int p = 0; p < PIPES; p++) if (wb_valid[p]) wb_ctx_d1_r <= wb_ctx[p];
+  end
+
+  logic wb_any_d2_r;
+  ctx_t wb_ctx_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_any_d2_r <= 1'b0;
+    else wb_any_d2_r <= wb_any_d1_r;
+    wb_ctx_d2_r <= wb_ctx_d1_r;
+  end
+
+  assign conv_valid = i_conv_req && wb_any_d1_r;
+  assign conv_ctx   = wb_ctx_d1_r;
 
   // Shadow busy columns of each context: rows in flight, less those writing back in this cycle
   col_mask_t [CTX_N-1:0] shadow_busy;
@@ -469,6 +499,8 @@ module irb_fv_sched
   logic             record_order_ok;
   logic             wb_now_ok;
   logic             ages_ok;
+  logic             conv_ok;
+  logic             unit_ok;
 
   // Job registers, the go of the active job, and each pipeline's T_row count against the shadow
   always_comb begin
@@ -570,6 +602,48 @@ module irb_fv_sched
     end
   end
 
+  // The registered convergence names the context of the write-back two cycles before, and each context
+  // knows whether it wrote back in the cycle before
+  always_comb begin
+    conv_ok = (!u_sched.conv_valid_r || (wb_any_d2_r && u_sched.conv_ctx_r == wb_ctx_d2_r)) &&
+        u_sched.g_ctx[0].u_ctx.wb_last_r == (wb_any_d1_r && wb_ctx_d1_r == ctx_t'(0)) &&
+        u_sched.g_ctx[1].u_ctx.wb_last_r == (wb_any_d1_r && wb_ctx_d1_r == ctx_t'(1));
+  end
+
+  // The unit's own invariants once more, on this cycle's values. Yosys checks a clocked assertion on
+  // the values of the cycle before, so without these the induction would need one step more.
+  always_comb begin
+    logic [RECORD_W+1:0] record_end;
+    logic [QUEUE_W:0] queue_end;
+    unit_ok = !(u_sched.flush_d1_r || u_sched.flush_f_r) ||
+        u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.state_r == irb_sched_pkg::ISS_WAIT;
+    unit_ok &= !(u_sched.state_r == irb_sched_pkg::ISS_LAUNCH ||
+                 u_sched.state_r == irb_sched_pkg::ISS_RUN) || u_sched.flight[~u_sched.act_r] == '0;
+    unit_ok &= u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(0) ||
+        (u_sched.present[0] && !u_sched.g_ctx[0].u_ctx.stopped_r);
+    unit_ok &= u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(1) ||
+        (u_sched.present[1] && !u_sched.g_ctx[1].u_ctx.stopped_r);
+    unit_ok &= !u_sched.g_ctx[0].u_ctx.done_pend_r || u_sched.g_ctx[0].u_ctx.stopped_r;
+    unit_ok &= !u_sched.g_ctx[1].u_ctx.done_pend_r || u_sched.g_ctx[1].u_ctx.stopped_r;
+    unit_ok &= !u_sched.g_ctx[0].u_ctx.stopped_r || u_sched.present[0];
+    unit_ok &= !u_sched.g_ctx[1].u_ctx.stopped_r || u_sched.present[1];
+
+    record_end = (RECORD_W + 2)'(u_sched.u_record.fq_rd_r) + (RECORD_W + 2)'(u_sched.u_record.fq_cnt_r);
+    if (record_end >= (RECORD_W + 2)'(RECORD_DEPTH)) record_end = record_end - (RECORD_W + 2)'(RECORD_DEPTH);
+    unit_ok &= 32'(u_sched.u_record.fq_cnt_r) <= RECORD_DEPTH &&
+        32'(u_sched.u_record.fq_rd_r) < RECORD_DEPTH && 32'(u_sched.u_record.fq_wr_r) < RECORD_DEPTH &&
+        32'(u_sched.u_record.fq_wr_r) == 32'(record_end);
+
+    queue_end = (QUEUE_W + 1)'(u_sched.u_fetch.body_rd_r) + (QUEUE_W + 1)'(u_sched.u_fetch.body_cnt_r);
+    if (queue_end >= (QUEUE_W + 1)'(QUEUE_DEPTH)) queue_end = queue_end - (QUEUE_W + 1)'(QUEUE_DEPTH);
+    unit_ok &= 32'(u_sched.u_fetch.pf_pending) <= QUEUE_DEPTH + 1 &&
+        32'(u_sched.u_fetch.body_cnt_r) <= QUEUE_DEPTH &&
+        32'(u_sched.u_fetch.body_rd_r) < QUEUE_DEPTH && 32'(u_sched.u_fetch.body_wr_r) < QUEUE_DEPTH &&
+        32'(u_sched.u_fetch.body_wr_r) == 32'(queue_end);
+    unit_ok &= !u_sched.u_fetch.head_valid_r ||
+        u_sched.u_fetch.head_mask_r == mask_of_row(u_sched.u_fetch.head_r.row);
+  end
+
   // One issue per cycle, so no two rows in flight have the same age
   always_comb begin
     ages_ok = 1'b1;
@@ -600,6 +674,8 @@ module irb_fv_sched
       h_record_order : assert (record_order_ok);
       h_wb_now : assert (wb_now_ok);
       h_ages : assert (ages_ok);
+      h_conv : assert (conv_ok);
+      h_unit : assert (unit_ok);
 `endif
     end
   end
