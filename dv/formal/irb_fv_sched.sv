@@ -501,6 +501,7 @@ module irb_fv_sched
   logic             ages_ok;
   logic             conv_ok;
   logic             unit_ok;
+  logic             record_ptr_ok;
 
   // Job registers, the go of the active job, and each pipeline's T_row count against the shadow
   always_comb begin
@@ -613,7 +614,6 @@ module irb_fv_sched
   // The unit's own invariants once more, on this cycle's values. Yosys checks a clocked assertion on
   // the values of the cycle before, so without these the induction would need one step more.
   always_comb begin
-    logic [RECORD_W+1:0] record_end;
     logic [QUEUE_W:0] queue_end;
     unit_ok = !(u_sched.flush_d1_r || u_sched.flush_f_r) ||
         u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.state_r == irb_sched_pkg::ISS_WAIT;
@@ -628,12 +628,6 @@ module irb_fv_sched
     unit_ok &= !u_sched.g_ctx[0].u_ctx.stopped_r || u_sched.present[0];
     unit_ok &= !u_sched.g_ctx[1].u_ctx.stopped_r || u_sched.present[1];
 
-    record_end = (RECORD_W + 2)'(u_sched.u_record.fq_rd_r) + (RECORD_W + 2)'(u_sched.u_record.fq_cnt_r);
-    if (record_end >= (RECORD_W + 2)'(RECORD_DEPTH)) record_end = record_end - (RECORD_W + 2)'(RECORD_DEPTH);
-    unit_ok &= 32'(u_sched.u_record.fq_cnt_r) <= RECORD_DEPTH &&
-        32'(u_sched.u_record.fq_rd_r) < RECORD_DEPTH && 32'(u_sched.u_record.fq_wr_r) < RECORD_DEPTH &&
-        32'(u_sched.u_record.fq_wr_r) == 32'(record_end);
-
     queue_end = (QUEUE_W + 1)'(u_sched.u_fetch.body_rd_r) + (QUEUE_W + 1)'(u_sched.u_fetch.body_cnt_r);
     if (queue_end >= (QUEUE_W + 1)'(QUEUE_DEPTH)) queue_end = queue_end - (QUEUE_W + 1)'(QUEUE_DEPTH);
     unit_ok &= 32'(u_sched.u_fetch.pf_pending) <= QUEUE_DEPTH + 1 &&
@@ -642,6 +636,16 @@ module irb_fv_sched
         32'(u_sched.u_fetch.body_wr_r) == 32'(queue_end);
     unit_ok &= !u_sched.u_fetch.head_valid_r ||
         u_sched.u_fetch.head_mask_r == mask_of_row(u_sched.u_fetch.head_r.row);
+  end
+
+  // The record's own pointers, as for the unit's invariants above
+  always_comb begin
+    logic [RECORD_W+1:0] record_end;
+    record_end = (RECORD_W + 2)'(u_sched.u_record.fq_rd_r) + (RECORD_W + 2)'(u_sched.u_record.fq_cnt_r);
+    if (record_end >= (RECORD_W + 2)'(RECORD_DEPTH)) record_end = record_end - (RECORD_W + 2)'(RECORD_DEPTH);
+    record_ptr_ok = 32'(u_sched.u_record.fq_cnt_r) <= RECORD_DEPTH &&
+        32'(u_sched.u_record.fq_rd_r) < RECORD_DEPTH && 32'(u_sched.u_record.fq_wr_r) < RECORD_DEPTH &&
+        32'(u_sched.u_record.fq_wr_r) == 32'(record_end);
   end
 
   // One issue per cycle, so no two rows in flight have the same age
@@ -659,48 +663,81 @@ module irb_fv_sched
     end
   end
 
+  // The proofs run in a chain: spacing, context, record and the interlock. Each proves its own group and
+  // assumes the groups that the proofs before it prove, which is sound because every proof has the same
+  // environment and the same or fewer cut points.
+`ifdef FV_SPACING
+  `define FV_SPACING_CHECK assert
+`elsif FV_CONTEXT
+  `define FV_SPACING_CHECK assume
+  `define FV_CONTEXT_CHECK assert
+`elsif FV_RECORD
+  `define FV_SPACING_CHECK assume
+  `define FV_CONTEXT_CHECK assume
+  `define FV_RECORD_CHECK assert
+`else
+  `define FV_SPACING_CHECK assume
+  `define FV_CONTEXT_CHECK assume
+  `define FV_RECORD_CHECK assume
+  `define FV_HAZARD_CHECK assert
+`endif
+
+  // T_row and the job registers
   always_comb begin
     if (check) begin
-      h_job : assert (job_ok == '1);
-      h_go : assert (go_ok);
-      h_wait : assert (wait_ok == '1);
-`ifndef FV_SPACING
-      h_queue : assert (queue_ok);
-      h_flight : assert (flight_ok == '1);
-      h_flush : assert (flush_ok);
-      h_busy : assert (busy_ok == '1);
-      h_clear : assert (clear_ok == '1);
-      h_record : assert (record_ok);
-      h_record_order : assert (record_order_ok);
-      h_wb_now : assert (wb_now_ok);
-      h_ages : assert (ages_ok);
-      h_conv : assert (conv_ok);
-      h_unit : assert (unit_ok);
-`endif
+      h_job : `FV_SPACING_CHECK (job_ok == '1);
+      h_go : `FV_SPACING_CHECK (go_ok);
+      h_wait : `FV_SPACING_CHECK (wait_ok == '1);
+      a_t_row : `FV_SPACING_CHECK (p_t_row);
+      a_issue_own_job : `FV_SPACING_CHECK (p_wb_own);
     end
   end
 
+  // Rows in flight per pipeline and per context, the flush and the unit's own invariants
+`ifdef FV_CONTEXT_CHECK
   always_comb begin
     if (check) begin
-`ifndef FV_SPACING
-      h_shadow : assert (shadow_ok);
-      h_disjoint : assert (disjoint_ok);
-`endif
+      h_shadow : `FV_CONTEXT_CHECK (shadow_ok);
+      h_ages : `FV_CONTEXT_CHECK (ages_ok);
+      h_flight : `FV_CONTEXT_CHECK (flight_ok == '1);
+      h_flush : `FV_CONTEXT_CHECK (flush_ok);
+      h_conv : `FV_CONTEXT_CHECK (conv_ok);
+      h_queue : `FV_CONTEXT_CHECK (queue_ok);
+      h_unit : `FV_CONTEXT_CHECK (unit_ok);
+      a_room : `FV_CONTEXT_CHECK (p_room);
+      a_one_context : `FV_CONTEXT_CHECK (p_one_ctx);
     end
   end
+`endif
 
-  // The spacing proof (FV_SPACING) takes T_row alone, the full proof adds the interlock
+  // Write-back record
+`ifdef FV_RECORD_CHECK
   always_comb begin
     if (check) begin
-      a_t_row : assert (p_t_row);
-      a_issue_own_job : assert (p_wb_own);
-`ifndef FV_SPACING
-      a_hazard : assert (p_hazard);
-      a_room : assert (p_room);
-      a_one_context : assert (p_one_ctx);
-`endif
+      h_record_pointers : `FV_RECORD_CHECK (record_ptr_ok);
+      h_record : `FV_RECORD_CHECK (record_ok);
+      h_record_order : `FV_RECORD_CHECK (record_order_ok);
+      h_wb_now : `FV_RECORD_CHECK (wb_now_ok);
     end
   end
+`endif
+
+  // Busy bits and the interlock
+`ifdef FV_HAZARD_CHECK
+  always_comb begin
+    if (check) begin
+      h_busy : `FV_HAZARD_CHECK (busy_ok == '1);
+      h_clear : `FV_HAZARD_CHECK (clear_ok == '1);
+      h_disjoint : `FV_HAZARD_CHECK (disjoint_ok);
+      a_hazard : `FV_HAZARD_CHECK (p_hazard);
+    end
+  end
+`endif
+
+  `undef FV_SPACING_CHECK
+  `undef FV_CONTEXT_CHECK
+  `undef FV_RECORD_CHECK
+  `undef FV_HAZARD_CHECK
 `else
   a_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_valid |-> (mask_of_row(

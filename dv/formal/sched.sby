@@ -1,14 +1,17 @@
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc bitwuzla
 
-# The plan unit is a cut point: its outputs are free in every cycle, so the proof holds whatever it plans.
+# The plan and announcement units are cut points: their outputs are free in every cycle, so the proof
+# holds whatever they plan, announce or report back to the issuer.
+# The unit's own invariants are assumed here in their bench copy, which sched_context proves.
 [script]
-read_slang -DFORMAL -DSYNTHESIS --blackboxed-module irb_sched_plan irb_cfg_formal_pkg.sv irb_pkg.sv irb_sched_pkg.sv irb_planner.sv irb_sched_record.sv irb_sched_ctx.sv irb_sched_plan.sv irb_sched_fetch.sv irb_sched_ann.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
+read_slang -DFORMAL -DSYNTHESIS --blackboxed-module irb_sched_plan --blackboxed-module irb_sched_ann irb_cfg_formal_pkg.sv irb_pkg.sv irb_sched_pkg.sv irb_planner.sv irb_sched_record.sv irb_sched_ctx.sv irb_sched_plan.sv irb_sched_fetch.sv irb_sched_ann.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
 cutpoint -blackbox
+chformal -remove irb_fv_sched/u_sched.*h_*
 prep -top irb_fv_sched
 memory_map
 opt -fast
