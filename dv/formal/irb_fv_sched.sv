@@ -33,6 +33,7 @@ module irb_fv_sched
   localparam int unsigned T_ROW = SMALL_T_ROW;
   localparam int unsigned L_ROW = SMALL_L_ROW + SMALL_L_ROW_STEP * (DC_MAX - DC_MIN);
   localparam int unsigned RECORD_DEPTH = PIPES * ((L_ROW + T_ROW - 1) / T_ROW);
+  localparam int unsigned RECORD_W = $clog2(RECORD_DEPTH);
   localparam int unsigned QUEUE_DEPTH = 2 * PIPES + 4;
   localparam int unsigned DEPTH = 4;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
@@ -48,6 +49,7 @@ module irb_fv_sched
     ctx_t               ctx;
     cyc_t               issued;
     addr_t [DC_MAX-1:0] addr;
+    logic [RECORD_W-1:0] record_slot;
   } flight_t;
 
   function automatic col_mask_t mask_of_row(row_t row);
@@ -292,6 +294,15 @@ module irb_fv_sched
     end
   end
 
+  // The record entry that takes each issued row, kept beside the row for the helper invariants alone
+  logic [RECORD_W-1:0] record_slot;
+
+`ifdef FORMAL
+  assign record_slot = u_sched.u_record.fq_wr_r;
+`else
+  assign record_slot = '0;
+`endif
+
   // The flush cycle f is the cycle after o_flush: rows that write back in f complete, the rest are dropped
   logic flush_cycle_r;
 
@@ -319,7 +330,8 @@ module irb_fv_sched
               valid: 1'b1,
               ctx: iss_ctx,
               issued: cyc_r,
-              addr: addrs_of_row(iss_row)
+              addr: addrs_of_row(iss_row),
+              record_slot: record_slot
           };
           wr_r[p] <= wr_r[p] + 1'b1;
           since_r[p] <= SINCE_W'(1);
@@ -347,15 +359,6 @@ module irb_fv_sched
   always_ff @(posedge i_clk) begin
     wb_ctx_d1_r <= '0;
     for (int p = 0; p < PIPES; p++) if (wb_valid[p]) wb_ctx_d1_r <= wb_ctx[p];
-  end
-
-  logic wb_any_d2_r;
-  ctx_t wb_ctx_d2_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wb_any_d2_r <= 1'b0;
-    else wb_any_d2_r <= wb_any_d1_r;
-    wb_ctx_d2_r <= wb_ctx_d1_r;
   end
 
   assign conv_valid = i_conv_req && wb_any_d1_r;
@@ -475,7 +478,6 @@ module irb_fv_sched
 
   // Helper invariants that tie the scheduler to the shadow. The write-back record names the rows in
   // flight that have not reached their write-back cycle, oldest first, and the row writing back now.
-  localparam int unsigned RECORD_W = $clog2(RECORD_DEPTH);
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
   typedef logic [RECORD_W-1:0] record_ptr_t;
@@ -546,11 +548,11 @@ module irb_fv_sched
     flush_ok = flush == u_sched.flush_d1_r && flush_cycle_r == u_sched.flush_f_r;
   end
 
-  // Every shadow row short of its write-back is in the record with its context, columns and cycles
-  // left, the counts agree, and the row writing back is the record's write-back
+  // Every shadow row short of its write-back is in the record entry that took it at its issue, with its
+  // context, columns and cycles left, the counts agree, and the row writing back is the record's write-back
   always_comb begin
     logic [DEPTH_W+PIPES-1:0] young;
-    logic found;
+    logic [RECORD_W:0] rank;
     record_ptr_t at;
     cyc_t age;
     record_ok = 1'b1;
@@ -559,23 +561,17 @@ module irb_fv_sched
     for (int p = 0; p < PIPES; p++) begin
       for (int s = 0; s < DEPTH; s++) begin
         age = cyc_t'(cyc_r - flight_r[p][s].issued);
+        at = flight_r[p][s].record_slot;
+        rank = (RECORD_W + 1)'(at) - (RECORD_W + 1)'(u_sched.u_record.fq_rd_r);
+        if (at < record_ptr_t'(u_sched.u_record.fq_rd_r)) rank = rank + (RECORD_W + 1)'(RECORD_DEPTH);
         if (flight_r[p][s].valid && age < cyc_t'(L_ROW)) begin
           young = young + 1'b1;
-          found = 1'b0;
-          for (int k = 0; k < RECORD_DEPTH; k++) begin
-            at = record_at(u_sched.u_record.fq_rd_r, k);
-            if (32'(k) < 32'(u_sched.u_record.fq_cnt_r) &&
-                u_sched.u_record.fq_r[at].ctx == flight_r[p][s].ctx &&
-                lrow_t'(u_sched.u_record.fq_r[at].due - u_sched.u_record.fq_cycle_r) ==
-                lrow_t'(cyc_t'(L_ROW - 1) - age) &&
-                u_sched.u_record.flight_mask_of(
-                    u_sched.u_record.fq_r[at].cols
-                ) == mask_of_addrs(
-                    flight_r[p][s].addr
-                ))
-              found = 1'b1;
-          end
-          record_ok &= found;
+          record_ok &= 32'(at) < RECORD_DEPTH && 32'(rank) < 32'(u_sched.u_record.fq_cnt_r) &&
+              u_sched.u_record.fq_r[at].ctx == flight_r[p][s].ctx &&
+              lrow_t'(u_sched.u_record.fq_r[at].due - u_sched.u_record.fq_cycle_r) ==
+              lrow_t'(cyc_t'(L_ROW - 1) - age) &&
+              u_sched.u_record.flight_mask_of(u_sched.u_record.fq_r[at].cols) ==
+              mask_of_addrs(flight_r[p][s].addr);
         end
         if (flight_r[p][s].valid && age == cyc_t'(L_ROW)) begin
           wb_now_ok = u_sched.u_record.wb_now_r && u_sched.u_record.wb_now_ctx_r == flight_r[p][s].ctx &&
@@ -605,6 +601,15 @@ module irb_fv_sched
 
   // The registered convergence names the context of the write-back two cycles before, and each context
   // knows whether it wrote back in the cycle before
+  logic wb_any_d2_r;
+  ctx_t wb_ctx_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_any_d2_r <= 1'b0;
+    else wb_any_d2_r <= wb_any_d1_r;
+    wb_ctx_d2_r <= wb_ctx_d1_r;
+  end
+
   always_comb begin
     conv_ok = (!u_sched.conv_valid_r || (wb_any_d2_r && u_sched.conv_ctx_r == wb_ctx_d2_r)) &&
         u_sched.g_ctx[0].u_ctx.wb_last_r == (wb_any_d1_r && wb_ctx_d1_r == ctx_t'(0)) &&
