@@ -739,6 +739,26 @@ module irb_fv_sched
   end
 `endif
 
+`ifdef FV_COVER
+  // Reach of the convergence cases: a flush behind a converging row, and an issue after it
+  logic conv_flush;
+  logic conv_flush_seen_r;
+
+  assign conv_flush = u_sched.flush_req && !u_sched.flush_go && !u_sched.flush_block;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) conv_flush_seen_r <= 1'b0;
+    else if (conv_flush) conv_flush_seen_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (check) begin
+      c_flush_at_convergence : cover (conv_flush);
+      c_issue_after_convergence_flush : cover (conv_flush_seen_r && iss_valid);
+    end
+  end
+`endif
+
   `undef FV_SPACING_CHECK
   `undef FV_CONTEXT_CHECK
   `undef FV_RECORD_CHECK
