@@ -528,14 +528,15 @@ retire         irb_host_retire                 no record starts while the comple
                                                response, nothing after a fatal error
 sched_spacing  irb_sched with the flush and    a pipeline takes a row no sooner than T_row after its       bitwuzla, 2     2 s
                convergence                     previous row, and rows issue only for a present job
-sched_context  irb_sched with the flush and    no pipeline takes a row it has no room for, and every row   bitwuzla, 1     4 s
-               convergence                     in flight at an issue belongs to the issuing context
-sched_record   irb_sched with the flush and    helper invariants only: the write-back record holds         bitwuzla, 1     35 s
-               convergence                     exactly the rows in flight short of their write-back, in
-                                               issue order, and names the row writing back
-sched          irb_sched with the flush and    no row issues while one of its columns has a row of the     bitwuzla, 1     14 s
+sched_context  irb_sched with the flush and    no pipeline takes a row it has no room for                  bitwuzla, 1     3 s
+               convergence
+sched_record   irb_sched with the flush and    every row in flight at an issue belongs to the issuing      bitwuzla, 1     14 s
+               convergence                     context, and the write-back record holds exactly the rows
+                                               in flight short of their write-back, in issue order, and
+                                               names the row writing back
+sched          irb_sched with the flush and    no row issues while one of its columns has a row of the     bitwuzla, 1     7 s
                convergence                     same context in flight
-sched_cover    irb_sched with the flush and    reach, not a proof: a flush behind a converging row, and    bitwuzla,       11 s
+sched_cover    irb_sched with the flush and    reach, not a proof: a flush behind a converging row, and    bitwuzla,       15 s
                convergence                     a later issue after it                                      cover 30
 =============  ==============================  ==========================================================  ==============  ======
 
@@ -547,7 +548,7 @@ The pick proofs cover the pending-load rule (a load applies to exactly the jobs 
 Their environment hands out doorbell numbers in rising order, keeps every number in use within 2^14 of the newest, adds new jobs behind every job in the window and gives a new job of the other ring the number of the oldest doorbell in that ring's log.
 The rule that a job takes no stream samples while a pending load holds it (``irb_host_stream``) has no proof.
 
-The scheduler's bench (``irb_fv_sched``) starts, gives the go to and aborts jobs on both contexts as irb_core does, and holds a fixed table of up to four valid rows of full weight.
+The scheduler's bench (``irb_fv_sched``) starts jobs on both contexts, gives each job one go with its start or after it and aborts a job only before its go, as irb_core does, and holds a fixed table of up to four valid rows of full weight.
 Its row pipelines write every issued row back exactly L_row after its issue unless the flush drops it, and a shadow of the rows in flight, built from the issue, write-back and flush ports alone, gives the busy columns of each context.
 The scheduler runs with the flush at T_row 2, L_row 5 and START_LAT 3.
 Convergence is a free input: in the cycle after any write-back the bench may report it for that write-back's context, as irb_dec does (see Flush in the architecture), so the flush behind a converging row and the next launch after it are in every proof.
@@ -565,27 +566,28 @@ The helper invariants come in two groups.
 Those that hold of the scheduler alone are concurrent assertions at the end of ``irb_sched``, ``irb_sched_ctx``, ``irb_sched_fetch`` and ``irb_sched_record``, outside synthesis, so every simulation of the scheduler checks them as well.
 They cover the pointers and counts of the write-back record and of the row queue, the table reads in flight against the queue's room, the head's column mask, the stop and done state of a context, a job's timing registers, the issuer working only for a present job that has not stopped, the issuer staying out of LAUNCH and RUN from a flush decision to its flush cycle, and a launched job having the pipelines to itself.
 Yosys checks a clocked assertion on the values of the cycle before, so the bench restates them as immediate assertions on the current cycle, which lets the three later proofs close at depth 1.
-``sched_context`` proves both forms, except the record's pointers, which ``sched_record`` proves, and the two later proofs assume the bench's form.
+``sched_context`` proves both forms, and the two later proofs assume the bench's form.
+The bench adds two more of the same kind: the record's rows are due in issue order, each less than L_row - 1 cycles ahead, and each context's flight count is its rows in the record plus the row writing back, because the unit counts its write-backs from the record.
 The others tie the scheduler to the shadow and exist only in the bench.
-``sched_spacing`` proves that each pipeline's T_row count matches the cycles since its last issue.
-``sched_context`` proves the shadow's layout, that the flight counts, the flush cycle and the registered convergence agree with it, and that the queued rows are rows of the table.
-``sched_record`` proves that every row short of its write-back is in the record entry that took it at its issue, with its context, columns and cycles left, oldest first and each due within L_row.
+``sched_spacing`` proves that each pipeline's T_row count matches the cycles since its last issue and that the unit's go bits are the gos given.
+``sched_context`` proves the shadow's layout, that the flush cycle agrees with it and that the queued rows are rows of the table.
+``sched_record`` proves that every row short of its write-back is in the record entry that took it at its issue, with its context, columns and cycles left, that the flight counts and the registered convergence agree with the shadow, and that the row writing back is the record's write-back.
 The shadow keeps that entry's index beside each row for this invariant alone.
 ``sched`` proves that the busy bits are the columns of the context's rows in flight, that the clear mask is the row writing back now and that the rows of one context in flight have disjoint columns.
 ``sched_spacing`` removes the queue, record and flush invariants of the unit (``chformal -remove``) and keeps the rest.
 The proofs were not run with the plan and announcement units in place, but because the cut points only add behaviour, an inductive proof of the cut design also holds for the whole scheduler.
 
 The scheduler's rows in the table above give the time alone from the table below, not from the run of ``make formal``.
-These times are the longer of two runs of each proof (one run of ``sched_cover`` under load) with ``taskset -c 0,1`` on the development machine, while other work kept its eight cores busy (load average 12 to 20).
+These times are of one run of each proof with ``taskset -c 0,1`` on the development machine, while other work kept its eight cores busy (load average 12 to 14).
 Alone means one proof at a time on the two cores.
 Under load, two busy loops pinned to the same two cores ran throughout, with ``sched_record`` started together with ``sched``, and the shorter proofs after ``sched``.
 
 =============  ==========  ===========
 Proof          Alone       Under load
 =============  ==========  ===========
-sched_spacing  2 s         7 s
-sched_context  4 s         15 s
-sched_record   35 s        97 s
-sched          14 s        36 s
-sched_cover    11 s        28 s
+sched_spacing  2 s         6 s
+sched_context  3 s         9 s
+sched_record   14 s        54 s
+sched          7 s         21 s
+sched_cover    15 s        48 s
 =============  ==========  ===========

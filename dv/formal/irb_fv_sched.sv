@@ -17,7 +17,8 @@ module irb_fv_sched
     input slot_t             i_start_slot,
     input iter_t             i_start_max_iter,
     input pipe_t             i_start_offset,
-    input logic  [      1:0] i_go_req,
+    input logic              i_go_req,
+    input ctx_t              i_go_ctx,
     input logic  [      1:0] i_abort_req,
     input logic  [      1:0] i_done_hold,
     input logic              i_conv_req,
@@ -115,7 +116,8 @@ module irb_fv_sched
   // Scheduler
   logic      [ CTX_N-1:0] start_ready;
   code_par_t              start_par;
-  logic      [ CTX_N-1:0] go_r;
+  logic                   go_valid;
+  ctx_t                   go_ctx;
   logic      [ CTX_N-1:0] abort;
   logic                   tab_req;
   slot_t                  tab_slot;
@@ -193,7 +195,8 @@ module irb_fv_sched
       .i_start_max_iter   (i_start_max_iter),
       .i_start_deadline   ('0),
       .i_start_offset     (i_start_offset),
-      .i_go               (go_r),
+      .i_go_valid         (go_valid),
+      .i_go_ctx           (go_ctx),
       .i_abort            (abort),
       .i_slot_span        ('1),
       .o_tab_req          (tab_req),
@@ -254,24 +257,29 @@ module irb_fv_sched
   assign tab_row  = table_r[tab_pos_d2_r];
   assign tab_cols = cols_of_row(table_r[tab_pos_d2_r]);
 
-  // Job source: the go is a level from the go until the next start of its context
+  // Job source: one go per job, with its start or after it, and an abort only before the go
   logic start_fire;
+  logic [CTX_N-1:0] go_seen_r;
+
   assign start_fire = i_start_valid && start_ready[i_start_ctx];
+  assign go_ctx = i_go_ctx;
+  assign go_valid = i_go_req && ((start_fire && i_start_ctx == i_go_ctx) ||
+      (busy[i_go_ctx] && !go_seen_r[i_go_ctx]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      go_r <= '0;
+      go_seen_r <= '0;
     end else begin
       for (int c = 0; c < CTX_N; c++) begin
-        if (start_fire && i_start_ctx == ctx_t'(c)) go_r[c] <= i_go_req[c];
-        else if (i_go_req[c] && busy[c] && !abort[c]) go_r[c] <= 1'b1;
+        if (go_valid && go_ctx == ctx_t'(c)) go_seen_r[c] <= 1'b1;
+        else if (start_fire && i_start_ctx == ctx_t'(c)) go_seen_r[c] <= 1'b0;
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
-      abort[c] = i_abort_req[c] && busy[c] && !go_r[c] && !i_go_req[c] &&
+      abort[c] = i_abort_req[c] && busy[c] && !go_seen_r[c] && !(go_valid && go_ctx == ctx_t'(c)) &&
           !(start_fire && i_start_ctx == ctx_t'(c));
     end
   end
@@ -504,6 +512,7 @@ module irb_fv_sched
   logic             conv_ok;
   logic             unit_ok;
   logic             record_ptr_ok;
+  logic             flight_count_ok;
 
   // Job registers, the go of the active job, and each pipeline's T_row count against the shadow
   always_comb begin
@@ -513,7 +522,8 @@ module irb_fv_sched
           u_sched.job[c].t_row == lrow_t'(T_ROW) && u_sched.job[c].l_row == lrow_t'(L_ROW) &&
           u_sched.job[c].start_lat == lrow_t'(SMALL_START_LAT));
     end
-    go_ok = u_sched.state_r == irb_sched_pkg::ISS_IDLE || go_r[u_sched.act_r];
+    go_ok = u_sched.go_r == go_seen_r &&
+        (u_sched.state_r == irb_sched_pkg::ISS_IDLE || go_seen_r[u_sched.act_r]);
     for (int p = 0; p < PIPES; p++) begin
       wait_ok[p] = since_r[p] != '0 && 32'(u_sched.pipe_wait_r[p]) ==
           ((since_r[p] >= SINCE_W'(T_ROW)) ? 0 : T_ROW - 32'(since_r[p]));
@@ -582,7 +592,8 @@ module irb_fv_sched
     record_ok &= 32'(young) == 32'(u_sched.u_record.fq_cnt_r);
   end
 
-  // The record's rows are due in issue order, each within L_row
+  // The record's rows are due in issue order, each less than L_row - 1 cycles ahead, because a row
+  // enters the record in the cycle after its issue
   always_comb begin
     lrow_t left;
     lrow_t left_before;
@@ -592,7 +603,7 @@ module irb_fv_sched
       left = lrow_t'(u_sched.u_record.fq_r[record_at(u_sched.u_record.fq_rd_r, k)].due -
                      u_sched.u_record.fq_cycle_r);
       if (32'(k) < 32'(u_sched.u_record.fq_cnt_r)) begin
-        record_order_ok &= left < lrow_t'(L_ROW);
+        record_order_ok &= left < lrow_t'(L_ROW - 1);
         if (k > 0) record_order_ok &= left > left_before;
       end
       left_before = left;
@@ -620,11 +631,7 @@ module irb_fv_sched
   // the values of the cycle before, so without these the induction would need one step more.
   always_comb begin
     logic [QUEUE_W:0] queue_end;
-    unit_ok = !(u_sched.flush_d1_r || u_sched.flush_f_r) ||
-        u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.state_r == irb_sched_pkg::ISS_WAIT;
-    unit_ok &= !(u_sched.state_r == irb_sched_pkg::ISS_LAUNCH ||
-                 u_sched.state_r == irb_sched_pkg::ISS_RUN) || u_sched.flight[~u_sched.act_r] == '0;
-    unit_ok &= u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(0) ||
+    unit_ok = u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(0) ||
         (u_sched.present[0] && !u_sched.g_ctx[0].u_ctx.stopped_r);
     unit_ok &= u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(1) ||
         (u_sched.present[1] && !u_sched.g_ctx[1].u_ctx.stopped_r);
@@ -643,14 +650,34 @@ module irb_fv_sched
         u_sched.u_fetch.head_mask_r == mask_of_row(u_sched.u_fetch.head_r.row);
   end
 
-  // The record's own pointers, as for the unit's invariants above
+  // The record's own pointers, the launched job having the pipelines to itself and the issuer staying
+  // out of LAUNCH and RUN from a flush decision to its flush cycle, as for the unit's invariants above
   always_comb begin
     logic [RECORD_W+1:0] record_end;
     record_end = (RECORD_W + 2)'(u_sched.u_record.fq_rd_r) + (RECORD_W + 2)'(u_sched.u_record.fq_cnt_r);
     if (record_end >= (RECORD_W + 2)'(RECORD_DEPTH)) record_end = record_end - (RECORD_W + 2)'(RECORD_DEPTH);
-    record_ptr_ok = 32'(u_sched.u_record.fq_cnt_r) <= RECORD_DEPTH &&
+    record_ptr_ok = (!(u_sched.state_r == irb_sched_pkg::ISS_LAUNCH ||
+                       u_sched.state_r == irb_sched_pkg::ISS_RUN) || u_sched.flight[~u_sched.act_r] == '0) &&
+        (!(u_sched.flush_d1_r || u_sched.flush_f_r) ||
+         u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.state_r == irb_sched_pkg::ISS_WAIT) &&
+        32'(u_sched.u_record.fq_cnt_r) <= RECORD_DEPTH &&
         32'(u_sched.u_record.fq_rd_r) < RECORD_DEPTH && 32'(u_sched.u_record.fq_wr_r) < RECORD_DEPTH &&
         32'(u_sched.u_record.fq_wr_r) == 32'(record_end);
+  end
+
+  // Rows in flight of each context, as the unit counts them: the record's rows and the row writing back
+  always_comb begin
+    logic [RECORD_W+1:0] count;
+    flight_count_ok = 1'b1;
+    for (int c = 0; c < CTX_N; c++) begin
+      count = (RECORD_W + 2)'(u_sched.u_record.wb_now_r && u_sched.u_record.wb_now_ctx_r == ctx_t'(c));
+      for (int k = 0; k < RECORD_DEPTH; k++) begin
+        if (32'(k) < 32'(u_sched.u_record.fq_cnt_r) &&
+            u_sched.u_record.fq_r[record_at(u_sched.u_record.fq_rd_r, k)].ctx == ctx_t'(c))
+          count = count + 1'b1;
+      end
+      flight_count_ok &= 32'(u_sched.flight[c]) == 32'(count);
+    end
   end
 
   // One issue per cycle, so no two rows in flight have the same age
@@ -704,13 +731,13 @@ module irb_fv_sched
     if (check) begin
       h_shadow : `FV_CONTEXT_CHECK (shadow_ok);
       h_ages : `FV_CONTEXT_CHECK (ages_ok);
-      h_flight : `FV_CONTEXT_CHECK (flight_ok == '1);
       h_flush : `FV_CONTEXT_CHECK (flush_ok);
-      h_conv : `FV_CONTEXT_CHECK (conv_ok);
       h_queue : `FV_CONTEXT_CHECK (queue_ok);
       h_unit : `FV_CONTEXT_CHECK (unit_ok);
+      h_record_pointers : `FV_CONTEXT_CHECK (record_ptr_ok);
+      h_record_order : `FV_CONTEXT_CHECK (record_order_ok);
+      h_flight_count : `FV_CONTEXT_CHECK (flight_count_ok);
       a_room : `FV_CONTEXT_CHECK (p_room);
-      a_one_context : `FV_CONTEXT_CHECK (p_one_ctx);
     end
   end
 `endif
@@ -719,9 +746,10 @@ module irb_fv_sched
 `ifdef FV_RECORD_CHECK
   always_comb begin
     if (check) begin
-      h_record_pointers : `FV_RECORD_CHECK (record_ptr_ok);
       h_record : `FV_RECORD_CHECK (record_ok);
-      h_record_order : `FV_RECORD_CHECK (record_order_ok);
+      h_flight : `FV_RECORD_CHECK (flight_ok == '1);
+      h_conv : `FV_RECORD_CHECK (conv_ok);
+      a_one_context : `FV_RECORD_CHECK (p_one_ctx);
       h_wb_now : `FV_RECORD_CHECK (wb_now_ok);
     end
   end

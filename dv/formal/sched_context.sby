@@ -7,11 +7,9 @@ smtbmc bitwuzla
 
 # The plan and announcement units are cut points: their outputs are free in every cycle, so the proof
 # holds whatever they plan, announce or report back to the issuer.
-# The record's pointer invariants need the record proof's helpers, so sched_record proves them.
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DFV_CONTEXT --blackboxed-module irb_sched_plan --blackboxed-module irb_sched_ann irb_cfg_formal_pkg.sv irb_pkg.sv irb_sched_pkg.sv irb_planner.sv irb_sched_record.sv irb_sched_ctx.sv irb_sched_plan.sv irb_sched_fetch.sv irb_sched_ann.sv irb_sched.sv irb_fv_sched.sv --top irb_fv_sched
 cutpoint -blackbox
-chformal -remove irb_fv_sched/u_sched.u_record.h_*
 prep -top irb_fv_sched
 memory_map
 opt -fast
