@@ -530,7 +530,7 @@ sched_spacing  irb_sched with the flush and    a pipeline takes a row no sooner 
                convergence                     previous row, and rows issue only for a present job
 sched_context  irb_sched with the flush and    no pipeline takes a row it has no room for                  bitwuzla, 1     3 s
                convergence
-sched_record   irb_sched with the flush and    every row in flight at an issue belongs to the issuing      bitwuzla, 1     14 s
+sched_record   irb_sched with the flush and    every row in flight at an issue belongs to the issuing      bitwuzla, 1     15 s
                convergence                     context, and the write-back record holds exactly the rows
                                                in flight short of their write-back, in issue order, and
                                                names the row writing back
@@ -578,7 +578,7 @@ The shadow keeps that entry's index beside each row for this invariant alone.
 The proofs were not run with the plan and announcement units in place, but because the cut points only add behaviour, an inductive proof of the cut design also holds for the whole scheduler.
 
 The scheduler's rows in the table above give the time alone from the table below, not from the run of ``make formal``.
-These times are of one run of each proof with ``taskset -c 0,1`` on the development machine, while other work kept its eight cores busy (load average 12 to 14).
+These times are the longer of two runs of each proof with ``taskset -c 0,1`` on the development machine, while other work kept its eight cores busy (load average 11 to 14).
 Alone means one proof at a time on the two cores.
 Under load, two busy loops pinned to the same two cores ran throughout, with ``sched_record`` started together with ``sched``, and the shorter proofs after ``sched``.
 
@@ -587,7 +587,7 @@ Proof          Alone       Under load
 =============  ==========  ===========
 sched_spacing  2 s         6 s
 sched_context  3 s         9 s
-sched_record   14 s        54 s
-sched          7 s         21 s
+sched_record   15 s        54 s
+sched          7 s         22 s
 sched_cover    15 s        48 s
 =============  ==========  ===========
