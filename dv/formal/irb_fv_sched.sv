@@ -696,8 +696,8 @@ module irb_fv_sched
   end
 
   // The proofs run in a chain: spacing, context, record and the interlock. Each proves its own group and
-  // assumes the groups that the proofs before it prove, which is sound because every proof has the same
-  // environment and the same or fewer cut points.
+  // assumes the groups that the proofs before it prove. Every proof has the same environment and its cut
+  // points only add behaviour, so each group holds in every reachable state of the whole scheduler.
 `ifdef FV_SPACING
   `define FV_SPACING_CHECK assert
 `elsif FV_CONTEXT
