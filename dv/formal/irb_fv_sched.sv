@@ -17,9 +17,11 @@ module irb_fv_sched
     input slot_t             i_start_slot,
     input iter_t             i_start_max_iter,
     input pipe_t             i_start_offset,
-    input logic  [      1:0] i_go_req,
+    input logic              i_go_req,
+    input ctx_t              i_go_ctx,
     input logic  [      1:0] i_abort_req,
     input logic  [      1:0] i_done_hold,
+    input logic              i_conv_req,
     input row_t  [M_MAX-1:0] i_table,
     input logic  [  ROW_W:0] i_m
 );
@@ -32,6 +34,7 @@ module irb_fv_sched
   localparam int unsigned T_ROW = SMALL_T_ROW;
   localparam int unsigned L_ROW = SMALL_L_ROW + SMALL_L_ROW_STEP * (DC_MAX - DC_MIN);
   localparam int unsigned RECORD_DEPTH = PIPES * ((L_ROW + T_ROW - 1) / T_ROW);
+  localparam int unsigned RECORD_W = $clog2(RECORD_DEPTH);
   localparam int unsigned QUEUE_DEPTH = 2 * PIPES + 4;
   localparam int unsigned DEPTH = 4;
   localparam int unsigned DEPTH_W = $clog2(DEPTH);
@@ -47,6 +50,7 @@ module irb_fv_sched
     ctx_t               ctx;
     cyc_t               issued;
     addr_t [DC_MAX-1:0] addr;
+    logic [RECORD_W-1:0] record_slot;
   } flight_t;
 
   function automatic col_mask_t mask_of_row(row_t row);
@@ -112,7 +116,8 @@ module irb_fv_sched
   // Scheduler
   logic      [ CTX_N-1:0] start_ready;
   code_par_t              start_par;
-  logic      [ CTX_N-1:0] go_r;
+  logic                   go_valid;
+  ctx_t                   go_ctx;
   logic      [ CTX_N-1:0] abort;
   logic                   tab_req;
   slot_t                  tab_slot;
@@ -139,6 +144,8 @@ module irb_fv_sched
   logic                   iss_first_iter;
   logic      [DC_MAX-1:0] iss_first_touch;
   logic      [ PIPES-1:0] wb_valid;
+  logic                   conv_valid;
+  ctx_t                   conv_ctx;
   ctx_t      [ PIPES-1:0] wb_ctx;
   row_t      [ PIPES-1:0] wb_row;
   logic      [ CTX_N-1:0] stop;
@@ -188,7 +195,8 @@ module irb_fv_sched
       .i_start_max_iter   (i_start_max_iter),
       .i_start_deadline   ('0),
       .i_start_offset     (i_start_offset),
-      .i_go               (go_r),
+      .i_go_valid         (go_valid),
+      .i_go_ctx           (go_ctx),
       .i_abort            (abort),
       .i_slot_span        ('1),
       .o_tab_req          (tab_req),
@@ -218,8 +226,8 @@ module irb_fv_sched
       .i_wb_valid         (wb_valid),
       .i_wb_ctx           (wb_ctx),
       .i_wb_row           (wb_row),
-      .i_conv_valid       (1'b0),
-      .i_conv_ctx         ('0),
+      .i_conv_valid       (conv_valid),
+      .i_conv_ctx         (conv_ctx),
       .o_stop             (stop),
       .i_done_hold        (i_done_hold),
       .o_done_valid       (done_valid),
@@ -249,24 +257,29 @@ module irb_fv_sched
   assign tab_row  = table_r[tab_pos_d2_r];
   assign tab_cols = cols_of_row(table_r[tab_pos_d2_r]);
 
-  // Job source: the go is a level from the go until the next start of its context
+  // Job source: one go per job, with its start or after it, and an abort only before the go
   logic start_fire;
+  logic [CTX_N-1:0] go_seen_r;
+
   assign start_fire = i_start_valid && start_ready[i_start_ctx];
+  assign go_ctx = i_go_ctx;
+  assign go_valid = i_go_req && ((start_fire && i_start_ctx == i_go_ctx) ||
+      (busy[i_go_ctx] && !go_seen_r[i_go_ctx]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      go_r <= '0;
+      go_seen_r <= '0;
     end else begin
       for (int c = 0; c < CTX_N; c++) begin
-        if (start_fire && i_start_ctx == ctx_t'(c)) go_r[c] <= i_go_req[c];
-        else if (i_go_req[c] && busy[c] && !abort[c]) go_r[c] <= 1'b1;
+        if (go_valid && go_ctx == ctx_t'(c)) go_seen_r[c] <= 1'b1;
+        else if (start_fire && i_start_ctx == ctx_t'(c)) go_seen_r[c] <= 1'b0;
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < CTX_N; c++) begin
-      abort[c] = i_abort_req[c] && busy[c] && !go_r[c] && !i_go_req[c] &&
+      abort[c] = i_abort_req[c] && busy[c] && !go_seen_r[c] && !(go_valid && go_ctx == ctx_t'(c)) &&
           !(start_fire && i_start_ctx == ctx_t'(c));
     end
   end
@@ -288,6 +301,15 @@ module irb_fv_sched
       wb_row[p] = row_of_addrs(flight_r[p][rd_r[p]].addr);
     end
   end
+
+  // The record entry that takes each issued row, kept beside the row for the helper invariants alone
+  logic [RECORD_W-1:0] record_slot;
+
+`ifdef FORMAL
+  assign record_slot = u_sched.u_record.fq_wr_r;
+`else
+  assign record_slot = '0;
+`endif
 
   // The flush cycle f is the cycle after o_flush: rows that write back in f complete, the rest are dropped
   logic flush_cycle_r;
@@ -316,7 +338,8 @@ module irb_fv_sched
               valid: 1'b1,
               ctx: iss_ctx,
               issued: cyc_r,
-              addr: addrs_of_row(iss_row)
+              addr: addrs_of_row(iss_row),
+              record_slot: record_slot
           };
           wr_r[p] <= wr_r[p] + 1'b1;
           since_r[p] <= SINCE_W'(1);
@@ -330,6 +353,24 @@ module irb_fv_sched
       end
     end
   end
+
+  // Convergence: irb_dec reports it in the cycle after the converging write-back, which can be any
+  // write-back
+  logic wb_any_d1_r;
+  ctx_t wb_ctx_d1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_any_d1_r <= 1'b0;
+    else wb_any_d1_r <= wb_valid != '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_ctx_d1_r <= '0;
+    for (int p = 0; p < PIPES; p++) if (wb_valid[p]) wb_ctx_d1_r <= wb_ctx[p];
+  end
+
+  assign conv_valid = i_conv_req && wb_any_d1_r;
+  assign conv_ctx   = wb_ctx_d1_r;
 
   // Shadow busy columns of each context: rows in flight, less those writing back in this cycle
   col_mask_t [CTX_N-1:0] shadow_busy;
@@ -445,7 +486,6 @@ module irb_fv_sched
 
   // Helper invariants that tie the scheduler to the shadow. The write-back record names the rows in
   // flight that have not reached their write-back cycle, oldest first, and the row writing back now.
-  localparam int unsigned RECORD_W = $clog2(RECORD_DEPTH);
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
   typedef logic [RECORD_W-1:0] record_ptr_t;
@@ -469,6 +509,10 @@ module irb_fv_sched
   logic             record_order_ok;
   logic             wb_now_ok;
   logic             ages_ok;
+  logic             conv_ok;
+  logic             unit_ok;
+  logic             record_ptr_ok;
+  logic             flight_count_ok;
 
   // Job registers, the go of the active job, and each pipeline's T_row count against the shadow
   always_comb begin
@@ -478,7 +522,8 @@ module irb_fv_sched
           u_sched.job[c].t_row == lrow_t'(T_ROW) && u_sched.job[c].l_row == lrow_t'(L_ROW) &&
           u_sched.job[c].start_lat == lrow_t'(SMALL_START_LAT));
     end
-    go_ok = u_sched.state_r == irb_sched_pkg::ISS_IDLE || go_r[u_sched.act_r];
+    go_ok = u_sched.go_r == go_seen_r &&
+        (u_sched.state_r == irb_sched_pkg::ISS_IDLE || go_seen_r[u_sched.act_r]);
     for (int p = 0; p < PIPES; p++) begin
       wait_ok[p] = since_r[p] != '0 && 32'(u_sched.pipe_wait_r[p]) ==
           ((since_r[p] >= SINCE_W'(T_ROW)) ? 0 : T_ROW - 32'(since_r[p]));
@@ -513,11 +558,11 @@ module irb_fv_sched
     flush_ok = flush == u_sched.flush_d1_r && flush_cycle_r == u_sched.flush_f_r;
   end
 
-  // Every shadow row short of its write-back is in the record with its context, columns and cycles
-  // left, the counts agree, and the row writing back is the record's write-back
+  // Every shadow row short of its write-back is in the record entry that took it at its issue, with its
+  // context, columns and cycles left, the counts agree, and the row writing back is the record's write-back
   always_comb begin
     logic [DEPTH_W+PIPES-1:0] young;
-    logic found;
+    logic [RECORD_W:0] rank;
     record_ptr_t at;
     cyc_t age;
     record_ok = 1'b1;
@@ -526,23 +571,17 @@ module irb_fv_sched
     for (int p = 0; p < PIPES; p++) begin
       for (int s = 0; s < DEPTH; s++) begin
         age = cyc_t'(cyc_r - flight_r[p][s].issued);
+        at = flight_r[p][s].record_slot;
+        rank = (RECORD_W + 1)'(at) - (RECORD_W + 1)'(u_sched.u_record.fq_rd_r);
+        if (at < record_ptr_t'(u_sched.u_record.fq_rd_r)) rank = rank + (RECORD_W + 1)'(RECORD_DEPTH);
         if (flight_r[p][s].valid && age < cyc_t'(L_ROW)) begin
           young = young + 1'b1;
-          found = 1'b0;
-          for (int k = 0; k < RECORD_DEPTH; k++) begin
-            at = record_at(u_sched.u_record.fq_rd_r, k);
-            if (32'(k) < 32'(u_sched.u_record.fq_cnt_r) &&
-                u_sched.u_record.fq_r[at].ctx == flight_r[p][s].ctx &&
-                lrow_t'(u_sched.u_record.fq_r[at].due - u_sched.u_record.fq_cycle_r) ==
-                lrow_t'(cyc_t'(L_ROW - 1) - age) &&
-                u_sched.u_record.flight_mask_of(
-                    u_sched.u_record.fq_r[at].cols
-                ) == mask_of_addrs(
-                    flight_r[p][s].addr
-                ))
-              found = 1'b1;
-          end
-          record_ok &= found;
+          record_ok &= 32'(at) < RECORD_DEPTH && 32'(rank) < 32'(u_sched.u_record.fq_cnt_r) &&
+              u_sched.u_record.fq_r[at].ctx == flight_r[p][s].ctx &&
+              lrow_t'(u_sched.u_record.fq_r[at].due - u_sched.u_record.fq_cycle_r) ==
+              lrow_t'(cyc_t'(L_ROW - 1) - age) &&
+              u_sched.u_record.flight_mask_of(u_sched.u_record.fq_r[at].cols) ==
+              mask_of_addrs(flight_r[p][s].addr);
         end
         if (flight_r[p][s].valid && age == cyc_t'(L_ROW)) begin
           wb_now_ok = u_sched.u_record.wb_now_r && u_sched.u_record.wb_now_ctx_r == flight_r[p][s].ctx &&
@@ -553,7 +592,8 @@ module irb_fv_sched
     record_ok &= 32'(young) == 32'(u_sched.u_record.fq_cnt_r);
   end
 
-  // The record's rows are due in issue order, each within L_row
+  // The record's rows are due in issue order, each less than L_row - 1 cycles ahead, because a row
+  // enters the record in the cycle after its issue
   always_comb begin
     lrow_t left;
     lrow_t left_before;
@@ -563,10 +603,80 @@ module irb_fv_sched
       left = lrow_t'(u_sched.u_record.fq_r[record_at(u_sched.u_record.fq_rd_r, k)].due -
                      u_sched.u_record.fq_cycle_r);
       if (32'(k) < 32'(u_sched.u_record.fq_cnt_r)) begin
-        record_order_ok &= left < lrow_t'(L_ROW);
+        record_order_ok &= left < lrow_t'(L_ROW - 1);
         if (k > 0) record_order_ok &= left > left_before;
       end
       left_before = left;
+    end
+  end
+
+  // The registered convergence names the context of the write-back two cycles before, and each context
+  // knows whether it wrote back in the cycle before
+  logic wb_any_d2_r;
+  ctx_t wb_ctx_d2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wb_any_d2_r <= 1'b0;
+    else wb_any_d2_r <= wb_any_d1_r;
+    wb_ctx_d2_r <= wb_ctx_d1_r;
+  end
+
+  always_comb begin
+    conv_ok = (!u_sched.conv_valid_r || (wb_any_d2_r && u_sched.conv_ctx_r == wb_ctx_d2_r)) &&
+        u_sched.g_ctx[0].u_ctx.wb_last_r == (wb_any_d1_r && wb_ctx_d1_r == ctx_t'(0)) &&
+        u_sched.g_ctx[1].u_ctx.wb_last_r == (wb_any_d1_r && wb_ctx_d1_r == ctx_t'(1));
+  end
+
+  // The unit's own invariants once more, on this cycle's values. Yosys checks a clocked assertion on
+  // the values of the cycle before, so without these the induction would need one step more.
+  always_comb begin
+    logic [QUEUE_W:0] queue_end;
+    unit_ok = u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(0) ||
+        (u_sched.present[0] && !u_sched.g_ctx[0].u_ctx.stopped_r);
+    unit_ok &= u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.act_r != ctx_t'(1) ||
+        (u_sched.present[1] && !u_sched.g_ctx[1].u_ctx.stopped_r);
+    unit_ok &= !u_sched.g_ctx[0].u_ctx.done_pend_r || u_sched.g_ctx[0].u_ctx.stopped_r;
+    unit_ok &= !u_sched.g_ctx[1].u_ctx.done_pend_r || u_sched.g_ctx[1].u_ctx.stopped_r;
+    unit_ok &= !u_sched.g_ctx[0].u_ctx.stopped_r || u_sched.present[0];
+    unit_ok &= !u_sched.g_ctx[1].u_ctx.stopped_r || u_sched.present[1];
+
+    queue_end = (QUEUE_W + 1)'(u_sched.u_fetch.body_rd_r) + (QUEUE_W + 1)'(u_sched.u_fetch.body_cnt_r);
+    if (queue_end >= (QUEUE_W + 1)'(QUEUE_DEPTH)) queue_end = queue_end - (QUEUE_W + 1)'(QUEUE_DEPTH);
+    unit_ok &= 32'(u_sched.u_fetch.pf_pending) <= QUEUE_DEPTH + 1 &&
+        32'(u_sched.u_fetch.body_cnt_r) <= QUEUE_DEPTH &&
+        32'(u_sched.u_fetch.body_rd_r) < QUEUE_DEPTH && 32'(u_sched.u_fetch.body_wr_r) < QUEUE_DEPTH &&
+        32'(u_sched.u_fetch.body_wr_r) == 32'(queue_end);
+    unit_ok &= !u_sched.u_fetch.head_valid_r ||
+        u_sched.u_fetch.head_mask_r == mask_of_row(u_sched.u_fetch.head_r.row);
+  end
+
+  // The record's own pointers, the launched job having the pipelines to itself and the issuer staying
+  // out of LAUNCH and RUN from a flush decision to its flush cycle, as for the unit's invariants above
+  always_comb begin
+    logic [RECORD_W+1:0] record_end;
+    record_end = (RECORD_W + 2)'(u_sched.u_record.fq_rd_r) + (RECORD_W + 2)'(u_sched.u_record.fq_cnt_r);
+    if (record_end >= (RECORD_W + 2)'(RECORD_DEPTH)) record_end = record_end - (RECORD_W + 2)'(RECORD_DEPTH);
+    record_ptr_ok = (!(u_sched.state_r == irb_sched_pkg::ISS_LAUNCH ||
+                       u_sched.state_r == irb_sched_pkg::ISS_RUN) || u_sched.flight[~u_sched.act_r] == '0) &&
+        (!(u_sched.flush_d1_r || u_sched.flush_f_r) ||
+         u_sched.state_r == irb_sched_pkg::ISS_IDLE || u_sched.state_r == irb_sched_pkg::ISS_WAIT) &&
+        32'(u_sched.u_record.fq_cnt_r) <= RECORD_DEPTH &&
+        32'(u_sched.u_record.fq_rd_r) < RECORD_DEPTH && 32'(u_sched.u_record.fq_wr_r) < RECORD_DEPTH &&
+        32'(u_sched.u_record.fq_wr_r) == 32'(record_end);
+  end
+
+  // Rows in flight of each context, as the unit counts them: the record's rows and the row writing back
+  always_comb begin
+    logic [RECORD_W+1:0] count;
+    flight_count_ok = 1'b1;
+    for (int c = 0; c < CTX_N; c++) begin
+      count = (RECORD_W + 2)'(u_sched.u_record.wb_now_r && u_sched.u_record.wb_now_ctx_r == ctx_t'(c));
+      for (int k = 0; k < RECORD_DEPTH; k++) begin
+        if (32'(k) < 32'(u_sched.u_record.fq_cnt_r) &&
+            u_sched.u_record.fq_r[record_at(u_sched.u_record.fq_rd_r, k)].ctx == ctx_t'(c))
+          count = count + 1'b1;
+      end
+      flight_count_ok &= 32'(u_sched.flight[c]) == 32'(count);
     end
   end
 
@@ -585,46 +695,102 @@ module irb_fv_sched
     end
   end
 
+  // The proofs run in a chain: spacing, context, record and the interlock. Each proves its own group and
+  // assumes the groups that the proofs before it prove. Every proof has the same environment and its cut
+  // points only add behaviour, so each group holds in every reachable state of the whole scheduler.
+`ifdef FV_SPACING
+  `define FV_SPACING_CHECK assert
+`elsif FV_CONTEXT
+  `define FV_SPACING_CHECK assume
+  `define FV_CONTEXT_CHECK assert
+`elsif FV_RECORD
+  `define FV_SPACING_CHECK assume
+  `define FV_CONTEXT_CHECK assume
+  `define FV_RECORD_CHECK assert
+`else
+  `define FV_SPACING_CHECK assume
+  `define FV_CONTEXT_CHECK assume
+  `define FV_RECORD_CHECK assume
+  `define FV_HAZARD_CHECK assert
+`endif
+
+  // T_row and the job registers
   always_comb begin
     if (check) begin
-      h_job : assert (job_ok == '1);
-      h_go : assert (go_ok);
-      h_wait : assert (wait_ok == '1);
-`ifndef FV_SPACING
-      h_queue : assert (queue_ok);
-      h_flight : assert (flight_ok == '1);
-      h_flush : assert (flush_ok);
-      h_busy : assert (busy_ok == '1);
-      h_clear : assert (clear_ok == '1);
-      h_record : assert (record_ok);
-      h_record_order : assert (record_order_ok);
-      h_wb_now : assert (wb_now_ok);
-      h_ages : assert (ages_ok);
-`endif
+      h_job : `FV_SPACING_CHECK (job_ok == '1);
+      h_go : `FV_SPACING_CHECK (go_ok);
+      h_wait : `FV_SPACING_CHECK (wait_ok == '1);
+      a_t_row : `FV_SPACING_CHECK (p_t_row);
+      a_issue_own_job : `FV_SPACING_CHECK (p_wb_own);
     end
+  end
+
+  // Rows in flight per pipeline and per context, the flush and the unit's own invariants
+`ifdef FV_CONTEXT_CHECK
+  always_comb begin
+    if (check) begin
+      h_shadow : `FV_CONTEXT_CHECK (shadow_ok);
+      h_ages : `FV_CONTEXT_CHECK (ages_ok);
+      h_flush : `FV_CONTEXT_CHECK (flush_ok);
+      h_queue : `FV_CONTEXT_CHECK (queue_ok);
+      h_unit : `FV_CONTEXT_CHECK (unit_ok);
+      h_record_pointers : `FV_CONTEXT_CHECK (record_ptr_ok);
+      h_record_order : `FV_CONTEXT_CHECK (record_order_ok);
+      h_flight_count : `FV_CONTEXT_CHECK (flight_count_ok);
+      a_room : `FV_CONTEXT_CHECK (p_room);
+    end
+  end
+`endif
+
+  // Write-back record
+`ifdef FV_RECORD_CHECK
+  always_comb begin
+    if (check) begin
+      h_record : `FV_RECORD_CHECK (record_ok);
+      h_flight : `FV_RECORD_CHECK (flight_ok == '1);
+      h_conv : `FV_RECORD_CHECK (conv_ok);
+      a_one_context : `FV_RECORD_CHECK (p_one_ctx);
+      h_wb_now : `FV_RECORD_CHECK (wb_now_ok);
+    end
+  end
+`endif
+
+  // Busy bits and the interlock
+`ifdef FV_HAZARD_CHECK
+  always_comb begin
+    if (check) begin
+      h_busy : `FV_HAZARD_CHECK (busy_ok == '1);
+      h_clear : `FV_HAZARD_CHECK (clear_ok == '1);
+      h_disjoint : `FV_HAZARD_CHECK (disjoint_ok);
+      a_hazard : `FV_HAZARD_CHECK (p_hazard);
+    end
+  end
+`endif
+
+`ifdef FV_COVER
+  // Reach of the convergence cases: a flush behind a converging row, and an issue after it
+  logic conv_flush;
+  logic conv_flush_seen_r;
+
+  assign conv_flush = u_sched.flush_req && !u_sched.flush_go && !u_sched.flush_block;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) conv_flush_seen_r <= 1'b0;
+    else if (conv_flush) conv_flush_seen_r <= 1'b1;
   end
 
   always_comb begin
     if (check) begin
-`ifndef FV_SPACING
-      h_shadow : assert (shadow_ok);
-      h_disjoint : assert (disjoint_ok);
-`endif
+      c_flush_at_convergence : cover (conv_flush);
+      c_issue_after_convergence_flush : cover (conv_flush_seen_r && iss_valid);
     end
   end
+`endif
 
-  // The spacing proof (FV_SPACING) takes T_row alone, the full proof adds the interlock
-  always_comb begin
-    if (check) begin
-      a_t_row : assert (p_t_row);
-      a_issue_own_job : assert (p_wb_own);
-`ifndef FV_SPACING
-      a_hazard : assert (p_hazard);
-      a_room : assert (p_room);
-      a_one_context : assert (p_one_ctx);
-`endif
-    end
-  end
+  `undef FV_SPACING_CHECK
+  `undef FV_CONTEXT_CHECK
+  `undef FV_RECORD_CHECK
+  `undef FV_HAZARD_CHECK
 `else
   a_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_valid |-> (mask_of_row(
