@@ -74,6 +74,8 @@ for name in "${names[@]}"; do
   elif [ "$rc" -eq 0 ] && [ "$status" = "PASS" ]; then
     if [ "$mode" = "bmc" ]; then
       result="PASS   $name: bounded, no failure in $depth cycles from reset (${took} s)"
+    elif [ "$mode" = "cover" ]; then
+      result="PASS   $name: every cover point reached within $depth cycles (${took} s)"
     else
       result="PASS   $name: proved (${took} s)"
     fi
