@@ -11,3 +11,6 @@ report_checks -path_delay max -group_path_count $::env(PATH_COUNT) -endpoint_pat
   -format end
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} \
   -digits 0
+
+source [file join [file dirname [info script]] port_paths.tcl]
+report_port_paths
