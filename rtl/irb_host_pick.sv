@@ -110,39 +110,45 @@ module irb_host_pick
     blocked_r <= blocked;
   end
 
-  // Candidate
-  logic [JOBS-1:0] pending;
-  logic [JOBS-1:0] held;
-  logic [JOBS-1:0] harq_behind;
-  logic [JOBS-1:0] ready;
-  logic cand_found;
-  job_idx_t cand_idx;
+  // Candidate, picked for either outcome of the engine checks
+  // The second stage decides its dispatch late in the cycle, after the slot table and the other ring's
+  // dispatch, so we pick the next candidate both with and without the current one and select at the registers.
+  logic [1:0][JOBS-1:0] pick_pending;
+  logic [1:0][JOBS-1:0] pick_held;
+  logic [1:0][JOBS-1:0] harq_behind;
+  logic [1:0][JOBS-1:0] ready;
+  logic [1:0] cand_found;
+  job_idx_t [1:0] cand_idx;
 
   // A job held by a pending load is passed by later jobs, except by one that names its HARQ process, so a
   // retransmission still combines with the write-back of the job before it.
   always_comb begin
-    for (int i = 0; i < JOBS; i++) begin
-      pending[i] = i_valid[i] && !i_disp[i] && !i_done[i] && !(i_disp_fire && (cand_idx_r == job_idx_t'(i)));
-      held[i] = pending[i] && i_checked[i] && blocked_r[i];
-    end
-    for (int i = 0; i < JOBS; i++) begin
-      harq_behind[i] = 1'b0;
-      for (int j = 0; j < JOBS; j++) begin
-        if (older[i][j] && held[j] && (i_desc[j].job_type == JOB_DECODE) && i_desc[j].harq_en &&
-            i_desc[i].harq_en && (i_desc[j].harq_proc == i_desc[i].harq_proc)) begin
-          harq_behind[i] = 1'b1;
-        end
+    for (int fire = 0; fire < 2; fire++) begin
+      for (int i = 0; i < JOBS; i++) begin
+        pick_pending[fire][i] = i_valid[i] && !i_disp[i] && !i_done[i] &&
+            !(fire == 1 && (cand_idx_r == job_idx_t'(i)));
+        pick_held[fire][i] = pick_pending[fire][i] && i_checked[i] && blocked_r[i];
       end
-      ready[i] = pending[i] && i_checked[i] && !blocked_r[i] && !i_ending[i] && !harq_behind[i] &&
-          (!i_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
-    end
-    cand_found = 1'b0;
-    cand_idx   = i_head_ptr;
-    for (int k = JOBS - 1; k >= 0; k--) begin
-      if (URGENT ? (pending[i_head_ptr+job_idx_t'(k)] && !held[i_head_ptr+job_idx_t'(k)]) :
-                   ready[i_head_ptr+job_idx_t'(k)]) begin
-        cand_found = ready[i_head_ptr+job_idx_t'(k)];
-        cand_idx   = i_head_ptr + job_idx_t'(k);
+      for (int i = 0; i < JOBS; i++) begin
+        harq_behind[fire][i] = 1'b0;
+        for (int j = 0; j < JOBS; j++) begin
+          if (older[i][j] && pick_held[fire][j] && (i_desc[j].job_type == JOB_DECODE) && i_desc[j].harq_en &&
+              i_desc[i].harq_en && (i_desc[j].harq_proc == i_desc[i].harq_proc)) begin
+            harq_behind[fire][i] = 1'b1;
+          end
+        end
+        ready[fire][i] = pick_pending[fire][i] && i_checked[i] && !blocked_r[i] && !i_ending[i] &&
+            !harq_behind[fire][i] && (!i_stream[i] || (i_owner_valid && (i_owner_idx == job_idx_t'(i))));
+      end
+      cand_found[fire] = 1'b0;
+      cand_idx[fire]   = i_head_ptr;
+      for (int k = JOBS - 1; k >= 0; k--) begin
+        if (URGENT ? (pick_pending[fire][i_head_ptr+job_idx_t'(k)] &&
+                      !pick_held[fire][i_head_ptr+job_idx_t'(k)]) :
+                     ready[fire][i_head_ptr+job_idx_t'(k)]) begin
+          cand_found[fire] = ready[fire][i_head_ptr+job_idx_t'(k)];
+          cand_idx[fire]   = i_head_ptr + job_idx_t'(k);
+        end
       end
     end
   end
@@ -151,13 +157,13 @@ module irb_host_pick
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
     end else begin
-      cand_valid_r <= cand_found;
+      cand_valid_r <= cand_found[i_disp_fire];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cand_idx_r  <= cand_idx;
-    cand_desc_r <= i_desc[cand_idx];
+    cand_idx_r  <= cand_idx[i_disp_fire];
+    cand_desc_r <= i_desc[cand_idx[i_disp_fire]];
   end
 
   assign o_cand_valid = cand_valid_r;
@@ -171,7 +177,12 @@ module irb_host_pick
       o_cand_valid |-> i_valid[o_cand_idx] && i_filled[o_cand_idx] && !i_disp[o_cand_idx]);
 
   // A pending load holding a table job of its bank while a table job of the other bank waits
+  logic [JOBS-1:0] pending;
+  logic [JOBS-1:0] held;
   logic reload_both_banks;
+
+  assign pending = pick_pending[i_disp_fire];
+  assign held = pick_held[i_disp_fire];
 
   always_comb begin
     reload_both_banks = 1'b0;
