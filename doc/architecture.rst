@@ -1066,6 +1066,7 @@ Synthesis and timing
 We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time the netlist at the slow corner after floorplanning.
 ``syn/synth.sh`` takes every top listed in ``syn/synth_runs.txt`` through that flow with each module kept as its own hierarchy.
 It prints cells and area per module summed over instances (``syn/synth_report.py``), fails on negative setup or hold slack (``syn/check_flow.py``) and lists the worst setup endpoints (``syn/paths.tcl``).
+It also lists every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``), and fails when the worst endpoints or that list are missing from the run's log.
 There are no wires and no clock tree at this point, and only data pins are timed because resets are not buffered yet, so the slack bounds the logic depth of a stage and nothing more.
 No timing exception is set.
 
@@ -1080,6 +1081,9 @@ Results
 ~~~~~~~
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
+The rows of irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_host, irb_out, irb_prep, irb_enc, irb_code and irb_dec are from the current RTL.
+irb_host has a row before and after its candidate was picked for both outcomes of the dispatch (see Slack floor).
+irb_ecn's row is the unit at its default parameters (BANKS 2), as it is laid out, while the check nodes hold it at BANKS 3.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
 irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
 irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
@@ -1090,21 +1094,23 @@ A register-file macro counts as one cell with its Liberty area, and the flip-flo
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
 ==================  =======  =========  ===========  ==========  =============================================
-irb_chan            31,533   4,191      +855.9 ps    +22.2 ps    reciprocal multiply (``e2_prod_hi_r``)
-irb_vnu_front       24,469   3,209      +825.1 ps    +25.3 ps    largest raw value (``top_r``)
-irb_vnu_back        18,591   2,593      +1,259.1 ps  +35.7 ps    output posterior (``o_post``)
+irb_chan            31,472   4,200      +997.0 ps    +21.6 ps    hard-decision distance square (``square_r``)
+irb_vnu_front       24,246   3,191      +768.7 ps    +21.6 ps    largest raw value (``top_r``)
+irb_vnu_back        18,315   2,580      +1,257.4 ps  +34.8 ps    sorter candidate key (``cand_key_r``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
-irb_cnu             467,629  59,333     +836.2 ps    +2.6 ps     check-node lists (output) from a row descriptor
-irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's candidate descriptor
+irb_cnu             472,016  59,546     +770.8 ps    +2.6 ps     check-node lists (output) from a row descriptor
+irb_ecn             13,059   1,619      +811.5 ps    +22.9 ps    running base (``base_r``) from an input list
+irb_host (before)   107,600  13,430     +250.2 ps    +21.1 ps    bulk ring's candidate from slot valid (input)
+irb_host            113,599  14,074     +562.7 ps    +21.1 ps    urgent ring's result from the stream ID (input)
 irb_dma (before)    185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
 irb_dma             52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
-irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
+irb_out             28,029   3,972      +546.9 ps    +25.3 ps    beat ready (output) from the beat context (input)
 irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
-irb_prep            24,288   3,635      +1,163.5 ps  +21.1 ps    not listed
+irb_prep            24,288   3,635      +1,163.5 ps  +21.1 ps    parity output register (``o_par``)
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
-irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
+irb_enc             67,500   9,298      +709.8 ps    +2.6 ps     job ready (output) from the reset (input)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
@@ -1131,7 +1137,7 @@ Before the change, 73 % of irb_dma's area was its flip-flop buffers (``irb_ram_f
 With the running sums, counts and places in four banks of register-file RAMs per engine, irb_harq drops to 22,724 um2, 26 % of it flip-flops, and its largest part is now the two load queues (``irb_harq_load``, 42 %).
 irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and eight 32x46 register files, and irb_code grows by 1,412 um2 for the two RAMs of its span computation.
 The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives its address with no logic between, timed with ideal clocks before placement. The flow repairs hold after the clock tree, which was not run for this unit, so ``make synth`` reports it as a failure until then.
-In irb_host 66 % of the area is the two rings.
+In irb_host 89 % of the area is the two rings, and their first dispatch stages (``irb_host_pick``) alone are 27 %.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
 The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
@@ -1145,7 +1151,7 @@ The ``flat`` row is the flattened run with netlist timing that ``make synth`` no
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
 
 Before the level copies described below (the ring row), the check node's worst path started at a level's row descriptor, fanned out through the slot and row-weight selection of the ECN inputs and ended in the bubble candidate register of the last forward ECN.
-The level copies take the slot selection out of that path, and its worst path now ends at its list output, at +836 ps.
+The level copies take the slot selection out of that path, and its worst path now ends at its list output (+836 ps after the change, +771 ps on the current RTL).
 They save 37,914 cells (7.5 %) but only 1,174 um2 (1.9 %), because the saved multiplexers are small cells and the added level copies are flip-flops.
 After synthesis its 18 ECNs are 57 % of its area (1,892 um2 each), and the level copies and the selection of ECN outputs are most of the rest.
 
@@ -1155,7 +1161,7 @@ The sorters are a third of each VNU lane.
 Every pipeline has one generator, one VNU front and one VNU back per lane, so in the large build these three units come 32 times.
 By area the largest contributors of the large build are the check nodes (four), the channel generators and the VNU fronts (32 each).
 
-Summed over their instances, the units of the table above come to about 713,000 um2 in the large build: the four check nodes 237,332 um2 (33 %), the 32 channel generators 134,112 um2 (19 %), the 32 VNU fronts 102,688 um2 (14 %) and the 32 VNU backs 82,976 um2, then irb_dec, irb_code, irb_harq, irb_sched, irb_host, irb_enc, irb_dma, irb_prep and irb_out.
+Summed over their instances, the units of the table above (irb_ecn only inside the check nodes) come to about 713,000 um2 in the large build: the four check nodes 238,184 um2 (33 %), the 32 channel generators 134,400 um2 (19 %), the 32 VNU fronts 102,112 um2 (14 %) and the 32 VNU backs 82,560 um2, then irb_dec, irb_code, irb_harq, irb_sched, irb_host, irb_enc, irb_dma, irb_out and irb_prep.
 The sum leaves out the core's own storage (posterior banks, edge memories, sample and decision buffers) and the glue of the levels, which are not run as units.
 The small build has two check nodes and 12 lanes of each of the three lane units, whose small-build areas are not run, so its sum is only bounded by the large-build areas of those counts, about 395,000 um2, with the same three largest contributors.
 
@@ -1166,6 +1172,94 @@ What would shrink the three largest:
 * The VNU fronts: a third of each lane is its sorter, which a sorter over fewer candidates (truncating the extrinsic list earlier) would shrink, at some cost in accuracy that the model would have to measure.
 
 None of these is built.
+
+Slack floor
+~~~~~~~~~~~
+
+A unit that is laid out here is signed off on its routed timing at both corners (see Layout).
+The others are too large for this machine and are signed off on the timing of ``make synth`` alone, so each of them must close there with at least 500 ps of setup slack.
+That is about what the laid-out units lost between synthesis and routing at the slow corner, where the wires, the clock tree and its skew add delay that synthesis does not see.
+Each row below compares the two runs of the same RTL.
+
+==============  ===============  ======================  ========
+Unit            ``make synth``   ``make pnr``, WC setup  Loss
+==============  ===============  ======================  ========
+irb_vnu_front   +825.1 ps        +327.6 ps               497.5 ps
+irb_vnu_back    +1,259.1 ps      +839.1 ps               420.0 ps
+irb_prep        +1,163.5 ps      +704.8 ps               458.7 ps
+irb_out         +496.9 ps        +77.5 ps                419.4 ps
+irb_ecn         +811.5 ps        +671.8 ps               139.7 ps
+==============  ===============  ======================  ========
+
+The four units of a few tens of thousands of cells lost 420 to 500 ps, and irb_ecn, a third of their size, lost 140 ps.
+irb_out's row is the RTL that was laid out, with the port delays on the ideal clock, and its current RTL gives +546.9 ps.
+The floor applies to a unit's worst path, whether it starts and ends at a register or at a port.
+
+irb_host fell below the floor on the current RTL, at +250.2 ps, on a path from a slot's valid bit (``i_slot_valid``) through the urgent ring's engine checks, which hold the bulk ring's HARQ offer in the same cycle, and the bulk ring's engine checks to the candidate register of its first dispatch stage (``irb_host_pick``).
+The first stage now picks the next candidate twice, once with the entry being dispatched in this cycle and once without it, and the dispatch decision only selects between the two at the candidate registers.
+The function is the same: a Yosys equivalence check of the old and the new ``irb_host_pick`` (``equiv_simple`` and ``equiv_induct``) proved them equal for both rings in both builds, and it is not part of any make target.
+The bulk ring's candidate now closes at +564.9 ps and irb_host at +562.7 ps, on a path from the stream ID input (``s_axis_tid``) to the urgent ring's result register, for 644 um2 more.
+
+Port-to-port paths
+~~~~~~~~~~~~~~~~~~
+
+A combinational path from an input port to an output port has only 40 % of the period inside the unit, because the port delays give 30 % to each neighbour, and after layout it also carries the wires at both ends.
+``make synth`` lists every such path of a run with the worst slack of each pair of ports, and the table gives them for the large build's units.
+Most start at the reset, because a unit holds its valid and ready outputs low while ``i_rst_n`` is low so that they are known from the first cycle of reset.
+The others are ready or acknowledge outputs that answer a valid, a request or a context offered in the same cycle, and irb_host's input stream, which is passed to the core without a register.
+
+========  ==================  ===================  ===========
+Unit      From                To                   Setup slack
+========  ==================  ===================  ===========
+irb_out   ``i_beat_ctx``      ``o_beat_ready``     +546.9 ps
+irb_out   ``i_rst_n``         ``m_axis_tvalid``    +672.9 ps
+irb_out   ``i_rst_n``         ``o_job_ready``      +716.7 ps
+irb_out   ``i_rst_n``         ``o_wr_req_valid``   +718.6 ps
+irb_out   ``i_beat_valid``    ``o_beat_ready``     +773.9 ps
+irb_out   ``m_axis_tready``   ``o_beat_ready``     +776.3 ps
+irb_out   ``i_job_ctx``       ``o_job_ready``      +804.5 ps
+irb_out   ``i_rst_n``         ``o_wr_data_valid``  +830.6 ps
+irb_host  ``i_rst_n``         ``s_axil_wready``    +668.4 ps
+irb_host  ``s_axil_awvalid``  ``s_axil_wready``    +671.1 ps
+irb_host  ``s_axil_wvalid``   ``s_axil_wready``    +672.5 ps
+irb_host  ``i_rst_n``         ``s_axil_awready``   +700.0 ps
+irb_host  ``s_axil_awvalid``  ``s_axil_awready``   +702.7 ps
+irb_host  ``s_axil_wvalid``   ``s_axil_awready``   +704.1 ps
+irb_host  ``i_rst_n``         ``s_axil_arready``   +712.8 ps
+irb_host  ``s_axil_arvalid``  ``s_axil_arready``   +719.3 ps
+irb_host  ``i_rst_n``         ``s_axil_bvalid``    +725.9 ps
+irb_host  ``i_rst_n``         ``s_axil_rvalid``    +768.2 ps
+irb_host  ``i_strm_ready``    ``s_axis_tready``    +791.8 ps
+irb_host  ``i_rst_n``         ``s_axis_tready``    +807.5 ps
+irb_host  ``s_axis_tvalid``   ``o_strm_valid``     +857.2 ps
+irb_host  ``i_rst_n``         ``o_irq``            +866.7 ps
+irb_host  ``s_axis_tdata``    ``o_strm_data``      +867.4 ps
+irb_host  ``s_axis_tlast``    ``o_strm_last``      +867.4 ps
+irb_enc   ``i_rst_n``         ``o_job_ready``      +709.8 ps
+irb_enc   ``i_rst_n``         ``o_done_valid``     +760.9 ps
+irb_enc   ``i_rst_n``         ``o_rd_rsp_ready``   +809.4 ps
+irb_enc   ``i_rst_n``         ``o_rd_req_valid``   +810.6 ps
+irb_enc   ``i_rst_n``         ``o_wr_data_valid``  +813.7 ps
+irb_enc   ``i_rst_n``         ``o_wr_req_valid``   +816.2 ps
+irb_enc   ``i_rst_n``         ``o_row_req``        +836.7 ps
+irb_enc   ``i_rst_n``         ``o_col_req``        +837.6 ps
+irb_code  ``i_tab_slot``      ``o_pass_ack``       +745.3 ps
+irb_code  ``i_pass_slot``     ``o_pass_ack``       +745.8 ps
+irb_code  ``i_tab_req``       ``o_pass_ack``       +761.6 ps
+irb_code  ``i_rst_n``         ``o_load_ready``     +766.0 ps
+irb_code  ``i_rst_n``         ``o_rd_rsp_ready``   +768.0 ps
+irb_code  ``i_rst_n``         ``o_done_valid``     +770.7 ps
+irb_code  ``i_rst_n``         ``o_pass_rvalid``    +776.2 ps
+irb_code  ``i_rst_n``         ``o_rd_req_valid``   +776.3 ps
+irb_code  ``i_rst_n``         ``o_slot_valid``     +777.5 ps
+irb_code  ``i_pass_req``      ``o_pass_ack``       +820.2 ps
+irb_code  ``i_rst_n``         ``o_pass_ack``       +822.1 ps
+========  ==================  ===================  ===========
+
+irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep and irb_dec have none.
+irb_sched, irb_harq and irb_dma are not in the table, because they were not run with the port list.
+Every listed path closes with more than 500 ps, so none of them is registered.
+The closest is irb_out's beat ready, which answers the context of the offered beat with the state of that context's buffer.
 
 Area reductions
 ~~~~~~~~~~~~~~~
@@ -1181,7 +1275,7 @@ This removes m multipliers and narrows every merge buffer entry by four bits.
 The check node held the input lists of a row in a ring of four row slots, and each of its levels read its row's slot through a 4:1 multiplexer of all lanes (3,576 bits in the large build).
 Each level now keeps its own copy of the lists, loaded from the intake on the row's first level and from the level above otherwise.
 This saves the multiplexers but adds two levels' worth of flip-flops.
-With the flow (table above) the check node drops from 505,543 to 467,629 cells and from 60,507 to 59,333 um2.
+With the flow the check node dropped from 505,543 to 467,629 cells and from 60,507 to 59,333 um2 (472,016 cells and 59,546 um2 on the current RTL, table above).
 The level inputs of every ECN now come straight from flip-flops.
 
 The figures are generic gates after ``yosys synth -flatten -noabc`` (``syn/area.sh large irb_chan irb_cnu``), before and after the change.
