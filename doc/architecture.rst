@@ -1065,6 +1065,7 @@ Synthesis and timing
 
 We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time the netlist at the slow corner after floorplanning.
 ``syn/synth.sh`` takes every top listed in ``syn/synth_runs.txt`` through that flow with each module kept as its own hierarchy.
+``SYNTH_TOPS`` limits it to the tops named there (for example ``make synth BUILDS=large SYNTH_TOPS=irb_out``).
 It prints cells and area per module summed over instances (``syn/synth_report.py``), fails on negative setup or hold slack (``syn/check_flow.py``) and lists the worst setup endpoints (``syn/paths.tcl``).
 It also lists every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``), and fails when the worst endpoints or that list are missing from the run's log.
 There are no wires and no clock tree at this point, and only data pins are timed because resets are not buffered yet, so the slack bounds the logic depth of a stage and nothing more.
