@@ -1206,7 +1206,7 @@ Port-to-port paths
 
 A combinational path from an input port to an output port has only 40 % of the period inside the unit, because the port delays give 30 % to each neighbour, and after layout it also carries the wires at both ends.
 ``make synth`` lists every such path of a run with the worst slack of each pair of ports, and the table gives them for the large build's units.
-Most start at the reset, because a unit holds its valid and ready outputs low while ``i_rst_n`` is low so that they are known from the first cycle of reset.
+Most start at the reset, because the units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset.
 The others are ready or acknowledge outputs that answer a valid, a request or a context offered in the same cycle, and irb_host's input stream, which is passed to the core without a register.
 
 ========  ==================  ===================  ===========
