@@ -1192,7 +1192,7 @@ irb_out         +496.9 ps        +77.5 ps                419.4 ps
 irb_ecn         +811.5 ps        +671.8 ps               139.7 ps
 ==============  ===============  ======================  ========
 
-The four units of a few tens of thousands of cells lost 420 to 500 ps, and irb_ecn, a third of their size, lost 140 ps.
+The four larger units (20,000 to 34,000 cells after layout) lost 420 to 500 ps, and irb_ecn (14,225 cells) lost 140 ps.
 irb_out's row is the RTL that was laid out, with the port delays on the ideal clock, and its current RTL gives +546.9 ps.
 The floor applies to a unit's worst path, whether it starts and ends at a register or at a port.
 
