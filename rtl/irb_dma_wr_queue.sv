@@ -1,6 +1,7 @@
 // One write queue (urgent or bulk) of the memory port. It takes whole requests from its clients in
 // round-robin order, shifts each client beat to the destination's byte offset and stores it with
 // its strobes. A burst is offered to the write channel only once all of its beats are stored.
+// Each client port has a one-request buffer, and its ready is that buffer's empty flag.
 module irb_dma_wr_queue
   import irb_dma_pkg::*;
 #(
@@ -111,6 +112,41 @@ module irb_dma_wr_queue
 
   logic                                   accept;
   port_idx_t                              accept_port;
+  dma_req_t                               accept_req;
+
+  // ---------------------------------------------------------------------------------------------
+  // Request buffers
+  // A port's ready comes straight from its buffer's empty flag, so no client valid reaches a ready
+  // through the arbiter. A request taken while the queue is idle and the port wins starts at once
+  // and is not stored, so a request starts in the same cycle as it would from the port itself.
+
+  logic        [            WR_PORTS-1:0] pend_valid_r;
+  dma_req_t    [            WR_PORTS-1:0] pend_req_r;
+  logic        [            WR_PORTS-1:0] cand_valid;
+  dma_req_t    [            WR_PORTS-1:0] cand_req;
+
+  always_comb begin
+    for (int p = 0; p < WR_PORTS; p++) begin
+      o_req_ready[p] = i_rst_n && PORT_MASK[p] && !pend_valid_r[p];
+      cand_valid[p]  = PORT_MASK[p] && (pend_valid_r[p] || i_req_valid[p]);
+      cand_req[p]    = pend_valid_r[p] ? pend_req_r[p] : i_req[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < WR_PORTS; p++) begin
+        if (accept && accept_port == port_idx_t'(p)) pend_valid_r[p] <= 1'b0;
+        else if (i_req_valid[p] && o_req_ready[p]) pend_valid_r[p] <= 1'b1;
+      end
+    end
+
+    for (int p = 0; p < WR_PORTS; p++) begin
+      if (i_req_valid[p] && o_req_ready[p]) pend_req_r[p] <= i_req[p];
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Request arbitration, round robin over this queue's ports
@@ -121,11 +157,10 @@ module irb_dma_wr_queue
       int unsigned p;
       p = 32'(rr_r) + k;
       if (p >= WR_PORTS) p = p - WR_PORTS;
-      if (PORT_MASK[p] && i_req_valid[p]) accept_port = port_idx_t'(p);
+      if (cand_valid[p]) accept_port = port_idx_t'(p);
     end
-    accept = i_rst_n && !active_r && |(i_req_valid & PORT_MASK);
-    o_req_ready = '0;
-    if (accept) o_req_ready[accept_port] = 1'b1;
+    accept = i_rst_n && !active_r && |cand_valid;
+    accept_req = cand_req[accept_port];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -175,21 +210,20 @@ module irb_dma_wr_queue
     end else begin
       if (accept) begin
         logic [DMA_LEN_W:0] span;
-        span = (DMA_LEN_W + 1)'(i_req[accept_port].addr[DMA_OFS_W-1:0]) +
-            (DMA_LEN_W + 1)'(i_req[accept_port].len) + (DMA_LEN_W + 1)'(DMA_BYTES - 1);
+        span = (DMA_LEN_W + 1)'(accept_req.addr[DMA_OFS_W-1:0]) +
+            (DMA_LEN_W + 1)'(accept_req.len) + (DMA_LEN_W + 1)'(DMA_BYTES - 1);
         active_r <= 1'b1;
         port_r <= accept_port;
         rr_r <= accept_port;
-        ofs_r <= i_req[accept_port].addr[DMA_OFS_W-1:0];
-        end_ofs_r     <= i_req[accept_port].addr[DMA_OFS_W-1:0] +
-            i_req[accept_port].len[DMA_OFS_W-1:0] - 1'b1;
+        ofs_r <= accept_req.addr[DMA_OFS_W-1:0];
+        end_ofs_r <= accept_req.addr[DMA_OFS_W-1:0] + accept_req.len[DMA_OFS_W-1:0] - 1'b1;
         mem_left_r <= BEATS_W'(span >> DMA_OFS_W);
-        client_left_r <= BEATS_W'(((DMA_LEN_W + 1)'(i_req[accept_port].len) +
+        client_left_r <= BEATS_W'(((DMA_LEN_W + 1)'(accept_req.len) +
                                    (DMA_LEN_W + 1)'(DMA_BYTES - 1)) >> DMA_OFS_W);
         first_r <= 1'b1;
-        tag_r <= i_req[accept_port].tag;
+        tag_r <= accept_req.tag;
         burst_open_r <= 1'b0;
-        burst_addr_r <= i_req[accept_port].addr[DMA_ADDR_W-1:DMA_OFS_W];
+        burst_addr_r <= accept_req.addr[DMA_ADDR_W-1:DMA_OFS_W];
       end
 
       if (step) begin
@@ -328,7 +362,7 @@ module irb_dma_wr_queue
   assign o_burst_req_last  = desc_head.req_last;
   assign o_burst_tag       = desc_head.tag;
 
-  assign o_busy            = active_r || buf_count_r != '0 || !desc_empty;
+  assign o_busy            = active_r || |pend_valid_r || buf_count_r != '0 || !desc_empty;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < WR_PORTS; p++) begin : g_port_sva
@@ -344,6 +378,17 @@ module irb_dma_wr_queue
               {1'b0, i_req[p].addr} + (DMA_ADDR_W + 1)'(i_req[p].len) <= {1'b1, {DMA_ADDR_W{1'b0}}});
     end
   end
+
+  for (genvar p = 0; p < WR_PORTS; p++) begin : g_pend_sva
+    a_pend_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pend_valid_r[p] && !(accept && accept_port == port_idx_t'(p)) |=> pend_valid_r[p] && $stable(
+        pend_req_r[p]
+    ));
+  end
+
+  a_idle_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r && |pend_valid_r |-> accept);
 
   a_beat_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> buf_count_r != '0);
