@@ -216,7 +216,9 @@ module irb_harq
   // are taken in the same cycle and cannot wait.
   logic smp_offer;
 
-  assign smp_pick  = smp_hold_r ? smp_owner_r : (smp_valid[URG] ? ctx_t'(URG) : ctx_t'(0));
+  // The pick takes the urgent engine's first lane, which comes from a flip-flop without the reset gate,
+  // so the reset input does not reach the sample outputs through their multiplexer.
+  assign smp_pick  = smp_hold_r ? smp_owner_r : (smp_lanes[URG][0] ? ctx_t'(URG) : ctx_t'(0));
   assign smp_offer = i_rst_n && smp_valid[smp_pick] && i_init_ready[smp_pick];
   assign smp_fire  = smp_offer && i_smp_ready;
 
@@ -290,6 +292,9 @@ module irb_harq
   a_init_with_samples :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_init_valid == (i_smp_ready ? o_smp_valid : '0));
+
+  a_urgent_first_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) smp_valid[URG] == smp_lanes[URG][0]);
 
   a_bulk_no_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !strm_ready[0]);

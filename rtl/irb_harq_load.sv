@@ -42,6 +42,7 @@ module irb_harq_load
   localparam int unsigned BANKS = DC_MAX;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
 
   typedef struct packed {
     sum_t [SYM_W-1:0] sums;
@@ -62,6 +63,36 @@ module irb_harq_load
   } word_t;
 
   typedef logic [QCNT_W-1:0] qcnt_t;
+  typedef logic [QPTR_W-1:0] qptr_t;
+
+  // Heads taken in one write and the pointer after them
+  typedef struct packed {
+    logic [BANKS-1:0]      pick;
+    bank_t [SMP_LANES-1:0] bank;
+    logic [SMP_LANES-1:0]  valid;
+    bank_t                 next;
+  } pick_t;
+
+  // Up to SMP_LANES non-empty banks, round robin from the pointer
+  function automatic pick_t pick_heads(logic [BANKS-1:0] busy, bank_t next);
+    pick_t result;
+    result = '0;
+    result.next = next;
+    for (int i = 0; i < BANKS; i++) begin
+      int unsigned b;
+      int unsigned lane;
+      b = 32'(next) + i;
+      if (b >= BANKS) b = b - BANKS;
+      lane = $countones(result.valid);
+      if (busy[b] && lane < SMP_LANES) begin
+        result.pick[b] = 1'b1;
+        result.bank[lane] = bank_t'(b);
+        result.valid[lane] = 1'b1;
+        result.next = (b == BANKS - 1) ? '0 : bank_t'(b + 1);
+      end
+    end
+    return result;
+  endfunction
 
   int unsigned mbits;
 
@@ -113,10 +144,11 @@ module irb_harq_load
       .o_count(o_count)
   );
 
-  // Bank queues, entry 0 at the head
+  // Bank queues, each a ring of QUEUE_DEPTH entries
   core_wr_t [BANKS-1:0][QUEUE_DEPTH-1:0] queue_r;
+  qptr_t    [BANKS-1:0]                  rd_ptr_r;
+  qptr_t    [BANKS-1:0]                  wr_ptr_r;
   qcnt_t    [BANKS-1:0]                  qcount_r;
-  logic     [BANKS-1:0]                  qpop;
 
   // The head word moves once every bank has room for all of its lanes
   logic     [BANKS-1:0][ SMP_LANE_W-1:0] head_need;
@@ -135,80 +167,87 @@ module irb_harq_load
 
   assign word_pop = !word_empty && room;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      qcount_r <= '0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        qcount_r[b] <= qcount_r[b] - qcnt_t'(qpop[b]) + (word_pop ? qcnt_t'(head_need[b]) : '0);
-      end
+  // Bank counts and the next pick, with and without the pop of the picked heads
+  // Both are formed from registers and the core's take selects one at the flip-flops, because the
+  // take comes late from the core's ready. The pick of the next write is kept in flip-flops, so the
+  // core write leaves through the head multiplexers alone. The rings are written at their own write
+  // pointers, so no queue entry waits for the take.
+  qcnt_t [BANKS-1:0] qcount_pop;
+  qcnt_t [BANKS-1:0] qcount_hold;
+  logic  [BANKS-1:0] busy_pop;
+  logic  [BANKS-1:0] busy_hold;
+  bank_t             next_r;
+  logic              fire;
+  pick_t             pick_r;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      qcount_hold[b] = qcount_r[b] + (word_pop ? qcnt_t'(head_need[b]) : '0);
+      qcount_pop[b] = qcount_hold[b] - qcnt_t'(pick_r.pick[b]);
+      busy_pop[b] = qcount_pop[b] != '0;
+      busy_hold[b] = qcount_hold[b] != '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      qcnt_t fill;
-      fill = qcount_r[b] - qcnt_t'(qpop[b]);
-      if (qpop[b]) begin
-        for (int i = 0; i < QUEUE_DEPTH - 1; i++) queue_r[b][i] <= queue_r[b][i+1];
+    if (!i_rst_n) begin
+      qcount_r <= '0;
+      rd_ptr_r <= '0;
+      next_r   <= '0;
+      pick_r   <= '0;
+    end else if (fire) begin
+      qcount_r <= qcount_pop;
+      for (int b = 0; b < BANKS; b++) begin
+        if (pick_r.pick[b]) rd_ptr_r[b] <= rd_ptr_r[b] + 1'b1;
       end
-      if (word_pop) begin
+      next_r <= pick_r.next;
+      pick_r <= pick_heads(busy_pop, pick_r.next);
+    end else begin
+      qcount_r <= qcount_hold;
+      pick_r   <= pick_heads(busy_hold, next_r);
+    end
+  end
+
+  // Ring writes of the head word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+    end else if (word_pop) begin
+      for (int b = 0; b < BANKS; b++) wr_ptr_r[b] <= wr_ptr_r[b] + qptr_t'(head_need[b]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_pop) begin
+      for (int b = 0; b < BANKS; b++) begin
+        qptr_t slot;
+        slot = wr_ptr_r[b];
         for (int l = 0; l < SMP_LANES; l++) begin
           if (head.lanes[l] && head.bank[l] == bank_t'(b)) begin
-            queue_r[b][fill] <= head.entry[l];
-            fill = fill + 1'b1;
+            queue_r[b][slot] <= head.entry[l];
+            slot = slot + 1'b1;
           end
         end
       end
     end
   end
 
-  // Heads of up to SMP_LANES banks, taken round robin
-  logic  [    BANKS-1:0] busy;
-  bank_t                 next_r;
-  bank_t                 next_pick;
-  logic  [    BANKS-1:0] pick;
-  bank_t [SMP_LANES-1:0] pick_bank;
-  logic  [SMP_LANES-1:0] pick_valid;
+  // Core write from the registered pick
+  logic [BANKS-1:0] busy;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) busy[b] = qcount_r[b] != '0;
-    pick       = '0;
-    pick_bank  = '0;
-    pick_valid = '0;
-    next_pick  = next_r;
-    for (int i = 0; i < BANKS; i++) begin
-      int unsigned b;
-      int unsigned lane;
-      b = 32'(next_r) + i;
-      if (b >= BANKS) b = b - BANKS;
-      lane = $countones(pick_valid);
-      if (busy[b] && lane < SMP_LANES) begin
-        pick[b] = 1'b1;
-        pick_bank[lane] = bank_t'(b);
-        pick_valid[lane] = 1'b1;
-        next_pick = (b == BANKS - 1) ? '0 : bank_t'(b + 1);
-      end
-    end
   end
 
-  logic fire;
-
-  assign o_smp_valid = i_rst_n && |busy;
+  assign o_smp_valid = i_rst_n && pick_r.valid[0];
   assign fire = o_smp_valid && i_smp_ready;
-  assign qpop = fire ? pick : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) next_r <= '0;
-    else if (fire) next_r <= next_pick;
-  end
 
   always_comb begin
     for (int l = 0; l < SMP_LANES; l++) begin
       core_wr_t entry;
-      entry = queue_r[pick_bank[l]][0];
-      o_smp_lanes[l] = pick_valid[l];
-      o_smp_bank[l]  = pick_bank[l];
+      entry = queue_r[pick_r.bank[l]][rd_ptr_r[pick_r.bank[l]]];
+      o_smp_lanes[l] = pick_r.valid[l];
+      o_smp_bank[l]  = pick_r.bank[l];
       o_smp_addr[l]  = entry.addr;
       o_smp_data[l]  = entry.samples;
       o_smp_col[l]   = entry.col;
@@ -225,6 +264,15 @@ module irb_harq_load
   a_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_lanes[0] |-> 32'(i_col[0]) < N_MAX);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_ring_check
+    a_ring_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        qptr_t'(wr_ptr_r[b] - rd_ptr_r[b]) == qptr_t'(qcount_r[b]));
+  end
+
+  a_pick_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_r == pick_heads(busy, next_r));
 
   for (genvar b = 0; b < BANKS; b++) begin : g_queue_check
     a_queue_in_range :

@@ -54,6 +54,7 @@ module irb_harq_src
   typedef logic [CNT_W-1:0] cnt_t;
 
   logic [PKT_BEATS_W-1:0] idx_r;
+  logic [PKT_BEATS_W-1:0] last_idx_r;
   logic done_r;
   logic last_seen_r;
   logic beat;
@@ -82,7 +83,13 @@ module irb_harq_src
   assign sym_bytes = cnt_t'(mbits);
 
   // Stream beats, the last one held back while asked
-  assign at_end = idx_r == i_beats - 1'b1;
+  // The index of the packet's last beat is set at the job's clear, so the ready does not wait for the
+  // job's beat count to be formed from E.
+  always_ff @(posedge i_clk) begin
+    if (i_clear) last_idx_r <= i_beats - 1'b1;
+  end
+
+  assign at_end = idx_r == last_idx_r;
   assign is_last = at_end || i_strm_last;
   assign o_strm_ready = i_rst_n && ((i_run && i_stream && !done_r && in_ready &&
       !(i_strm_hold_last && is_last)) || (i_skip && !last_seen_r));
@@ -167,6 +174,10 @@ module irb_harq_src
   end
 
 `ifndef SYNTHESIS
+  a_last_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_run || i_skip |-> last_idx_r == i_beats - 1'b1);
+
   a_take_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take <= o_avail);
 
