@@ -674,6 +674,12 @@ Other beats wait in the RAM and are read into the head in order as soon as a hea
 The queue still counts every stored beat against its 32, so the RAM never overflows.
 ``dv/tests/unit/test_dma.py::buffers_at_empty_and_full`` checks the empty figures (a lone R beat reaches its client 6 cycles after its R handshake, and a write's first W beat follows its last client word by 3 cycles) and the full ones (each write queue takes 32 beats with W held, a drained queue gives W a beat every cycle, and a full read buffer hands over a beat every cycle).
 
+Each write client port has a buffer for one request in front of its queue, and ``o_wr_req_ready`` of the port is high exactly when that buffer is empty, so the ready leaves from a flip-flop and no client's valid reaches it.
+A port therefore takes a request as soon as it is offered and its previous request has started, also while the queue is still busy with another request.
+The queue arbitrates round robin over the buffered requests and, for ports with an empty buffer, the requests offered at the port, so a request that the idle queue picks in the cycle it is offered starts at once without being stored.
+A request starts in the same cycle as it did when the ready came from the arbiter, and only the handshake at the client port can come earlier.
+``o_wr_idle`` counts a request from its handshake, so it goes low while the request waits in the buffer.
+
 Encoding
 --------
 
@@ -780,6 +786,9 @@ Core writes
   The core's sample buffer is banked like the posterior store, and consecutive columns can share a bank (in the C64[142,71] table of the small build, 46 of 140 column triples do).
   A write to the core has three lanes, and the lanes of one write always name different banks.
   irb_harq_load puts every updated column into a four-entry queue for its bank, and each cycle the heads of up to three non-empty banks leave together, chosen round robin from the bank after the last one served.
+  The choice of banks is made a cycle ahead, for the cases with and without a write taken, and held in flip-flops, so a write leaves the unit from the queue heads through their multiplexers.
+  Each bank queue is a ring with its own read and write pointers, so the core's ready moves only the read pointers and counts and never the queue entries.
+  Both are timing measures and move no cycle at the port.
   All writes of a column pass through one queue, so the core still sees them in order.
   In irb_smp_store each lane goes straight to its bank's write buffer (``WBUF_DEPTH`` = 4), which drains on cycles without a preparation read and forwards to reads of the same address, so a sample still in the buffer at the go is read correctly.
   The store takes a write only while every bank's buffer has room for one more entry, which it counts the way the RAM wrapper fills and drains it.
@@ -1081,8 +1090,9 @@ Results
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
-irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
-irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
+irb_harq has four: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), with them in register-file RAMs (``RAMs``), and last with its stream ready and core write taken from registers.
+irb_code has a row before and after its register-file RAMs and the first-iteration span.
+irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last two rows are with its convergence input registered (``conv``) and then with its table request made from registers alone (see Planner).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
 A register-file macro counts as one cell with its Liberty area, and the flip-flop share is the flow's area of sequential cells.
@@ -1097,13 +1107,15 @@ irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidat
 irb_cnu             467,629  59,333     +836.2 ps    +2.6 ps     check-node lists (output) from a row descriptor
 irb_host            107,288  13,329     +522.3 ps    +21.1 ps    bulk ring's candidate descriptor
 irb_dma (before)    185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
-irb_dma             52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
+irb_dma (RAMs)      52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
+irb_dma             54,866   8,471      +550.4 ps    -2.3 ps     AR valid (output) from the reset (input)
 irb_out             29,054   4,007      +496.9 ps    +25.3 ps    beat ready (output)
 irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
 irb_prep            24,288   3,635      +1,163.5 ps  +21.1 ps    not listed
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
+irb_harq            169,978  24,724     +543.6 ps    +3.7 ps     result detail (output) from the reset (input)
 irb_enc             67,381   9,269      +686.9 ps    +2.6 ps     job ready (output)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
@@ -1132,6 +1144,20 @@ With the running sums, counts and places in four banks of register-file RAMs per
 irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and eight 32x46 register files, and irb_code grows by 1,412 um2 for the two RAMs of its span computation.
 The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives its address with no logic between, timed with ideal clocks before placement. The flow repairs hold after the clock tree, which was not run for this unit, so ``make synth`` reports it as a failure until then.
 In irb_host 66 % of the area is the two rings.
+
+irb_harq and irb_dma are not laid out, so they are signed off on the slack of ``make synth`` alone, and we hold each of them to at least 500 ps there.
+That covers the most that a laid-out unit has lost between ``make synth`` and its routed timing at the slow corner (420 to 497 ps for irb_vnu_front, irb_vnu_back, irb_prep and irb_out).
+In the ``RAMs`` rows irb_harq missed it by its stream ready and irb_dma by its write request ready.
+irb_harq formed TREADY from the job's beat count, which it computed from E every cycle (1,116 ps from the clock edge at ``e_r`` to the port), and its core sample write left through the round-robin choice of bank queues (+463.6 ps).
+irb_dma's write request ready came from the round-robin arbiter of its write queue, a path of 553 ps from ``i_wr_req_valid`` to ``o_wr_req_ready`` between two ports.
+irb_harq now keeps the index of the packet's last beat in a register set at the job's check, and it forms the bank choice of the next core write a cycle ahead, once for a write taken and once for none, so the core's ready only selects between two registered values (see Core writes under irb_harq).
+irb_dma gives each write client port a one-request buffer whose empty flag is the port's ready (see irb_dma buffers).
+No cycle moved at any port of irb_harq or of irb_top, and at irb_dma's write client ports only the request handshake can come earlier, while every request starts, and every AXI transfer leaves, in the same cycle as before.
+irb_harq grows by about 2,000 um2 (9 %), almost all of it in irb_harq_load (the read multiplexers of the rings, the second bank choice and its registers), and irb_dma by 257 um2 for its request buffers.
+
+Both units now have their worst path between two ports, from the reset input through the gates that hold valids and readies low in reset, and in irb_harq on through the result multiplexer, whose select is the urgent engine's gated result valid.
+Those paths run through the chain of buffers that synthesis puts on the unbuffered reset net, and the reset tree of a layout replaces that chain.
+The paths between other ports are the ready of a read response (``i_rd_rsp_valid`` to ``o_rd_rsp_ready``, +624.4 ps), the hard-decision and sample valids (``i_init_ready`` and ``i_smp_ready``), the go (``i_expire``), TREADY (``i_strm_last`` and ``i_strm_hold_last``, +756.5 ps) and the job ready (``i_job_ctx``) in irb_harq, and none in irb_dma.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
 The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
