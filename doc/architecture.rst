@@ -693,6 +693,12 @@ Other beats wait in the RAM and are read into the head in order as soon as a hea
 The queue still counts every stored beat against its 32, so the RAM never overflows.
 ``dv/tests/unit/test_dma.py::buffers_at_empty_and_full`` checks the empty figures (a lone R beat reaches its client 6 cycles after its R handshake, and a write's first W beat follows its last client word by 3 cycles) and the full ones (each write queue takes 32 beats with W held, a drained queue gives W a beat every cycle, and a full read buffer hands over a beat every cycle).
 
+Each write client port has a buffer for one request in front of its queue, and ``o_wr_req_ready`` of the port is high exactly when that buffer is empty, so the ready leaves from a flip-flop and no client's valid reaches it.
+A port therefore takes a request as soon as it is offered and its previous request has started, also while the queue is still busy with another request.
+The queue arbitrates round robin over the buffered requests and, for ports with an empty buffer, the requests offered at the port, so a request that the idle queue picks in the cycle it is offered starts at once without being stored.
+A request starts in the same cycle as it did when the ready came from the arbiter, and only the handshake at the client port can come earlier.
+``o_wr_idle`` counts a request from its handshake, so it goes low while the request waits in the buffer.
+
 Encoding
 --------
 
@@ -799,6 +805,9 @@ Core writes
   The core's sample buffer is banked like the posterior store, and consecutive columns can share a bank (in the C64[142,71] table of the small build, 46 of 140 column triples do).
   A write to the core has three lanes, and the lanes of one write always name different banks.
   irb_harq_load puts every updated column into a four-entry queue for its bank, and each cycle the heads of up to three non-empty banks leave together, chosen round robin from the bank after the last one served.
+  The choice of banks is made a cycle ahead, for the cases with and without a write taken, and held in flip-flops, so a write leaves the unit from the queue heads through their multiplexers.
+  Each bank queue is a ring with its own read and write pointers, so the core's ready moves only the read pointers and counts and never the queue entries.
+  Both are timing measures and move no cycle at the port.
   All writes of a column pass through one queue, so the core still sees them in order.
   In irb_smp_store each lane goes straight to its bank's write buffer (``WBUF_DEPTH`` = 4), which drains on cycles without a preparation read and forwards to reads of the same address, so a sample still in the buffer at the go is read correctly.
   The store takes a write only while every bank's buffer has room for one more entry, which it counts the way the RAM wrapper fills and drains it.
@@ -1105,8 +1114,9 @@ The rows of irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_host, i
 irb_host has a row before and after its candidate was picked for both outcomes of the dispatch (see Slack floor).
 irb_ecn's row is the unit at its default parameters (BANKS 2), as it is laid out, while the check nodes hold it at BANKS 3.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
-irb_harq has three: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), and with them in register-file RAMs (``RAMs``).
-irb_dma and irb_code have a row before and after their register-file RAMs and the first-iteration span.
+irb_harq has four: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), with them in register-file RAMs (``RAMs``), and last with its stream ready and core write taken from registers.
+irb_code has a row before and after its register-file RAMs and the first-iteration span.
+irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
 A register-file macro counts as one cell with its Liberty area, and the flip-flop share is the flow's area of sequential cells.
@@ -1123,13 +1133,15 @@ irb_ecn             13,059   1,619      +811.5 ps    +22.9 ps    running base (`
 irb_host (before)   107,600  13,430     +250.2 ps    +21.1 ps    bulk ring's candidate from slot valid (input)
 irb_host            113,599  14,074     +562.7 ps    +21.1 ps    urgent ring's result from the stream ID (input)
 irb_dma (before)    185,092  25,133     +382.0 ps    +2.6 ps     write request ready (output)
-irb_dma             52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
+irb_dma (RAMs)      52,946   8,214      +335.4 ps    -2.3 ps     write request ready (output)
+irb_dma             54,866   8,471      +550.4 ps    -2.3 ps     AR valid (output) from the reset (input)
 irb_out             28,029   3,972      +546.9 ps    +25.3 ps    beat ready (output) from the beat context (input)
 irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
 irb_prep            24,288   3,635      +1,163.5 ps  +21.1 ps    parity output register (``o_par``)
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
+irb_harq            169,978  24,724     +543.6 ps    +3.7 ps     result detail (output) from the reset (input)
 irb_enc             67,500   9,298      +709.8 ps    +2.6 ps     job ready (output) from the reset (input)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
@@ -1160,6 +1172,19 @@ irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and 
 The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives its address with no logic between, timed with ideal clocks before placement. The flow repairs hold after the clock tree, which was not run for this unit, so ``make synth`` reports it as a failure until then.
 In irb_host 89 % of the area is the two rings, and their first dispatch stages (``irb_host_pick``) alone are 27 %.
 
+irb_harq and irb_dma are not laid out, so they are held to the 500 ps floor of ``make synth`` (see Slack floor).
+In the ``RAMs`` rows irb_harq missed it by its stream ready and irb_dma by its write request ready.
+irb_harq formed TREADY from the job's beat count, which it computed from E every cycle (1,116 ps from the clock edge at ``e_r`` to the port), and its core sample write left through the round-robin choice of bank queues (+463.6 ps).
+irb_dma's write request ready came from the round-robin arbiter of its write queue, a path of 553 ps from ``i_wr_req_valid`` to ``o_wr_req_ready`` between two ports.
+irb_harq now keeps the index of the packet's last beat in a register set at the job's check, and it forms the bank choice of the next core write a cycle ahead, once for a write taken and once for none, so the core's ready only selects between two registered values (see Core writes under irb_harq).
+irb_dma gives each write client port a one-request buffer whose empty flag is the port's ready (see irb_dma buffers).
+No cycle moved at any port of irb_harq or of irb_top, and at irb_dma's write client ports only the request handshake can come earlier, while every request starts, and every AXI transfer leaves, in the same cycle as before.
+irb_harq grows by about 2,000 um2 (9 %), almost all of it in irb_harq_load (the read multiplexers of the rings, the second bank choice and its registers), and irb_dma by 257 um2 for its request buffers.
+
+Both units now have their worst path between two ports, from the reset input through the gates that hold valids and readies low in reset, and in irb_harq on through the result multiplexer, whose select is the urgent engine's gated result valid.
+Those paths run through the chain of buffers that synthesis puts on the unbuffered reset net, and the reset tree of a layout replaces that chain.
+The paths between other ports are the ready of a read response (``i_rd_rsp_valid`` to ``o_rd_rsp_ready``, +624.4 ps), the hard-decision and sample valids (``i_init_ready`` and ``i_smp_ready``), the go (``i_expire``), TREADY (``i_strm_last`` and ``i_strm_hold_last``, +756.5 ps) and the job ready (``i_job_ctx``) in irb_harq, and none in irb_dma.
+
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
 The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
 Registering the convergence input in the scheduler would take that path out at the cost of one cycle on the converging flush, and the flush cycle and the planner would move with it. It is not done. With the old decisions carried down the pipelines, irb_dec no longer reads its store once per lane and drops from 42,353 to 37,003 um2; irb_core above it has not been run again.
@@ -1172,7 +1197,7 @@ The ``flat`` row is the flattened run with netlist timing that ``make synth`` no
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
 
 In the ``table`` row the go still came from a flip-flop in irb_core, through the issue and the leave to the launch output, and passed by only 40.9 ps.
-The units that were laid out lost 420 to 500 ps of setup slack from this timing to their routed timing, and irb_sched is too large to be laid out here, so it must keep at least 500 ps in ``make synth``.
+irb_sched is too large to be laid out here, so it is held to the 500 ps floor (see Slack floor).
 The go flip-flop of each context is now in irb_sched (see Start and status), so the go path starts inside the unit and its launch and table outputs have 70 % of the period.
 That alone gave +331.7 ps, with the issuer's context register fanning out to both contexts' busy and touched bits on its way to the first-touch output, and with the write-back input reaching the launch and stop outputs through the count of rows in flight (+402.5 ps).
 So the scheduler now also takes its write-backs from its own record, as it already did the columns they free, checks the head row against both contexts and selects the active one last, and decides a launch on the stops of a cycle without an issue, which is all that the wait state sees.
@@ -1283,10 +1308,45 @@ irb_code  ``i_rst_n``         ``o_rd_req_valid``   +776.3 ps
 irb_code  ``i_rst_n``         ``o_slot_valid``     +777.5 ps
 irb_code  ``i_pass_req``      ``o_pass_ack``       +820.2 ps
 irb_code  ``i_rst_n``         ``o_pass_ack``       +822.1 ps
+irb_harq  ``i_rst_n``         ``o_done_detail``    +543.6 ps
+irb_harq  ``i_rst_n``         ``o_done_ctx``       +579.7 ps
+irb_harq  ``i_rst_n``         ``o_done_error``     +590.9 ps
+irb_harq  ``i_rd_rsp_valid``  ``o_rd_rsp_ready``   +624.4 ps
+irb_harq  ``i_rst_n``         ``o_init_valid``     +660.4 ps
+irb_harq  ``i_rst_n``         ``o_smp_valid``      +669.5 ps
+irb_harq  ``i_rst_n``         ``o_done_valid``     +679.6 ps
+irb_harq  ``i_rst_n``         ``o_go_valid``       +686.3 ps
+irb_harq  ``i_rst_n``         ``o_job_ready``      +687.3 ps
+irb_harq  ``i_rst_n``         ``o_col_col``        +714.2 ps
+irb_harq  ``i_rst_n``         ``o_col_slot``       +714.2 ps
+irb_harq  ``i_rst_n``         ``o_rd_req_valid``   +719.0 ps
+irb_harq  ``i_rst_n``         ``o_col_req``        +734.3 ps
+irb_harq  ``i_init_ready``    ``o_init_valid``     +739.8 ps
+irb_harq  ``i_rst_n``         ``o_go_ctx``         +739.9 ps
+irb_harq  ``i_expire``        ``o_go_valid``       +742.8 ps
+irb_harq  ``i_init_ready``    ``o_smp_valid``      +752.2 ps
+irb_harq  ``i_strm_last``     ``o_strm_ready``     +756.5 ps
+irb_harq  ``i_strm_hold_last``  ``o_strm_ready``     +762.2 ps
+irb_harq  ``i_rst_n``         ``o_rd_rsp_ready``   +765.5 ps
+irb_harq  ``i_expire``        ``o_go_ctx``         +775.9 ps
+irb_harq  ``i_job_ctx``       ``o_job_ready``      +805.7 ps
+irb_harq  ``i_rst_n``         ``o_wr_data_valid``  +816.5 ps
+irb_harq  ``i_rst_n``         ``o_wr_req_valid``   +817.7 ps
+irb_harq  ``i_rst_n``         ``o_strm_ready``     +817.8 ps
+irb_harq  ``i_smp_ready``     ``o_init_valid``     +849.3 ps
+irb_dma   ``i_rst_n``         ``m_axi_arvalid``    +550.4 ps
+irb_dma   ``i_rst_n``         ``o_rd_rsp_valid``   +553.1 ps
+irb_dma   ``i_rst_n``         ``o_wr_data_ready``  +577.3 ps
+irb_dma   ``i_rst_n``         ``o_wr_req_ready``   +638.1 ps
+irb_dma   ``i_rst_n``         ``m_axi_wvalid``     +665.6 ps
+irb_dma   ``i_rst_n``         ``o_rd_req_ready``   +726.1 ps
+irb_dma   ``i_rst_n``         ``m_axi_awvalid``    +791.4 ps
+irb_dma   ``i_rst_n``         ``m_axi_bready``     +867.4 ps
+irb_dma   ``i_rst_n``         ``m_axi_rready``     +867.4 ps
 ========  ==================  ===================  ===========
 
-irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep and irb_dec have none.
-irb_sched, irb_harq and irb_dma are not in the table, because they were not run with the port list.
+irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep, irb_dec and irb_sched have none.
+irb_harq's and irb_dma's rows come from their own runs of the same flow steps with an OpenSTA report of the same paths, before ``syn/port_paths.tcl`` was part of ``make synth``, and irb_sched's from a check of its flattened netlist that found no path from an input to an output.
 Every listed path closes with more than 500 ps, so none of them is registered.
 The closest is irb_out's beat ready, which answers the context of the offered beat with the state of that context's buffer.
 
