@@ -1262,88 +1262,88 @@ A combinational path from an input port to an output port has only 40 % of the p
 Most start at the reset, because the units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset.
 The others are ready or acknowledge outputs that answer a valid, a request or a context offered in the same cycle, and irb_host's input stream, which is passed to the core without a register.
 
-========  ==================  ===================  ===========
-Unit      From                To                   Setup slack
-========  ==================  ===================  ===========
-irb_out   ``i_beat_ctx``      ``o_beat_ready``     +546.9 ps
-irb_out   ``i_rst_n``         ``m_axis_tvalid``    +672.9 ps
-irb_out   ``i_rst_n``         ``o_job_ready``      +716.7 ps
-irb_out   ``i_rst_n``         ``o_wr_req_valid``   +718.6 ps
-irb_out   ``i_beat_valid``    ``o_beat_ready``     +773.9 ps
-irb_out   ``m_axis_tready``   ``o_beat_ready``     +776.3 ps
-irb_out   ``i_job_ctx``       ``o_job_ready``      +804.5 ps
-irb_out   ``i_rst_n``         ``o_wr_data_valid``  +830.6 ps
-irb_host  ``i_rst_n``         ``s_axil_wready``    +668.4 ps
-irb_host  ``s_axil_awvalid``  ``s_axil_wready``    +671.1 ps
-irb_host  ``s_axil_wvalid``   ``s_axil_wready``    +672.5 ps
-irb_host  ``i_rst_n``         ``s_axil_awready``   +700.0 ps
-irb_host  ``s_axil_awvalid``  ``s_axil_awready``   +702.7 ps
-irb_host  ``s_axil_wvalid``   ``s_axil_awready``   +704.1 ps
-irb_host  ``i_rst_n``         ``s_axil_arready``   +712.8 ps
-irb_host  ``s_axil_arvalid``  ``s_axil_arready``   +719.3 ps
-irb_host  ``i_rst_n``         ``s_axil_bvalid``    +725.9 ps
-irb_host  ``i_rst_n``         ``s_axil_rvalid``    +768.2 ps
-irb_host  ``i_strm_ready``    ``s_axis_tready``    +791.8 ps
-irb_host  ``i_rst_n``         ``s_axis_tready``    +807.5 ps
-irb_host  ``s_axis_tvalid``   ``o_strm_valid``     +857.2 ps
-irb_host  ``i_rst_n``         ``o_irq``            +866.7 ps
-irb_host  ``s_axis_tdata``    ``o_strm_data``      +867.4 ps
-irb_host  ``s_axis_tlast``    ``o_strm_last``      +867.4 ps
-irb_enc   ``i_rst_n``         ``o_job_ready``      +709.8 ps
-irb_enc   ``i_rst_n``         ``o_done_valid``     +760.9 ps
-irb_enc   ``i_rst_n``         ``o_rd_rsp_ready``   +809.4 ps
-irb_enc   ``i_rst_n``         ``o_rd_req_valid``   +810.6 ps
-irb_enc   ``i_rst_n``         ``o_wr_data_valid``  +813.7 ps
-irb_enc   ``i_rst_n``         ``o_wr_req_valid``   +816.2 ps
-irb_enc   ``i_rst_n``         ``o_row_req``        +836.7 ps
-irb_enc   ``i_rst_n``         ``o_col_req``        +837.6 ps
-irb_code  ``i_tab_slot``      ``o_pass_ack``       +745.3 ps
-irb_code  ``i_pass_slot``     ``o_pass_ack``       +745.8 ps
-irb_code  ``i_tab_req``       ``o_pass_ack``       +761.6 ps
-irb_code  ``i_rst_n``         ``o_load_ready``     +766.0 ps
-irb_code  ``i_rst_n``         ``o_rd_rsp_ready``   +768.0 ps
-irb_code  ``i_rst_n``         ``o_done_valid``     +770.7 ps
-irb_code  ``i_rst_n``         ``o_pass_rvalid``    +776.2 ps
-irb_code  ``i_rst_n``         ``o_rd_req_valid``   +776.3 ps
-irb_code  ``i_rst_n``         ``o_slot_valid``     +777.5 ps
-irb_code  ``i_pass_req``      ``o_pass_ack``       +820.2 ps
-irb_code  ``i_rst_n``         ``o_pass_ack``       +822.1 ps
-irb_harq  ``i_rst_n``         ``o_done_detail``    +543.6 ps
-irb_harq  ``i_rst_n``         ``o_done_ctx``       +579.7 ps
-irb_harq  ``i_rst_n``         ``o_done_error``     +590.9 ps
-irb_harq  ``i_rd_rsp_valid``  ``o_rd_rsp_ready``   +624.4 ps
-irb_harq  ``i_rst_n``         ``o_init_valid``     +660.4 ps
-irb_harq  ``i_rst_n``         ``o_smp_valid``      +669.5 ps
-irb_harq  ``i_rst_n``         ``o_done_valid``     +679.6 ps
-irb_harq  ``i_rst_n``         ``o_go_valid``       +686.3 ps
-irb_harq  ``i_rst_n``         ``o_job_ready``      +687.3 ps
-irb_harq  ``i_rst_n``         ``o_col_col``        +714.2 ps
-irb_harq  ``i_rst_n``         ``o_col_slot``       +714.2 ps
-irb_harq  ``i_rst_n``         ``o_rd_req_valid``   +719.0 ps
-irb_harq  ``i_rst_n``         ``o_col_req``        +734.3 ps
-irb_harq  ``i_init_ready``    ``o_init_valid``     +739.8 ps
-irb_harq  ``i_rst_n``         ``o_go_ctx``         +739.9 ps
-irb_harq  ``i_expire``        ``o_go_valid``       +742.8 ps
-irb_harq  ``i_init_ready``    ``o_smp_valid``      +752.2 ps
-irb_harq  ``i_strm_last``     ``o_strm_ready``     +756.5 ps
+========  ====================  ===================  ===========
+Unit      From                  To                   Setup slack
+========  ====================  ===================  ===========
+irb_out   ``i_beat_ctx``        ``o_beat_ready``     +546.9 ps
+irb_out   ``i_rst_n``           ``m_axis_tvalid``    +672.9 ps
+irb_out   ``i_rst_n``           ``o_job_ready``      +716.7 ps
+irb_out   ``i_rst_n``           ``o_wr_req_valid``   +718.6 ps
+irb_out   ``i_beat_valid``      ``o_beat_ready``     +773.9 ps
+irb_out   ``m_axis_tready``     ``o_beat_ready``     +776.3 ps
+irb_out   ``i_job_ctx``         ``o_job_ready``      +804.5 ps
+irb_out   ``i_rst_n``           ``o_wr_data_valid``  +830.6 ps
+irb_host  ``i_rst_n``           ``s_axil_wready``    +668.4 ps
+irb_host  ``s_axil_awvalid``    ``s_axil_wready``    +671.1 ps
+irb_host  ``s_axil_wvalid``     ``s_axil_wready``    +672.5 ps
+irb_host  ``i_rst_n``           ``s_axil_awready``   +700.0 ps
+irb_host  ``s_axil_awvalid``    ``s_axil_awready``   +702.7 ps
+irb_host  ``s_axil_wvalid``     ``s_axil_awready``   +704.1 ps
+irb_host  ``i_rst_n``           ``s_axil_arready``   +712.8 ps
+irb_host  ``s_axil_arvalid``    ``s_axil_arready``   +719.3 ps
+irb_host  ``i_rst_n``           ``s_axil_bvalid``    +725.9 ps
+irb_host  ``i_rst_n``           ``s_axil_rvalid``    +768.2 ps
+irb_host  ``i_strm_ready``      ``s_axis_tready``    +791.8 ps
+irb_host  ``i_rst_n``           ``s_axis_tready``    +807.5 ps
+irb_host  ``s_axis_tvalid``     ``o_strm_valid``     +857.2 ps
+irb_host  ``i_rst_n``           ``o_irq``            +866.7 ps
+irb_host  ``s_axis_tdata``      ``o_strm_data``      +867.4 ps
+irb_host  ``s_axis_tlast``      ``o_strm_last``      +867.4 ps
+irb_enc   ``i_rst_n``           ``o_job_ready``      +709.8 ps
+irb_enc   ``i_rst_n``           ``o_done_valid``     +760.9 ps
+irb_enc   ``i_rst_n``           ``o_rd_rsp_ready``   +809.4 ps
+irb_enc   ``i_rst_n``           ``o_rd_req_valid``   +810.6 ps
+irb_enc   ``i_rst_n``           ``o_wr_data_valid``  +813.7 ps
+irb_enc   ``i_rst_n``           ``o_wr_req_valid``   +816.2 ps
+irb_enc   ``i_rst_n``           ``o_row_req``        +836.7 ps
+irb_enc   ``i_rst_n``           ``o_col_req``        +837.6 ps
+irb_code  ``i_tab_slot``        ``o_pass_ack``       +745.3 ps
+irb_code  ``i_pass_slot``       ``o_pass_ack``       +745.8 ps
+irb_code  ``i_tab_req``         ``o_pass_ack``       +761.6 ps
+irb_code  ``i_rst_n``           ``o_load_ready``     +766.0 ps
+irb_code  ``i_rst_n``           ``o_rd_rsp_ready``   +768.0 ps
+irb_code  ``i_rst_n``           ``o_done_valid``     +770.7 ps
+irb_code  ``i_rst_n``           ``o_pass_rvalid``    +776.2 ps
+irb_code  ``i_rst_n``           ``o_rd_req_valid``   +776.3 ps
+irb_code  ``i_rst_n``           ``o_slot_valid``     +777.5 ps
+irb_code  ``i_pass_req``        ``o_pass_ack``       +820.2 ps
+irb_code  ``i_rst_n``           ``o_pass_ack``       +822.1 ps
+irb_harq  ``i_rst_n``           ``o_done_detail``    +543.6 ps
+irb_harq  ``i_rst_n``           ``o_done_ctx``       +579.7 ps
+irb_harq  ``i_rst_n``           ``o_done_error``     +590.9 ps
+irb_harq  ``i_rd_rsp_valid``    ``o_rd_rsp_ready``   +624.4 ps
+irb_harq  ``i_rst_n``           ``o_init_valid``     +660.4 ps
+irb_harq  ``i_rst_n``           ``o_smp_valid``      +669.5 ps
+irb_harq  ``i_rst_n``           ``o_done_valid``     +679.6 ps
+irb_harq  ``i_rst_n``           ``o_go_valid``       +686.3 ps
+irb_harq  ``i_rst_n``           ``o_job_ready``      +687.3 ps
+irb_harq  ``i_rst_n``           ``o_col_col``        +714.2 ps
+irb_harq  ``i_rst_n``           ``o_col_slot``       +714.2 ps
+irb_harq  ``i_rst_n``           ``o_rd_req_valid``   +719.0 ps
+irb_harq  ``i_rst_n``           ``o_col_req``        +734.3 ps
+irb_harq  ``i_init_ready``      ``o_init_valid``     +739.8 ps
+irb_harq  ``i_rst_n``           ``o_go_ctx``         +739.9 ps
+irb_harq  ``i_expire``          ``o_go_valid``       +742.8 ps
+irb_harq  ``i_init_ready``      ``o_smp_valid``      +752.2 ps
+irb_harq  ``i_strm_last``       ``o_strm_ready``     +756.5 ps
 irb_harq  ``i_strm_hold_last``  ``o_strm_ready``     +762.2 ps
-irb_harq  ``i_rst_n``         ``o_rd_rsp_ready``   +765.5 ps
-irb_harq  ``i_expire``        ``o_go_ctx``         +775.9 ps
-irb_harq  ``i_job_ctx``       ``o_job_ready``      +805.7 ps
-irb_harq  ``i_rst_n``         ``o_wr_data_valid``  +816.5 ps
-irb_harq  ``i_rst_n``         ``o_wr_req_valid``   +817.7 ps
-irb_harq  ``i_rst_n``         ``o_strm_ready``     +817.8 ps
-irb_harq  ``i_smp_ready``     ``o_init_valid``     +849.3 ps
-irb_dma   ``i_rst_n``         ``m_axi_arvalid``    +550.4 ps
-irb_dma   ``i_rst_n``         ``o_rd_rsp_valid``   +553.1 ps
-irb_dma   ``i_rst_n``         ``o_wr_data_ready``  +577.3 ps
-irb_dma   ``i_rst_n``         ``o_wr_req_ready``   +638.1 ps
-irb_dma   ``i_rst_n``         ``m_axi_wvalid``     +665.6 ps
-irb_dma   ``i_rst_n``         ``o_rd_req_ready``   +726.1 ps
-irb_dma   ``i_rst_n``         ``m_axi_awvalid``    +791.4 ps
-irb_dma   ``i_rst_n``         ``m_axi_bready``     +867.4 ps
-irb_dma   ``i_rst_n``         ``m_axi_rready``     +867.4 ps
-========  ==================  ===================  ===========
+irb_harq  ``i_rst_n``           ``o_rd_rsp_ready``   +765.5 ps
+irb_harq  ``i_expire``          ``o_go_ctx``         +775.9 ps
+irb_harq  ``i_job_ctx``         ``o_job_ready``      +805.7 ps
+irb_harq  ``i_rst_n``           ``o_wr_data_valid``  +816.5 ps
+irb_harq  ``i_rst_n``           ``o_wr_req_valid``   +817.7 ps
+irb_harq  ``i_rst_n``           ``o_strm_ready``     +817.8 ps
+irb_harq  ``i_smp_ready``       ``o_init_valid``     +849.3 ps
+irb_dma   ``i_rst_n``           ``m_axi_arvalid``    +550.4 ps
+irb_dma   ``i_rst_n``           ``o_rd_rsp_valid``   +553.1 ps
+irb_dma   ``i_rst_n``           ``o_wr_data_ready``  +577.3 ps
+irb_dma   ``i_rst_n``           ``o_wr_req_ready``   +638.1 ps
+irb_dma   ``i_rst_n``           ``m_axi_wvalid``     +665.6 ps
+irb_dma   ``i_rst_n``           ``o_rd_req_ready``   +726.1 ps
+irb_dma   ``i_rst_n``           ``m_axi_awvalid``    +791.4 ps
+irb_dma   ``i_rst_n``           ``m_axi_bready``     +867.4 ps
+irb_dma   ``i_rst_n``           ``m_axi_rready``     +867.4 ps
+========  ====================  ===================  ===========
 
 irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep, irb_dec and irb_sched have none.
 irb_harq's and irb_dma's rows come from their own runs of the same flow steps with an OpenSTA report of the same paths, before ``syn/port_paths.tcl`` was part of ``make synth``, and irb_sched's from a check of its flattened netlist that found no path from an input to an output.
