@@ -58,7 +58,7 @@ class Bench:
         self.tab_due = {}
         self.wb_due = {}
         self.start_req = None
-        self.go = [0, 0]
+        self.go = None
         self.abort = 0
         self.conv = None
         self.ready = 0
@@ -151,7 +151,10 @@ class Bench:
         else:
             dut.i_start_valid.value = 0
         dut.i_slot_span.value = sum(self.slot_span << (SPAN_W * slot) for slot in range(SLOTS))
-        dut.i_go.value = self.go[0] | (self.go[1] << 1)
+        # The go is a one-cycle pulse
+        dut.i_go_valid.value = int(self.go is not None)
+        dut.i_go_ctx.value = self.go if self.go is not None else 0
+        self.go = None
         dut.i_abort.value = self.abort
         dut.i_conv_valid.value = int(self.conv is not None and self.conv[0] == c)
         dut.i_conv_ctx.value = self.conv[1] if self.conv is not None else 0
@@ -230,17 +233,18 @@ class Bench:
                 assert not (self.issues or self.plans or self.dones), f"output valid in reset cycle {n}"
         self.rst_n = 1
         self.tab_due, self.wb_due = {}, {}
-        self.go = [0, 0]
+        self.go = None
         self.conv = None
 
     async def job(self, table, ctx, offset, max_iter, deadline=None, go_delay=0, conv_at=None, limit=20000,
                   wait_ready=True, stop_after=None):
         """Runs a job to o_done and returns its issues, plan reports, done record and accept cycle.
 
-        deadline is a function of the timestamp of the request cycle, or None. conv_at pulses
-        i_conv_valid that many cycles after I_1. Without wait_ready the request goes out in the
-        next cycle whatever o_start_ready showed. With stop_after we return that many cycles
-        after the accept, done or not.
+        The go pulses go_delay cycles after the accept, which is the request cycle, so with
+        go_delay 0 in the accept cycle itself. deadline is a function of the timestamp of the
+        request cycle, or None. conv_at pulses i_conv_valid that many cycles after I_1. Without
+        wait_ready the request goes out in the next cycle whatever o_start_ready showed. With
+        stop_after we return that many cycles after the accept, done or not.
         """
         self.table, self.slot = table, self.rng.randrange(4)
         self.slot_span = self.span if self.span is not None else first_span(table, self.lay.pipes)
@@ -262,8 +266,8 @@ class Bench:
             # The context is idle, so the request is accepted in its first cycle
             self.start_req["deadline"] = deadline(NOW_BASE + requested) & 0xFFFFFFFF
         for _ in range(limit):
-            if self.accepted is not None and self.cycle >= self.accepted + go_delay:
-                self.go[ctx] = 1
+            if self.cycle + 1 == requested + go_delay:
+                self.go = ctx
             await self.step()
             if self.dones:
                 break
@@ -274,7 +278,6 @@ class Bench:
             where = {key: last.get(key) for key in ("cycle", "pos", "iter", "pipe")}
             raise AssertionError(f"no o_done within {limit} cycles: {len(self.issues)} rows issued, last {where}, "
                                  f"{len(self.plans)} plan reports, busy {self.dut.o_busy.value}")
-        self.go[ctx] = 0
         assert self.accepted == requested, f"start requested in cycle {requested}, accepted in {self.accepted}"
         for _ in range(4):
             await self.step()
@@ -363,7 +366,8 @@ async def reset(dut, bench):
     from cocotb.clock import Clock
 
     dut.i_start_valid.value = 0
-    dut.i_go.value = 0
+    dut.i_go_valid.value = 0
+    dut.i_go_ctx.value = 0
     dut.i_abort.value = 0
     dut.i_conv_valid.value = 0
     dut.i_wb_valid.value = 0
@@ -624,10 +628,11 @@ def test_irb_sched(build):
 
 
 async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bulk_deadline=None, end=None):
-    """Bulk job on context 0 and an urgent job of one iteration whose go rises offset cycles after the
-    anchor: the bulk start's acceptance, its launch or its first row (I_1). With end "cut" the bulk job's deadline (bulk_deadline) cuts it at an
-    iteration boundary before the go and again at its resume, and with end "converged" the bulk row
-    written back in the flush cycle converges.
+    """Bulk job on context 0 and an urgent job of one iteration that is ready offset cycles after the
+    anchor, and no earlier than the cycle after it: the bulk start's acceptance, its launch or its first
+    row (I_1). The urgent go pulses in the cycle before, and no earlier than its start. With end "cut"
+    the bulk job's deadline (bulk_deadline) cuts it at an iteration boundary before the go and again
+    at its resume, and with end "converged" the bulk row written back in the flush cycle converges.
 
     The flush drops the bulk rows that write back after the flush cycle, and the bulk job resumes at
     the oldest of them once the urgent job has stopped. Every check is against the planner and our
@@ -641,24 +646,35 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
     bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
     bench.flushes, bench.launches = [], []
 
-    # Starts of both jobs, the bulk go at once
+    # Starts of both jobs, each taken at once by its idle context, the bulk go with its start
+    go = None
     for ctx, iters, start_offset in ((0, bulk_iters, bulk_offset), (1, 1, urgent_offset)):
         bench.accepted = None
-        deadline = bulk_deadline(NOW_BASE + bench.cycle + 1) & 0xFFFFFFFF if ctx == 0 and bulk_deadline else 0
+        requested = bench.cycle + 1
+        deadline = bulk_deadline(NOW_BASE + requested) & 0xFFFFFFFF if ctx == 0 and bulk_deadline else 0
         bench.start_req = dict(ctx=ctx, slot=bench.slot, table=table, max_iter=iters, offset=start_offset,
                                deadline=deadline)
+        if ctx == 0:
+            bench.go = 0
+        elif anchor == "start" and requested >= accepted + max(offset, 1) - 1:
+            go, bench.go = requested, 1
         while bench.accepted is None:
             await bench.step()
-        bench.go[0] = 1
-        accepted = bench.accepted if ctx == 0 else accepted
+        assert bench.accepted == requested, f"{label}: context {ctx} start requested in cycle {requested}, " \
+            f"accepted in {bench.accepted}"
+        if ctx == 0:
+            accepted = bench.accepted
     urgent_accepted = bench.accepted
-    go = None
+
+    # The bulk launch row issues exactly 1 + START_LAT after its launch, so the first row is known a
+    # cycle ahead and a go can pulse in the cycle of that row
     for _ in range(20000):
-        bulk = [issue["cycle"] for issue in bench.issues if issue["ctx"] == 0]
-        marks = {"start": [accepted], "launch": [c for c, ctx in bench.launches if ctx == 0], "first": bulk}[anchor]
-        if go is None and marks and bench.cycle + 1 >= marks[0] + offset:
+        launched = [c for c, ctx in bench.launches if ctx == 0]
+        first = [c + 1 + START_LAT[table.q] for c in launched[:1]]
+        marks = {"start": [accepted], "launch": launched, "first": first}[anchor]
+        if go is None and marks and bench.cycle + 1 >= max(marks[0] + offset, marks[0] + 1) - 1:
             go = bench.cycle + 1
-            bench.go[1] = 1
+            bench.go = 1
         if end == "converged" and bench.flushes and bench.conv is None:
             bench.conv = (bench.flushes[0] + 1, 0)
         await bench.step()
@@ -666,21 +682,25 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
             break
     else:
         raise AssertionError(f"{label}: {len(bench.dones)} done records within 20,000 cycles")
-    bench.go = [0, 0]
     for _ in range(4):
         await bench.step()
     dones = {done["ctx"]: done for done in bench.dones}
     issues = {ctx: [issue for issue in bench.issues if issue["ctx"] == ctx] for ctx in (0, 1)}
     launches = [c for c, ctx in bench.launches if ctx == 0]
     where = f"{label}, urgent go in cycle {go}"
+    if anchor == "first":
+        seen = issues[0][0]["cycle"] if issues[0] else None
+        assert seen == first[0], f"{where}: bulk launch in cycle {launches[0]}, its row in cycle {seen}"
 
-    # One flush, two cycles after the go, when the bulk job had launched; nothing issues until f + 3
-    f = go + 2
-    launched = any(c < go for c in launches)
+    # The urgent job is ready from the cycle after its go. The issuer leaves context 0 in that cycle,
+    # which flushes (f = go + 3) when the bulk job had launched, and nothing issues until f + 3
+    ready = go + 1
+    f = go + 3
+    launched = any(c < ready for c in launches)
     assert bench.flushes == ([f] if launched else []), f"{where}: flushes {bench.flushes}"
-    late = [issue["cycle"] for issue in bench.issues if go <= issue["cycle"] < f + 3]
+    late = [issue["cycle"] for issue in bench.issues if ready <= issue["cycle"] < f + 3]
     assert not late, f"{where}: rows issued in cycles {late}"
-    assert all(issue["cycle"] < go or issue["cycle"] > issues[1][-1]["cycle"] for issue in issues[0]), \
+    assert all(issue["cycle"] < ready or issue["cycle"] > issues[1][-1]["cycle"] for issue in issues[0]), \
         f"{where}: a bulk row issued while the urgent job ran"
 
     # The urgent job alone on empty pipelines
@@ -689,8 +709,8 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
     assert issues[1][0]["cycle"] >= f + 3, f"{where}: urgent row in cycle {issues[1][0]['cycle']}"
 
     # Bulk rows that write back after f are dropped, and the job resumes at the oldest of them
-    before = [issue for issue in issues[0] if issue["cycle"] < go]
-    after = [issue for issue in issues[0] if issue["cycle"] >= go]
+    before = [issue for issue in issues[0] if issue["cycle"] < ready]
+    after = [issue for issue in issues[0] if issue["cycle"] >= ready]
     kept = [issue for issue in before if issue["cycle"] + lrow <= f]
     dropped = before[len(kept):]
     assert all(issue["cycle"] + lrow > f for issue in dropped), f"{where}: write-backs out of order"
@@ -713,7 +733,7 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
     for n, issue in enumerate(before):
         assert issue["cycle"] - i1 == flat[n] - flat[0], f"{where}: bulk row {n} before the go off its plan"
     if after:
-        resume = [c for c in launches if c > go]
+        resume = [c for c in launches if c > ready]
         assert resume, f"{where}: no resume launch"
         assert after[0]["cycle"] == resume[0] + 1 + START_LAT[table.q], (
             f"{where}: resumed row in cycle {after[0]['cycle']}, launch in {resume[0]}")
@@ -735,7 +755,7 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
     for issue in sorted(bench.issues, key=lambda issue: issue["cycle"]):
         if issue["ctx"] != 0:
             continue
-        if issue["cycle"] >= go and dropped:
+        if issue["cycle"] >= ready and dropped:
             for row in dropped:
                 touched -= first[id(row)]
             dropped_done, dropped = dropped, []
@@ -760,11 +780,12 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
     else:
         assert (done["iter"], done["converged"], done["cut"], done["rows"], done["discarded"]) == \
             (bulk_iters, 0, 0, m * bulk_iters, 0), f"{where}: bulk done record {done}"
-    # With its span ready, the urgent job launches once its first row is in the head register
+    # With its span ready, the urgent job launches once its first row is in the head register, in g + 6,
+    # and its first row issues in g + 7 + START_LAT
     urgent_launch = [c for c, ctx in bench.launches if ctx == 1]
-    if go >= urgent_accepted + 4:
-        assert urgent_launch[0] == go + 5, f"{where}: urgent launch in cycle {urgent_launch[0]}"
-        assert issues[1][0]["cycle"] == go + 6 + START_LAT[table.q], f"{where}: urgent row {issues[1][0]['cycle']}"
+    if ready >= urgent_accepted + 4:
+        assert urgent_launch[0] == go + 6, f"{where}: urgent launch in cycle {urgent_launch[0]}"
+        assert issues[1][0]["cycle"] == go + 7 + START_LAT[table.q], f"{where}: urgent row {issues[1][0]['cycle']}"
     return len(before) - len(kept), issues[1][0]["cycle"] - go
 
 
@@ -822,8 +843,8 @@ async def preempt_ends(dut):
                                              deadline=lambda stamp: stamp + 3 * w1 + 1000)
     lead = issues[0]["cycle"] - accepted
     w2 = expected.last_wb[1] - expected.first_issue[0]
-    # The go comes two cycles after the cut, which is the planned issue of iteration 3's first row, and
-    # the flush still drops iteration 2's last row
+    # The urgent job is ready two cycles after the cut, which is the planned issue of iteration 3's first
+    # row, and the flush still drops iteration 2's last row
     origin = expected.issue[0][0]
     cut_at = expected.issue[2][0] - origin
     assert cut_at + 4 < expected.issue[1][-1] - origin + lrow, "iteration 3 starts too late for this test"
