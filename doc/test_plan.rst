@@ -47,7 +47,8 @@ Flush               In irb_chan, irb_ecn (both variants), irb_cnu, irb_vnu_front
                     from three cycles after the flush; no output of a flushed row, the rest equal the model
 irb_sched           Issue cycles equal to the planner for the three codes in their orders and in shuffled
                     orders, the interlock, row binding, first-touch bits, deadline at, before and after W_t,
-                    convergence stop, zero-iteration jobs, reset in mid-job
+                    convergence stop, zero-iteration jobs, reset in mid-job, a go that starts only the job
+                    of its own context
 irb_dma             Every client port, unaligned buffers, 4 KB boundaries, outstanding-read limits, urgent-first
                     writes, SLVERR and DECERR, idle indication, reset in mid-traffic, the RAM buffers at empty
                     (exact latency) and at full (capacity, one beat a cycle on draining)

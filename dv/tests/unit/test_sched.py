@@ -853,3 +853,80 @@ async def preempt_ends(dut):
     bench.span = None
     await preempt_case(bench, table, lay, 3, "first", table.m + 20, "converging in the flush cycle",
                        end="converged")
+
+
+@cocotb.test()
+async def go_per_context(dut):
+    # A go starts only its own context's job: an urgent job started first waits through a bulk job's
+    # start, go and first iteration until its own go, and a bulk job started without its go stays idle
+    # through an urgent job until its own go
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    m, lrow = table.m, l_row(table.q, table.dc_max)
+    bench = Bench(dut, lay, random.Random(25))
+    await reset(dut, bench)
+    bench.table, bench.slot, bench.l_row = table, 2, lrow
+    bench.slot_span = first_span(table, lay.pipes)
+    bench.conv_at, bench.conv = None, None
+
+    def clear():
+        bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
+        bench.flushes, bench.launches = [], []
+
+    def seen(ctx):
+        return [c for c, launched in bench.launches if launched == ctx] + \
+            [issue["cycle"] for issue in bench.issues if issue["ctx"] == ctx]
+
+    async def start(ctx, iters, go):
+        requested = bench.cycle + 1
+        bench.accepted = None
+        bench.start_req = dict(ctx=ctx, slot=bench.slot, table=table, max_iter=iters, offset=0, deadline=0)
+        if go:
+            bench.go = ctx
+        while bench.accepted is None:
+            await bench.step()
+        assert bench.accepted == requested, f"context {ctx} start requested in cycle {requested}, " \
+            f"accepted in {bench.accepted}"
+
+    async def run_until(done, label):
+        for _ in range(20000):
+            if done():
+                return
+            await bench.step()
+        raise AssertionError(f"{label}: not reached within 20,000 cycles")
+
+    # Urgent job first, then the bulk job with its go
+    clear()
+    await start(1, 1, go=False)
+    await start(0, 2, go=True)
+    await run_until(lambda: len(seen(0)) > m, "bulk job's first iteration")
+    assert not seen(1), f"urgent job launched or issued in cycles {seen(1)} without its go"
+    go = bench.cycle + 1
+    bench.go = 1
+    await run_until(lambda: len(bench.dones) == 2, "both jobs done")
+    where = f"urgent go in cycle {go} behind a bulk job"
+    urgent = [issue["cycle"] for issue in bench.issues if issue["ctx"] == 1]
+    urgent_launch = [c for c, ctx in bench.launches if ctx == 1]
+    assert bench.flushes[:1] == [go + 3], f"{where}: flushes {bench.flushes}"
+    assert urgent_launch[:1] == [go + 6], f"{where}: urgent launches {urgent_launch}"
+    assert urgent[0] == go + 7 + START_LAT[table.q], f"{where}: urgent row in cycle {urgent[0]}"
+    dones = {done["ctx"]: done for done in bench.dones}
+    assert (dones[0]["iter"], dones[0]["cut"], dones[0]["rows"]) == (2, 0, 2 * m), f"{where}: bulk done {dones[0]}"
+    assert (dones[1]["iter"], dones[1]["cut"], dones[1]["rows"]) == (1, 0, m), f"{where}: urgent done {dones[1]}"
+
+    # Bulk job without its go, then an urgent job with its go
+    for _ in range(4):
+        await bench.step()
+    clear()
+    await start(0, 1, go=False)
+    await start(1, 1, go=True)
+    await run_until(lambda: bench.dones, "urgent job done")
+    assert [done["ctx"] for done in bench.dones] == [1], f"done records {bench.dones}"
+    for _ in range(200):
+        await bench.step()
+    assert not seen(0), f"bulk job launched or issued in cycles {seen(0)} without its go"
+    bench.go = 0
+    await run_until(lambda: len(bench.dones) == 2, "bulk job done")
+    issues = [issue for issue in bench.issues if issue["ctx"] == 0]
+    plans = [p for p, ctx in zip(bench.plans, bench.plan_ctx) if ctx == 0]
+    check_issues(table, lay, 0, 1, 0, issues, plans, bench.dones[1], "bulk job after its own go")
