@@ -742,6 +742,9 @@ When the engine sees it before the last beat of the packet is in, the job ends w
 The engine still finishes the stored-record read and the column sweep of steps 1 to 3, so no read response is left in irb_dma, then leaves step 4 at once.
 It reports the result as soon as its core writes have drained and only then takes the rest of the packet through TLAST without the hold, so the record does not wait for a slow packet.
 The engine takes no new job until TLAST is in.
+irb_host therefore passes the beats of a packet to irb_harq from its job's dispatch through TLAST, even when the job has ended, retired and left its window entry to a new job before then.
+It keeps the dispatch with the packet rather than read it from the entry, and the entry's new job does not count as the packet's owner, so it is dispatched only with a packet of its own.
+irb_host drains a packet itself, without counting a drop, only when its job ended before the dispatch.
 A job whose last beat is in decodes, and the core's deadline rule applies to it.
 
 A memory job can also end at its deadline before its go, with DEADLINE_PASSED from irb_host (see the interface specification, Deadlines of waiting jobs).

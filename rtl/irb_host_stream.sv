@@ -3,7 +3,8 @@
 // We look at the first beat of a packet with TREADY low and compare its TID with the tags of the queued jobs,
 // oldest first. A match makes that job the packet's owner and ends every queued job ahead of it, and no match
 // drops the packet through TLAST. The owner's beats pass to irb_harq once the job has been dispatched there, and
-// a packet whose owner ended before that is consumed through TLAST without counting a drop.
+// from then on through TLAST, whatever becomes of the job, because irb_harq takes the rest of the packet of a job
+// that ends early. A packet whose owner ended before its dispatch is consumed here without counting a drop.
 module irb_host_stream
   import irb_pkg::*;
   import irb_host_pkg::*;
@@ -54,6 +55,7 @@ module irb_host_stream
 
   pkt_state_e state_r;
   job_idx_t owner_r;
+  logic owner_sent_r;
 
   // Match at the first beat
   logic found;
@@ -86,7 +88,7 @@ module irb_host_stream
   logic beat;
   logic pass;
 
-  assign pass = (state_r == PKT_OWNED) && i_owner_fwd;
+  assign pass = (state_r == PKT_OWNED) && (i_owner_fwd || owner_sent_r);
   assign s_axis_tready = i_rst_n && !i_fatal &&
       (pass ? i_strm_ready : ((state_r == PKT_SKIP) || (state_r == PKT_DROP)));
   assign beat = s_axis_tvalid && s_axis_tready;
@@ -106,7 +108,7 @@ module irb_host_stream
         PKT_OWNED: begin
           if (beat && s_axis_tlast) begin
             state_r <= PKT_IDLE;
-          end else if (i_owner_dead) begin
+          end else if (i_owner_dead && !owner_sent_r) begin
             state_r <= PKT_SKIP;
           end
         end
@@ -120,13 +122,27 @@ module irb_host_stream
     end
   end
 
+  // Owner dispatched
+  // The owner's job can end and retire before TLAST, and its window entry can then take a new job. We keep the
+  // dispatch here, so the rest of the packet still goes to irb_harq and the entry's new job never sees this
+  // packet as its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_sent_r <= 1'b0;
+    end else if (state_r != PKT_OWNED) begin
+      owner_sent_r <= 1'b0;
+    end else if (i_owner_fwd) begin
+      owner_sent_r <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (o_match) begin
       owner_r <= found_idx;
     end
   end
 
-  assign o_owner_valid = (state_r == PKT_OWNED);
+  assign o_owner_valid = (state_r == PKT_OWNED) && !owner_sent_r;
   assign o_owner_idx = owner_r;
 
   // The owner's last beat waits until context 1 of the core can take a new job
