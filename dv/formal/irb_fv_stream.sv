@@ -5,7 +5,8 @@
 // whenever it likes, to irb_harq for a decode job with a valid slot. The environment fetches, fills, reports
 // progress and retires as the window proof's does, hands out numbers from a counter and keeps the pending loads
 // as the pick proofs do, and drives the input stream freely. We check that the beats of a packet pass to irb_harq
-// only while no pending load of its owner's bank with a smaller number is unfinished.
+// only while no pending load of its owner's bank with a smaller number is unfinished, for as long as the owner's
+// window entry still holds the job.
 module irb_fv_stream
   import irb_pkg::*;
   import irb_host_pkg::*;
@@ -59,6 +60,9 @@ module irb_fv_stream
   // Numbers in use stay within a quarter of the number space behind the counter
   localparam seq_t SPAN = seq_t'(1 << (SEQ_W - 2));
   localparam int unsigned CNT_W = JOB_W + 1;
+
+  // Encoding of PKT_OWNED in irb_host_stream, which the frontend cannot reach by name
+  localparam logic [1:0] PKT_OWNED = 2'd1;
 
   logic started = 1'b0;
   logic check;
@@ -318,6 +322,14 @@ module irb_fv_stream
     end
   end
 
+  // Owner's entry taken by a new job since the match
+  logic owner_moved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || match) owner_moved_r <= 1'b0;
+    else if (i_alloc && alloc_ptr == owner_idx) owner_moved_r <= 1'b1;
+  end
+
   // Pending loads of an entry's bank numbered below it
   logic [JOBS-1:0] clear;
 
@@ -336,7 +348,8 @@ module irb_fv_stream
   end
 
   // Helper invariants for the induction: the window's pointers and count, the first stage's registered rule and
-  // candidate, and every entry sent to irb_harq being a filled decode job with no pending load ahead of it
+  // candidate, every entry sent to irb_harq being a filled decode job with no pending load ahead of it, and a
+  // packet whose owner was dispatched keeping the owner's entry marked sent until a new job takes it
   job_idx_t [JOBS-1:0] age;
 
   always_comb begin
@@ -352,6 +365,10 @@ module irb_fv_stream
       assert (!cand_valid || (cand_desc.job_type == desc[cand_idx].job_type &&
           cand_desc.slot == desc[cand_idx].slot));
       h_cand_clear : assert (!cand_valid || cand_desc.job_type == JOB_LOAD || clear[cand_idx]);
+      h_owned_code : assert (!owner_valid || u_stream.state_r == PKT_OWNED);
+      h_owner_sent :
+      assert (!(u_stream.state_r == PKT_OWNED && u_stream.owner_sent_r && !owner_moved_r) ||
+          sent[owner_idx]);
     end
   end
 
@@ -372,29 +389,65 @@ module irb_fv_stream
   // Beats are offered to irb_harq only for an owner with no pending load of its bank ahead of it
   always_comb begin
     if (check) begin
-      a_stream_load : assert (!(strm_valid && valid[owner_idx]) || clear[owner_idx]);
+      a_stream_load :
+      assert (!(strm_valid && valid[owner_idx] && !owner_moved_r) || clear[owner_idx]);
     end
   end
 
 `ifdef FV_OWNER
-  // Bounded check: beats reach irb_harq only while the owner's slot still holds the job its packet was matched
-  // to. It fails today (dv/formal/known.txt).
-  logic owner_moved_r;
+  // A packet's beats reach irb_harq only after its own job has gone there, and from then on through TLAST,
+  // whatever becomes of the job and its window entry, and a stream job is dispatched only with its own packet.
+  // irb_harq takes the rest of the packet of a job that ends early, and takes no new job until TLAST is in.
+  logic owned;
+  logic owner_job_sent_r;
 
-  // irb_harq, the core and the output writer report only on jobs sent to irb_harq
+  assign owned = u_stream.state_r == PKT_OWNED;
+
+  // irb_harq, the core and the output writer report only on jobs sent to irb_harq, and irb_harq gives a job's
+  // go, if any, before the end of its sample stage
   always_comb begin
     if (i_harq_done || i_harq_go || i_harq_passed) assume (valid[i_harq_idx] && sent[i_harq_idx]);
+    if (i_harq_go) assume (!u_window.harq_r[i_harq_idx]);
     if (i_core_stat) assume (valid[i_core_idx] && sent[i_core_idx]);
     if (i_out_done) assume (valid[i_out_idx] && sent[i_out_idx]);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || match) owner_moved_r <= 1'b0;
-    else if (owner_valid && i_alloc && alloc_ptr == owner_idx) owner_moved_r <= 1'b1;
+    if (!i_rst_n || !owned) owner_job_sent_r <= 1'b0;
+    else if (valid[owner_idx] && sent[owner_idx] && !owner_moved_r) owner_job_sent_r <= 1'b1;
+  end
+
+  // Helper invariants: a packet's owner stays in its entry until its dispatch, and the matcher and the bench
+  // agree on that dispatch
+  always_comb begin
+    if (check) begin
+      h_owner_matched : assert (!(owned && !owner_moved_r) || u_window.packet_r[owner_idx]);
+      h_owner_waiting :
+      assert (!(owned && !u_stream.owner_sent_r) || (valid[owner_idx] && !owner_moved_r));
+      h_owner_job_sent : assert (owner_job_sent_r == u_stream.owner_sent_r);
+      h_cand_stream : assert (!cand_valid || cand_desc.src_stream == desc[cand_idx].src_stream);
+      h_cand_owner :
+      assert (!(cand_valid && cand_desc.src_stream) || (owner_valid && owner_idx == cand_idx));
+    end
+  end
+
+  for (genvar i = 0; i < JOBS; i++) begin : g_owner_help
+    always_comb begin
+      if (check && valid[i] && sent[i]) begin
+        h_sent_dispatched : assert (disp[i] && !queued[i]);
+      end
+    end
   end
 
   always_comb begin
-    if (check) a_owner_job_kept : assert (!(strm_valid && owner_moved_r));
+    if (check) begin
+      a_owner_job_sent :
+      assert (!strm_valid || owner_job_sent_r || (sent[owner_idx] && !owner_moved_r));
+      a_owner_rest_passed :
+      assert (!(owned && owner_job_sent_r && !i_fatal) || (strm_valid == s_axis_tvalid && tready == i_strm_ready));
+      a_owner_dispatch :
+      assert (!(disp_fire && cand_desc.src_stream) || (owner_valid && owner_idx == cand_idx && !owner_moved_r));
+    end
   end
 `endif
 

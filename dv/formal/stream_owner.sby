@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla
