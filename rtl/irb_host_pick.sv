@@ -170,6 +170,38 @@ module irb_host_pick
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cand_valid |-> i_valid[o_cand_idx] && i_filled[o_cand_idx] && !i_disp[o_cand_idx]);
 
+  // The candidate obeys the load rules: a decode or encode job has no unfinished pending load of its bank
+  // numbered below it, and a load no unfinished older job of its bank in its ring
+  logic cand_load_ahead;
+  logic cand_older_ahead;
+
+  always_comb begin
+    cand_load_ahead  = 1'b0;
+    cand_older_ahead = 1'b0;
+    for (int k = 0; k < LOADS_MAX; k++) begin
+      if (i_pl_valid[k] && !i_pl_done[k] && (i_pl_slot[k][BANK_BIT] == o_cand_desc.slot[BANK_BIT]) &&
+          seq_before(
+              i_pl_seq[k], i_seq[o_cand_idx]
+          )) begin
+        cand_load_ahead = 1'b1;
+      end
+    end
+    for (int j = 0; j < JOBS; j++) begin
+      if (older[o_cand_idx][j] && !i_done[j] &&
+          (!i_filled[j] || (i_desc[j].slot[BANK_BIT] == o_cand_desc.slot[BANK_BIT]))) begin
+        cand_older_ahead = 1'b1;
+      end
+    end
+  end
+
+  a_cand_after_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cand_valid && (o_cand_desc.job_type != JOB_LOAD) |-> !cand_load_ahead);
+
+  a_load_after_older :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cand_valid && (o_cand_desc.job_type == JOB_LOAD) |-> !cand_older_ahead);
+
   // A pending load holding a table job of its bank while a table job of the other bank waits
   logic reload_both_banks;
 

@@ -685,6 +685,26 @@ module irb_host_ring
     a_stream_owner_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         disp_fire && cand_desc.src_stream |-> i_owner_valid && (i_owner_idx == cand_idx));
+
+    // Stream beats pass to irb_harq only for an owner with no pending load of its bank numbered below it
+    logic owner_load_ahead;
+
+    always_comb begin
+      owner_load_ahead = 1'b0;
+      for (int k = 0; k < LOADS_MAX; k++) begin
+        if (i_pl_valid[k] && !i_pl_done[k] &&
+            (i_pl_slot[k][BANK_BIT] == ent_desc[i_owner_idx].slot[BANK_BIT]) &&
+            seq_before(
+                i_pl_seq[k], ent_seq[i_owner_idx]
+            )) begin
+          owner_load_ahead = 1'b1;
+        end
+      end
+    end
+
+    a_stream_after_loads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_owner_valid && o_owner_fwd && ent_valid[i_owner_idx] |-> !owner_load_ahead);
   end
 `endif
 
