@@ -413,8 +413,9 @@ module irb_fv_stream
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !owned) owner_job_sent_r <= 1'b0;
-    else if (valid[owner_idx] && sent[owner_idx] && !owner_moved_r) owner_job_sent_r <= 1'b1;
+    if (!i_rst_n || !busy) owner_job_sent_r <= 1'b0;
+    else if (owned && valid[owner_idx] && sent[owner_idx] && !owner_moved_r)
+      owner_job_sent_r <= 1'b1;
   end
 
   // Helper invariants: a packet's owner stays in its entry until its dispatch, and the matcher and the bench
@@ -425,6 +426,7 @@ module irb_fv_stream
       h_owner_waiting :
       assert (!(owned && !u_stream.owner_sent_r) || (valid[owner_idx] && !owner_moved_r));
       h_owner_job_sent : assert (owner_job_sent_r == u_stream.owner_sent_r);
+      h_owner_sent_owned : assert (!(busy && owner_job_sent_r) || owned);
       h_cand_stream : assert (!cand_valid || cand_desc.src_stream == desc[cand_idx].src_stream);
       h_cand_owner :
       assert (!(cand_valid && cand_desc.src_stream) || (owner_valid && owner_idx == cand_idx));
@@ -444,7 +446,7 @@ module irb_fv_stream
       a_owner_job_sent :
       assert (!strm_valid || owner_job_sent_r || (sent[owner_idx] && !owner_moved_r));
       a_owner_rest_passed :
-      assert (!(owned && owner_job_sent_r && !i_fatal) || (strm_valid == s_axis_tvalid && tready == i_strm_ready));
+      assert (!(busy && owner_job_sent_r && !i_fatal) || (strm_valid == s_axis_tvalid && tready == i_strm_ready));
       a_owner_dispatch :
       assert (!(disp_fire && cand_desc.src_stream) || (owner_valid && owner_idx == cand_idx && !owner_moved_r));
     end
