@@ -61,8 +61,9 @@ module irb_fv_stream
   localparam seq_t SPAN = seq_t'(1 << (SEQ_W - 2));
   localparam int unsigned CNT_W = JOB_W + 1;
 
-  // Encoding of PKT_OWNED in irb_host_stream, which the frontend cannot reach by name
+  // States of irb_host_stream for the helper invariants, which the frontend cannot reach by name
   localparam logic [1:0] PKT_OWNED = 2'd1;
+  localparam logic [1:0] PKT_SKIP = 2'd2;
 
   logic started = 1'b0;
   logic check;
@@ -399,6 +400,7 @@ module irb_fv_stream
   // whatever becomes of the job and its window entry, and a stream job is dispatched only with its own packet.
   // irb_harq takes the rest of the packet of a job that ends early, and takes no new job until TLAST is in.
   logic owned;
+  logic matched_r;
   logic owner_job_sent_r;
 
   assign owned = u_stream.state_r == PKT_OWNED;
@@ -412,9 +414,16 @@ module irb_fv_stream
     if (i_out_done) assume (valid[i_out_idx] && sent[i_out_idx]);
   end
 
+  // Packet matched to a job, and that job sent to irb_harq while its entry held it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) matched_r <= 1'b0;
+    else if (match) matched_r <= 1'b1;
+    else if (!busy) matched_r <= 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !busy) owner_job_sent_r <= 1'b0;
-    else if (owned && valid[owner_idx] && sent[owner_idx] && !owner_moved_r)
+    else if (matched_r && valid[owner_idx] && sent[owner_idx] && !owner_moved_r)
       owner_job_sent_r <= 1'b1;
   end
 
@@ -422,6 +431,12 @@ module irb_fv_stream
   // agree on that dispatch
   always_comb begin
     if (check) begin
+      h_matched : assert (!busy || matched_r == (owned || u_stream.state_r == PKT_SKIP));
+      h_skip_ended :
+      assert (!(u_stream.state_r == PKT_SKIP && !owner_moved_r && valid[owner_idx]) ||
+          (done[owner_idx] && !sent[owner_idx] && !(cand_valid && cand_idx == owner_idx)));
+      h_owner_filled :
+      assert (!(matched_r && busy && !owner_moved_r && valid[owner_idx]) || filled[owner_idx]);
       h_owner_matched : assert (!(owned && !owner_moved_r) || u_window.packet_r[owner_idx]);
       h_owner_waiting :
       assert (!(owned && !u_stream.owner_sent_r) || (valid[owner_idx] && !owner_moved_r));
