@@ -173,6 +173,16 @@ test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job 
                        D + 2, the timestamps of stream jobs that fail in their sample stage (a long packet and
                        a HARQ read error) two cycles after their TLAST handshake, and those of packets cut
                        short by 1 to 106 beats two to eight cycles after it
+test_stream_reuse.py   an urgent stream job whose source stops in mid-packet after 1, 10, half or all but one of
+                       its beats and whose deadline passes after the dispatch (MISSING_PACKET at D + 5 at the
+                       earliest, before the rest is sent), then up to eight later urgent jobs from the stream
+                       and from memory that take its window slot, posted before its end so that the eighth is
+                       fetched as it retires, right after its record or 800 cycles later, one with its tag;
+                       the rest then comes 0 to 3,000 cycles later and is consumed through TLAST with no drop,
+                       and every later job decodes its own samples after that TLAST, in ring order; a source
+                       that sends the next job's packet instead of the rest (those beats end the old packet,
+                       and the next job ends with MISSING_PACKET DETAIL 1); a HARQ read error whose drain stops
+                       in mid-packet (no record until the TLAST, the job's record two cycles after it)
 test_corners.py        a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
                        (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
                        all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a
