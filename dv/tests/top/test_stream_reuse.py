@@ -71,6 +71,7 @@ class MidPacketStop:
         self.bench = bench
         self.count = count
         self.accepted = 0
+        self.first = None
         self.held = True
         bench.set_stream_gaps(0.0)
         cocotb.start_soon(self.run())
@@ -82,6 +83,8 @@ class MidPacketStop:
             await ReadOnly()
             if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
                 self.accepted += 1
+                if self.first is None:
+                    self.first = self.bench.now
 
             # The source loads its next beat at the coming edge, so the pause must be set in this cycle
             if self.held and self.accepted >= self.count:
@@ -169,7 +172,6 @@ def expect_fetched(bench, first, jobs, before, after=None):
         if after is not None:
             bench.expect(first, ts_later(fetched, after), f"{job} fetched in cycle {fetched}, not after the "
                          f"first job ended in cycle {after}, so the window was not full")
-            bench.log.info("%s fetched %d cycles after the first job ended", job, ts_diff(fetched, after))
 
 
 async def wait_fetched(bench, jobs):
@@ -199,8 +201,13 @@ async def post_later(bench, first, case, later):
         before = []
     ahead = later[:fetched_ahead(case.later, WINDOW)]
     await wait_fetched(bench, ahead)
+    waited = ahead[len(before):] if before else []
+    for job in waited:
+        fetched = bench.fetch_cycle(job)
+        bench.log.info("%s fetched in cycle %d, %d cycles after the first job's END_TS", job, fetched,
+                       ts_diff(fetched, first.record.end))
     await pause(bench, case.rest_after)
-    return ahead, ahead[len(before):] if before else []
+    return ahead, waited
 
 
 async def stop_first(bench, first, count):
@@ -351,8 +358,10 @@ async def harq_case(dut, case):
         job.checks.append(starts_after(first))
 
     stop = await stop_first(bench, first, stop_beats(case, beats))
-    bench.expect(first, bench.monitor.last_read_cycle(base, base + size) is not None,
-                 "its packet flowed before the read of its process returned")
+    failed_read = bench.monitor.last_read_cycle(base, base + size)
+    bench.expect(first, failed_read is not None and failed_read < stop.first,
+                 f"first beat of its packet taken in cycle {stop.first}, the read of its process returned in cycle "
+                 f"{failed_read}")
     await bench.post(later)
     ahead = later[:fetched_ahead(case.later, WINDOW - 1)]
     await wait_fetched(bench, ahead)
