@@ -181,8 +181,10 @@ test_stream_reuse.py   an urgent stream job whose source stops in mid-packet aft
                        the rest then comes 0 to 3,000 cycles later and is consumed through TLAST with no drop,
                        and every later job decodes its own samples after that TLAST, in ring order; a source
                        that sends the next job's packet instead of the rest (those beats end the old packet,
-                       and the next job ends with MISSING_PACKET DETAIL 1); a HARQ read error whose drain stops
-                       in mid-packet (no record until the TLAST, the job's record two cycles after it)
+                       and the next job ends with MISSING_PACKET DETAIL 1); the same for a stream job whose
+                       packet was matched while context 1 was full and that ended at D + 2 without a dispatch;
+                       a HARQ read error whose drain stops in mid-packet (no record until the TLAST, the job's
+                       record two cycles after it)
 test_corners.py        a table reloaded with jobs for both banks queued, one-entry lists from the mu rule
                        (saturated samples with s = 32 and c = 0, in GF(64) and GF(256)),
                        all-equal lists on punctured symbols, duplicates in one bubble round through a decode, a

@@ -90,7 +90,7 @@ class MidPacketStop:
             if self.held and self.accepted >= self.count:
                 self.bench.source.pause = True
 
-    async def wait(self, limit=10_000):
+    async def wait(self, limit=20_000):
         await self.bench.wait_until(lambda: self.accepted >= self.count, limit, f"{self.count} beats taken")
 
     def release(self):
@@ -122,6 +122,14 @@ def ends_at_deadline(bench, job):
                  f"timestamps {record.start}/{record.stop}/{record.end} differ")
     bench.expect(job, not ts_later(earliest, record.end),
                  f"ended in cycle {record.end}, before D + {EARLIEST_END} = {earliest}")
+
+
+def ends_queued(bench, job):
+    """MISSING_PACKET without a dispatch, at D + 2."""
+    record = job.record
+    want = (job.deadline + 2) % 2**32
+    bench.expect(job, record.start == record.stop == record.end == want,
+                 f"timestamps {record.start}/{record.stop}/{record.end}, expected D + 2 = {want}")
 
 
 def ends_after_tlast(bench, job):
@@ -186,15 +194,15 @@ async def pause(bench, cycles):
         await bench.cycles(cycles)
 
 
-async def post_later(bench, first, case, later):
-    """Posts the later jobs before or after the first job's record, takes that record and waits for the fetch
-    of every later job that fits while the rest of the packet is pending. Returns the jobs fetched and, of
-    them, those that could only take a window slot once the first job had retired."""
+async def post_later(bench, first, case, later, records=1):
+    """Posts the later jobs before or after the first job's record, takes the records up to that one and waits
+    for the fetch of every later job that fits while the rest of the packet is pending. Returns the jobs
+    fetched and, of them, those that could only take a window slot once the first job had retired."""
     before = later[:fetched_ahead(case.later, WINDOW - 1)]
     if case.post == "prefill":
         await bench.post(later)
         await wait_fetched(bench, before)
-    await bench.collect(count=1, limit=RECORD_LIMIT)
+    await bench.collect(count=records, limit=RECORD_LIMIT)
     if case.post != "prefill":
         await pause(bench, case.post)
         await bench.post(later)
@@ -279,6 +287,55 @@ async def deadline_case(dut, case):
         expect_fetched(bench, first, waited, released, after=first.record.end)
         bench.expect(first, ts_later(released, first.record.end),
                      f"ended in cycle {first.record.end}, after the rest of its packet was sent in cycle {released}")
+    await bench.expect_register("DROP_COUNT", 0)
+    await bench.expect_register("JOB_ERR_COUNT", 1)
+    bench.finish()
+
+
+# Deadline before the dispatch, with the packet matched
+
+async def matched_case(dut, case):
+    """Two urgent jobs hold both halves of context 1's sample buffer, so a stream job behind them has its
+    packet matched and ends at D + 2 without a dispatch. Its packet then flows, the source stops in
+    mid-packet, and later urgent jobs take its window slot before the rest comes."""
+    bench, slots = await urgent_bench(dut, case.seed)
+    table, slot = slots["c64_142"]
+    decoding = bench.decode_job(f"{case.name}: long urgent job", table, slot, 0.5, 10, queue="urgent")
+    loaded = bench.decode_job(f"{case.name}: urgent job loaded behind it", table, slot, 4.0, 10, queue="urgent")
+    assert decoding.model.iterations == 10 and not decoding.model.converged, "the long urgent frame converges"
+    now = await bench.read("TIMESTAMP")
+    first = bench.decode_job(f"{case.name}: stream job matched and held", table, slot, 4.0, 10, queue="urgent",
+                             from_stream=True, deadline=(now + 2 * DEADLINE_AHEAD) % 2**32)
+    beats = len(first.packet) // 8
+    first.expect_error = error("MISSING_PACKET", regs.const("MISSING_DEADLINE"))
+    first.checks += [ends_queued, whole_packet(beats)]
+    later = later_jobs(bench, table, slot, case, first)
+    for job in later:
+        job.checks.append(starts_after(first))
+
+    first.send = False
+    await bench.post([decoding, loaded, first])
+    count = stop_beats(case, beats)
+    stop = MidPacketStop(bench, count)
+    await bench.send_packet(first)
+    await bench.wait_until(lambda: int(dut.s_axis_tvalid.value), 2_000, "the first beat offered")
+    offered = bench.now
+    await stop.wait()
+    ahead, waited = await post_later(bench, first, case, later, records=3)
+
+    released = await send_rest(bench, stop, later, case.gaps)
+    await collect_rest(bench)
+    await bench.check_all([decoding, loaded, first] + later)
+    expect_fetched(bench, first, ahead, released)
+
+    # The packet waited at the port from before the deadline, and context 1 was full past D + 2
+    bench.expect(first, ts_later(first.deadline, offered), f"first beat offered in cycle {offered}, after the "
+                 f"deadline {first.deadline}")
+    if decoding.record is not None:
+        bench.expect(first, ts_later(decoding.record.stop, (first.deadline + 2) % 2**32),
+                     f"the job in the other buffer half stopped in cycle {decoding.record.stop}, before D + 2")
+    bench.expect(first, stop.first is not None and not ts_later((first.deadline + 2) % 2**32, stop.first),
+                 f"first beat of its packet taken in cycle {stop.first}, before the job ended")
     await bench.expect_register("DROP_COUNT", 0)
     await bench.expect_register("JOB_ERR_COUNT", 1)
     bench.finish()
@@ -391,6 +448,10 @@ CASES = {
         Case("deadline_middle_free_slot", 1604, "middle", "prefill", 0, "MMMSS"),
         Case("deadline_middle_late_post_same_tag", 1605, "middle", 800, 300, "MMMMSSSS", reuse_tag=True),
         Case("deadline_ten_beats_alternating", 1606, 10, 0, 3000, "SMSMSMSM", gaps=0.2),
+    ),
+    matched_case: (
+        Case("matched_middle", 1631, "middle", 0, 0, "MMMMSSSS"),
+        Case("matched_first_beat", 1632, 1, 600, 1000, "SMMMMSSS", gaps=0.2),
     ),
     never_case: (
         Case("never_middle", 1611, "middle", 0, 200, "SSSS"),
