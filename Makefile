@@ -19,7 +19,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # two-core run, so that the cores stay busy to the end. The aggregate targets after CHECK_ORDER only
 # collect the groups listed in it and the short proofs.
 CHECK_ORDER := top-large top-small core-small unit-large unit-small \
-	mutants elab-large model equiv $(filter formal-stream formal-sched_record,$(FORMAL_TARGETS)) \
+	mutants elab-large model equiv $(filter formal-stream formal-stream_owner formal-sched_record,$(FORMAL_TARGETS)) \
 	$(filter formal-pick_bulk_other formal-pick_urg_other formal-sched_cover formal-fetch,$(FORMAL_TARGETS)) \
 	lint-large elab-small lint-small
 

@@ -535,9 +535,13 @@ pick_bulk_*    irb_host_pick, bulk ring        ``_table``: a decode or encode jo
 pick_urg_*     irb_host_pick, urgent ring      the same three for the urgent ring, which has no loads      bitwuzla, 3     _table 23 / 20 s
                                                                                                                            _own 7 / 7 s
                                                                                                                            _other 42 / 58 s
-stream         irb_host_window, irb_host_pick  a beat of the input stream is offered to irb_harq only      bitwuzla, 2     122 / 124 s
+stream         irb_host_window, irb_host_pick  a beat of the input stream is offered to irb_harq only      bitwuzla, 2     47 / 128 s
                and irb_host_stream of the      while no pending load of its owner's bank with a smaller
                urgent ring                     number is unfinished
+stream_owner   the same                        beats reach irb_harq only after their packet's own job      bitwuzla, 2     52 / 134 s
+                                               was sent there, every beat from then to TLAST passes to
+                                               irb_harq, and a stream job is dispatched only as the
+                                               current owner of its packet
 retire         irb_host_retire                 no record starts while the completion ring is full, one     yices, 12       1 / 2 s
                                                record at a time at CPL_BASE + 32 CPL_TAIL with its INDEX,
                                                QUEUE and SEQ, CPL_TAIL advances only on a good B
@@ -570,13 +574,15 @@ Its bench (``irb_fv_stream``) holds the urgent ring's irb_host_window, irb_host_
 The second dispatch stage is modelled as the ring's, except that irb_harq takes a live decode candidate whenever the environment chooses.
 The environment fetches, fills, reports engine progress and retires as the window proof's does, keeps the pending loads as the pick proofs do, and drives the input stream, the deadlines and the other ring freely.
 The helper invariants tie the window's valid bits to its count and allocation pointer, repeat the first stage's rule for every entry it lets through, and state that every valid entry sent to irb_harq is a filled decode job with no pending load of its bank numbered below it.
-The property is stated for an owner that is still in the window.
-A packet whose job has retired before its last beat is not covered.
+The property is stated for an owner whose entry still holds its job.
 
-A bounded check on the same bench (``stream_owner``, 16 cycles, ``make formal-known``) fails, and it is listed in ``dv/formal/known.txt``.
-It asks that beats reach irb_harq only while the owner's window slot still holds the job that the packet was matched to, with irb_harq, the core and the output writer reporting only on jobs sent to irb_harq.
-In the counterexample (cycle 14, 111 s alone) a stream job is matched and dispatched, irb_harq ends it without a go, and it retires before the rest of its packet arrives.
-Its slot is allocated to the next urgent job two cycles later, which clears the slot's sent bit and stalls the packet, and once the new job is dispatched the rest of the old packet is offered to irb_harq as the new job's samples.
+The ``stream_owner`` proof on the same bench covers a packet whose job retires before its last beat, which a dispatched job that misses its deadline does (interface specification, Stream jobs).
+Its first form, a bounded check, failed at cycle 14: the job retired, its window entry was allocated to the next urgent job two cycles later, and the stream matcher, which took its owner's state from the entry, stalled the rest of the packet until the new job's dispatch.
+At the ports this stalled the input stream, could dispatch the new job on the old packet's ownership, and could leave irb_harq's skip of the old packet to eat the next job's packet.
+irb_host_stream now keeps its own record that the owner was dispatched, passes the packet to irb_harq through TLAST from then on and drops its owner output after the dispatch.
+The proof assumes, as the window proof does, that irb_harq gives a go before it reports the end of the sample stage.
+Four faults planted on copies of the RTL fail its bounded form between steps 4 and 13: the RTL before the fix, the owner output without the new gate, the matcher draining the tail itself after the dispatch, and beats passed before the dispatch.
+``dv/tests/top/test_stream_reuse.py`` runs the same case at the ports.
 
 The scheduler's bench (``irb_fv_sched``) starts jobs on both contexts, gives each job one go with its start or after it and aborts a job only before its go, as irb_core does, and holds a fixed table of up to four valid rows of full weight.
 Its row pipelines write every issued row back exactly L_row after its issue unless the flush drops it, and a shadow of the rows in flight, built from the issue, write-back and flush ports alone, gives the busy columns of each context.

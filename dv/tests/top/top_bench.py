@@ -1365,7 +1365,7 @@ def run_top(build, module, test, seed=1):
 
 # Tests of the host, DMA and stream protocol, whose RTL and parameters are the same in both builds. CI
 # runs them on the small build, and make regress on the large build, to keep CI within the hour on two
-# cores. Resets in mid-traffic stay in CI on both builds.
+# cores. Resets in mid-traffic, and one case of test_stream_reuse, stay in CI on both builds.
 REGRESS_ONLY = {
     ("large", test) for test in (
         "register_rules", "irq_coalescing", "input_stream_idle",
@@ -1373,6 +1373,10 @@ REGRESS_ONLY = {
         "missing_packet", "wrong_tag_and_extra_packet", "short_and_long_packet", "harq_read_error_mid_packet",
         "stale_packet_while_head_job_waits", "quiesce_with_unfetched_urgent_descriptor",
         "load_doorbell_errors", "doorbell_log_full", "packet_of_expired_job",
+        "deadline_first_beat", "deadline_before_last_full_window", "deadline_middle_full_window_memory_last",
+        "deadline_middle_free_slot", "deadline_middle_late_post_same_tag", "deadline_ten_beats_alternating",
+        "matched_middle", "matched_first_beat", "never_middle", "never_before_last_full_window",
+        "never_first_beat_same_tag", "harq_first_beat", "harq_middle_full_window",
     )
 }
 
