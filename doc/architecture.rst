@@ -444,7 +444,7 @@ Planner
   The rows that issued from the kept row's first issue i_k up to the go are lost, which is ``g + 1 - i_k`` cycles of issue and less than L_row, because the kept row writes back after f.
   The resume launch adds START_LAT before the kept row issues again, and the plan from the kept row with empty pipelines is never longer than the rest of the original schedule from i_k, because the issue rule only gets fewer constraints.
   One flush therefore costs the bulk job less than ``L_row + START_LAT`` cycles plus the wait of its resume launch (its rows queued and its plan ready).
-  A resumed bulk job makes progress only when its kept row writes back before the next flush, that is, when the next urgent go comes at least ``START_LAT + L_row - 3`` cycles after its resume launch.
+  A resumed bulk job makes progress only when its kept row writes back before the next flush, that is, when the next urgent go comes at least ``START_LAT + L_row - 2`` cycles after its resume launch.
 
 Deadline
   Deadlines are absolute cycle times on the timestamp counter, compared modulo 2^32, and a deadline of zero means none.

@@ -7,6 +7,7 @@ Rows 1 to 13 were fixed in the plan, and rows 14 to 18 came from a second pass o
 Rows 19 to 26 came from a review of the specification of the two decoding contexts, the per-context HARQ engines, the urgent ring and the stream matching, done from the documents alone.
 Row 19 needed no change, and rows 20 to 26 are applied.
 Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24 for a previous job that converged, and they are applied.
+Row 32 was found by a proof of the stream matching written after release testing, not by a review of the plan, and it is applied.
 
 A covering test is named with the make target that runs it. None of them is marked as a known issue.
 
@@ -172,5 +173,10 @@ A covering test is named with the make target that runs it. None of them is mark
    * - 31 (F5)
      - Flushing only where the two jobs differ in field or largest row weight leaves a same-kind switch draining the bulk rows, so rows of both contexts are in flight together and the write-back record, which assumes one L_row, must then hold rows of both. A later switch of another kind would flush rows of both contexts, including the urgent job's.
      - medium
-     - A flush is taken at every preemption of a launched bulk job. The cost is the replay of the dropped rows, less than L_row + START_LAT per flush, and a resumed bulk job makes no progress when urgent jobs start less than ``START_LAT + L_row - 3`` cycles after its resume launch. The README derives the bulk latency bound from it.
+     - A flush is taken at every preemption of a launched bulk job. The cost is the replay of the dropped rows, less than L_row + START_LAT per flush, and a resumed bulk job makes no progress when urgent jobs start less than ``START_LAT + L_row - 2`` cycles after its resume launch. The README derives the bulk latency bound from it.
      - ``dv/tests/core/test_preempt.py::urgent_spacing`` and ``::switch_both_ways`` (``make core``, ``make regress``) and the bulk bounds of ``dv/tests/top/test_mixed.py::random_mixed_run`` (``make top``)
+   * - 32
+     - A dispatched urgent stream job misses its deadline in mid-packet and retires while the rest of its packet is still to come, and the next urgent job is allocated its window entry two cycles later. The stream matcher took its owner's state from that entry, so it stalled the rest of the packet until the new job's dispatch, could dispatch the new job on the old packet's ownership, and, when the new job ended before its dispatch, drained the old packet itself while irb_harq waited to skip it and then ate the next job's packet.
+     - high
+     - irb_host_stream keeps its own record that the packet's owner was dispatched, passes the packet to irb_harq through TLAST from then on, whatever happens to the owner's window entry, and drops its owner output after the dispatch, so the entry's next job is never taken as the packet's owner.
+     - ``dv/tests/top/test_stream_reuse.py`` on both builds (``make top``, ``make regress``), where five of its cases hung before the fix, and the ``stream_owner`` proof (``make formal``)

@@ -669,7 +669,7 @@ Only one job's rows are ever in the row pipelines.
 When an urgent job gets its go while a bulk job decodes, the block drops every bulk row that has not written back, in every stage at once, so the urgent job starts on empty pipelines whatever the field and row weight of the bulk job.
 A dropped row has changed nothing, and the bulk job later resumes at its oldest dropped row, which may lie in the previous iteration, so its decisions, iterations, syndrome weight, status and kept-row count are exactly those it has alone.
 The price is the replay of the dropped rows, less than one row latency of the bulk job plus its start latency per preemption (microarchitecture specification, Scheduler, Flush).
-A bulk job that is preempted again before its oldest dropped row has written back makes no progress, which happens when urgent jobs start less than ``START_LAT + L_row - 3`` cycles after the bulk job resumes.
+A bulk job that is preempted again before its oldest dropped row has written back makes no progress, which happens when urgent jobs start less than ``START_LAT + L_row - 2`` cycles after the bulk job resumes.
 
 The rows behind a converging row are dropped in the same way, four cycles after its write-back (the job's STOP_TS), so the next job of either context can launch from six cycles after that STOP_TS without waiting for them.
 For example, on the large build a GF(64) urgent job with row weight 4 that starts behind a GF(256) bulk job with row weight 8 finds the bulk rows dropped three cycles after its go and issues its first row 39 cycles after its go, as it would on an idle decoder.
