@@ -67,15 +67,15 @@ make check
 
 which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
 `make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
-Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on this RTL in 1,242 s of wall time, 23 minutes of one core, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 16 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
+Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL of the decoder core in 448 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
 A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. None is marked today.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
-`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring, the completion ring, and the scheduler's column interlock and T_row spacing, all by induction (`dv/formal/run.sh`, see `doc/test_plan.rst`). The scheduler's interlock proof (`make formal-sched`) is the longest, at 525 s of one core in the last CI run.
-CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile starts the groups longest first (`CHECK_ORDER`) and runs every formal proof as a job of its own (`make formal-sched` and so on), so that both cores stay busy to the end, and each group or proof prints its wall time and its user and system time.
+`make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring (three proofs per ring) and where stream samples enter, the stream matcher's ownership of a packet through TLAST, the completion ring, and the scheduler's T_row spacing, room, write-back record and column interlock with convergence as a free input, all by induction, and a cover run that reaches the flush behind a converging row (`dv/formal/run.sh`, see `doc/test_plan.rst`). Each proof takes under 60 s alone and at most 134 s on two loaded cores, against the 600 s limit of `dv/formal/run.sh`.
+CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile starts the groups longest first (`CHECK_ORDER`) and runs every formal proof as a job of its own (`make formal-sched_record` and so on), so that both cores stay busy to the end, and each group or proof prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
-It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
+It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
 The testbench models are built at -O1 with only the top's ports public (the decoder-core bench also reads three scheduler signals), which runs the top-level tests several times faster than cocotb's default of every signal public.
 
 Outside CI:
@@ -107,7 +107,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | L_row, GF(256) row weight 4 | 128 | 150 | `make core` |
 | L_row, GF(256) row weight 8 | 160 | 200 | `make top` (`test_weights.py`) |
 | Urgent go to first row issue, decoder core | small 39 in every phase of the bulk job, with the flush in the cycle of a bulk write-back or of the converging write-back, over a sweep of a whole iteration and behind rows of another row weight (40 with the previous status held); large 39 for GF(64) and 47 for GF(256), behind rows of either field and of row weight 4 or 8 | | `make core` (`test_preempt.py`), `make regress` (`::switch_both_ways`) |
-| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 46 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
+| Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 47 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large 47 (C64[142,71], C64[378,197]) and 55 (C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 53 to 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]), and 43 and 51 queued (C64[142,71], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
@@ -117,12 +117,13 @@ Figures from the tests and flows named beside them, on this repository as commit
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
-| irb_out (large build) placed and routed at 450 MHz, port delays on the ideal clock: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 33,685 cells, 4,450 um2, utilization 43.8 %, 0 DRC; WC setup +77.5 ps, hold +99.8 ps; BC setup +515.6 ps, hold +47.2 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,610 cells, 4,141 um2, utilization 41.0 %, 0 DRC; WC setup +790.1 ps, hold +55.0 ps; BC setup +1,271 ps, hold +31.3 ps; 55 min, 9.5 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +856 ps, irb_vnu_front +825 ps, irb_vnu_back +1,259 ps, irb_cnu +836 ps, irb_host +522 ps, irb_dma +335 ps (hold -2.3 ps before the clock tree), irb_out +497 ps, irb_prep +1,164 ps, irb_harq +439 ps, irb_enc +687 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +40.9 ps (flattened, netlist timing, bulk go input to launch output) | no negative slack | `make synth` |
+| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +997 ps, irb_vnu_front +769 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +1,164 ps, irb_harq +544 ps, irb_enc +710 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.7 %, 99.2 %, 43 of 43; large 98.0 %, 99.0 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
