@@ -203,13 +203,13 @@ None of these is a data corruption or a hang.
 
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
-* Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_sched's worst path, from a context's go input to its launch output, has 40 % of the period inside the unit and passes by 40.9 ps (`make synth`, doc/architecture.rst, Synthesis and timing), a thin margin for a port-to-port path whose input comes from a flip-flop in irb_core. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
-* Layout (`make pnr`): on the current RTL and constraint irb_vnu_front, irb_vnu_back, irb_prep and irb_ecn have been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_chan, which is in `PNR_UNITS`, has not finished a run on this RTL, because the layouts run one at a time and irb_prep's took 174 minutes. irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. A unit of about 25,000 cells takes an hour and a half to three hours on two or three cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
+* Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. The levels with black boxes (irb_top, irb_core, irb_pipe) were last timed before the go register of each context moved from irb_core into irb_sched, and have not been run again. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
+* Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out and irb_chan of the large build are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma (54,866 cells in synthesis) was started once and stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, so it is signed off on its synthesis timing alone (+550.4 ps). irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
 * The synthesized netlist of the whole top is not simulated, because the top does not finish synthesis on this machine, so the release check of one top-level test and a reset from X on the top's netlist is not met. `make gls` holds seven units to it on their own netlists in Icarus, with a unit test in place of a top-level test. `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
-* Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
-* Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last run, on the current RTL, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran again on the same RTL against their test file as it is now, with `short_packet_timestamps` in it and its TLAST timestamp checks made one windowed check, and all seven were killed by the same cases (551 s). `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row.
+* Formal proofs (`make formal`): the fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3, with the plan unit and, except in the spacing proof, the announcement unit as cut points, as a chain of four proofs in which each assumes the invariants that the ones before it proved, and their helper invariants that name the bench's shadow of the pipelines run only in the proof. The stream proofs hold the urgent ring's window, first dispatch stage and stream matcher, with irb_harq as a free environment that gives a job's go before it reports the end of its sample stage.
+* Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last full run, on the RTL before this release's timing changes, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran again on the same RTL against their test file as it is now, with `short_packet_timestamps` in it and its TLAST timestamp checks made one windowed check, and all seven were killed by the same cases (551 s). `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row. After the timing changes and the stream owner fix, the rows on the scheduler, irb_dma, irb_harq and the stream matcher were found again by the runner (nine of them repointed to their moved lines) and run on the changed RTL: p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed. The logic that this release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made.
 * A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
 * irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
