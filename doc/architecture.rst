@@ -1382,9 +1382,10 @@ irb_cnu     297,376             276,666             49,225              56,283
 Layout
 ------
 
-``make pnr`` takes each unit of ``PNR_UNITS`` in the large build through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
+``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
 ``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
 The whole decoder and the units above 60,000 cells are not laid out (see the README's known issues).
+irb_enc is laid out at the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
 
 Port delays
 ~~~~~~~~~~~
@@ -1407,7 +1408,7 @@ Results
 ~~~~~~~
 
 Each row is one ``make pnr PNR_UNITS=<unit>`` run.
-Slacks are the worst over all paths at each corner after routing, and run time and peak memory are the flow's own totals for the run on two cores of a loaded machine.
+Slacks are the worst over all paths at each corner after routing, and run time and peak memory are the flow's own totals for the run on two to four cores of a loaded machine.
 
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 Unit            Cells   Area um2  Utilization  WC setup   WC hold   BC setup   BC hold   DRC  Run time  Peak memory
@@ -1416,11 +1417,14 @@ irb_vnu_front   25,648  3,264     41.5 %       +327.6 ps  +42.2 ps  +1,087 ps  +
 irb_vnu_back    20,144  2,712     42.6 %       +839.1 ps  +49.0 ps  +1,218 ps  +28.3 ps  0    66 min    6.7 GB
 irb_prep        32,924  4,329     35.8 %       +704.8 ps  +49.1 ps  +1,139 ps  +29.2 ps  0    174 min   12.7 GB
 irb_ecn         14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
-irb_out         33,685  4,450     43.8 %       +77.5 ps   +99.8 ps  +515.6 ps  +47.2 ps  0    168 min   9.8 GB
+irb_out         30,186  4,166     41.4 %       +333.4 ps  +44.5 ps  +633.5 ps  +25.7 ps  0    32 min    9.6 GB
+irb_chan        30,610  4,141     41.0 %       +790.1 ps  +55.0 ps  +1,271 ps  +31.3 ps  0    55 min    9.5 GB
+irb_enc, small  32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 ps  +9.6 ps   0    18 min    10.7 GB
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
-irb_out's row was run with the port delays on the ideal clock, before the reference pin, and 3,447 of its cells are the hold buffers described above.
+irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
 irb_vnu_front spends 74 minutes of its 90 in detailed routing, which ends with no violation.
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
-irb_chan on the current RTL has not finished a run with this constraint, and irb_dma and the other units are not run.
+irb_out, irb_chan and irb_enc ran on three or four cores, with detailed routing 23, 44 and about 10 minutes of their runs.
+irb_dma's run (57,002 instances after placement) reached 16 GB in its detailed routing while a CI run shared the machine and was stopped by hand.
