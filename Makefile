@@ -155,7 +155,7 @@ elab-%:
 # hour). Each layout is timed at both corners on its extracted parasitics (syn/corners.tcl), and
 # syn/check_flow.py fails on negative slack, DRC or a missing or unparsed report.
 # An entry is a unit of the large build, or unit:build for another build (irb_enc:small).
-PNR_UNITS ?= irb_ecn irb_out irb_vnu_back irb_prep irb_vnu_front irb_chan irb_enc:small
+PNR_UNITS ?= irb_ecn irb_out irb_vnu_back irb_prep irb_vnu_front irb_chan irb_dma irb_enc:small
 
 synth:
 	syn/synth.sh $(BUILDS)

@@ -1420,6 +1420,7 @@ irb_ecn         14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +
 irb_out         30,186  4,166     41.4 %       +333.4 ps  +44.5 ps  +633.5 ps  +25.7 ps  0    32 min    9.6 GB
 irb_chan        30,610  4,141     41.0 %       +790.1 ps  +55.0 ps  +1,271 ps  +31.3 ps  0    55 min    9.5 GB
 irb_enc, small  32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 ps  +9.6 ps   0    18 min    10.7 GB
+irb_dma         57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +8.1 ps   0    30 min    18.9 GB
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
@@ -1427,4 +1428,5 @@ irb_vnu_front spends 74 minutes of its 90 in detailed routing, which ends with n
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
 irb_out, irb_chan and irb_enc ran on three or four cores, with detailed routing 23, 44 and about 10 minutes of their runs.
-irb_dma's run (57,002 instances after placement) reached 16 GB in its detailed routing while a CI run shared the machine and was stopped by hand.
+irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine and was stopped by hand, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
+Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).

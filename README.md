@@ -120,6 +120,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,610 cells, 4,141 um2, utilization 41.0 %, 0 DRC; WC setup +790.1 ps, hold +55.0 ps; BC setup +1,271 ps, hold +31.3 ps; 55 min, 9.5 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
+| irb_dma (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 57,002 cells, 8,900 um2, utilization 42.0 %, 0 DRC; WC setup +277.1 ps, hold +1.5 ps; BC setup +637.4 ps, hold +8.1 ps; 30 min, 18.9 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
 | irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
@@ -204,8 +205,8 @@ None of these is a data corruption or a hang.
 
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
-* Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. The levels with black boxes (irb_top, irb_core, irb_pipe) were last timed before the go register of each context moved from irb_core into irb_sched, and have not been run again. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
-* Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out and irb_chan of the large build, and irb_enc of the small build (32,359 cells, against 67,500 in the large build's synthesis), are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma (54,866 cells in synthesis) was started once and stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, so it is signed off on its synthesis timing alone (+550.4 ps). irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
+* Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. The levels with black boxes (irb_top, irb_core, irb_pipe) were last timed before the go register of each context moved from irb_core into irb_sched, and have not been run again. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair runs only after the clock tree. Its layout, where that repair runs, has +1.5 ps of hold slack at WC and +8.1 ps at BC.
+* Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out, irb_chan and irb_dma of the large build, and irb_enc of the small build (32,359 cells, against 67,500 in the large build's synthesis), are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma's first run was stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, and its second run, from the first one's global route, passed at 18.9 GB. irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
 * The synthesized netlist of the whole top is not simulated, because the top does not finish synthesis on this machine, so the release check of one top-level test and a reset from X on the top's netlist is not met. `make gls` holds seven units to it on their own netlists in Icarus, with a unit test in place of a top-level test. `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
