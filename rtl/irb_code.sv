@@ -292,13 +292,8 @@ module irb_code
   a_tab_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tab_req |-> 32'(i_tab_pos) < M_MAX);
 
-  a_pass_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pass_req && !o_pass_ack |=> i_pass_req && $stable(
-      i_pass_slot
-  ) && $stable(
-      i_pass_pos
-  ));
+  // No hold rule on the pass request here. irb_code_arb turns to the syndrome pass while an irb_enc
+  // request waits, and it checks that each of its clients holds its own request.
 
   a_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_req |-> 32'(i_col_col) < N_MAX);

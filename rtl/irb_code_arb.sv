@@ -101,6 +101,17 @@ module irb_code_arb
       i_pass_rvalid == owner_valid_r[CODE_LAT-1]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_col_ack));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_row_ack));
+
+  // Every row client holds its request until its own ack, though the port may switch clients
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_row_held
+    a_row_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_row_req[c] && !o_row_ack[c] |=> i_row_req[c] && $stable(
+        i_row_slot[c]
+    ) && $stable(
+        i_row_pos[c]
+    ));
+  end
 `endif
 
 endmodule
