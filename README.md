@@ -126,7 +126,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +997 ps, irb_vnu_front +769 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +1,164 ps, irb_harq +544 ps, irb_enc +710 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
-| Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.7 %, 99.2 %, 43 of 43; large 98.0 %, 99.0 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
+| Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
@@ -209,7 +209,7 @@ None of these is a data corruption or a hang.
 * Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out, irb_chan and irb_dma of the large build, and irb_enc of the small build (32,359 cells, against 67,500 in the large build's synthesis), are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma's first run was stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, and its second run, from the first one's global route, passed at 18.9 GB. irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
 * The synthesized netlist of the whole top is not simulated, because the top does not finish synthesis on this machine, so the release check of one top-level test and a reset from X on the top's netlist is not met. `make gls` holds seven units to it on their own netlists in Icarus, with a unit test in place of a top-level test. `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
+* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it runs outside CI. Its last run, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), with every test passing, measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build (which leaves out the 29 tests of `top_bench.REGRESS_ONLY`), in 14 minutes with four groups at a time on five cores. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3, with the plan unit and, except in the spacing proof, the announcement unit as cut points, as a chain of four proofs in which each assumes the invariants that the ones before it proved, and their helper invariants that name the bench's shadow of the pipelines run only in the proof. The stream proofs hold the urgent ring's window, first dispatch stage and stream matcher, with irb_harq as a free environment that gives a job's go before it reports the end of its sample stage.
 * Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last full run, on the RTL before this release's timing changes, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran again on the same RTL against their test file as it is now, with `short_packet_timestamps` in it and its TLAST timestamp checks made one windowed check, and all seven were killed by the same cases (551 s). `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row. After the timing changes and the stream owner fix, the rows on the scheduler, irb_dma, irb_harq and the stream matcher were found again by the runner (nine of them repointed to their moved lines) and run on the changed RTL: p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed. The logic that this release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made.
 * A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
