@@ -4,7 +4,7 @@ import re
 import sys
 
 INSTANCE = re.compile(r"^(\s*)(\w+) #\($")
-INSTANCE_END = re.compile(r"^\s*\) (\S+) \($")
+INSTANCE_END = re.compile(r"^\s*\) (\S+) +\($")
 
 
 def main():
