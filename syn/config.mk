@@ -31,3 +31,10 @@ ifeq ($(DESIGN_NAME),irb_prep)
 export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# Flip-flop arrays
+# irb_pipe keeps the check-node lists of two rows (2 x 3,576 bits in the large build) in flip-flops,
+# which the flow's memory guard counts as one 7,152-bit memory.
+ifeq ($(DESIGN_NAME),irb_pipe)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
