@@ -214,8 +214,12 @@ module irb_chan
     if (square_run) square_r <= sq_t'(s1_diff_r[square_bit] * s1_diff_r[square_bit]);
   end
 
+  // Reset although every symbol's sum starts from zero, because the clear leaves a netlist that
+  // starts from X with X in the sum's upper bits
   always_ff @(posedge i_clk) begin
-    if (square_keep_r || square_first_r) begin
+    if (!i_rst_n) begin
+      dhd_r <= '0;
+    end else if (square_keep_r || square_first_r) begin
       dhd_r <= (square_first_r ? '0 : dhd_r) + (square_keep_r ? dhd_t'(square_r) : '0);
     end
   end

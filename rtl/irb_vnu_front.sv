@@ -361,7 +361,13 @@ module irb_vnu_front
 
   always_ff @(posedge i_clk) begin
     if (sort_busy_r) ext_floor_r <= ext_floor;
-    if (norm_go_r) acc_r <= (norm_start_r ? '0 : acc_r) + slot_sum;
+  end
+
+  // Reset although every sum starts from zero, because the clear leaves a netlist that starts from X
+  // with X in the sum's upper bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acc_r <= '0;
+    else if (norm_go_r) acc_r <= (norm_start_r ? '0 : acc_r) + slot_sum;
   end
 
   // Output timing
