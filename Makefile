@@ -7,7 +7,7 @@ BUILDS := small large
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 .PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
-	synth pnr gls gls-top clean $(TEST_GROUPS)
+	synth pnr gls gls-top gls-top-small clean $(TEST_GROUPS)
 
 all: check
 
@@ -184,6 +184,13 @@ GLS_TOP_UNITS ?=
 
 gls-top: venv
 	$(TIMED) $(PY) dv/gls/top.py --synth $(if $(strip $(GLS_TOP_UNITS)),--units $(GLS_TOP_UNITS))
+
+# The small build's whole irb_top at gate level in Icarus, outside CI (dv/gls/top_small.py). Every unit
+# and every level above the units of syn/synth_runs.txt is synthesized on its own at the parameters of
+# its instances (dv/gls/top_synth.py, one run at a time, each stopped past 8 GB), and the netlists are
+# read together for a reset from X and one decode test.
+gls-top-small: venv
+	$(TIMED) $(PY) dv/gls/top_small.py --synth
 
 clean:
 	rm -rf build
