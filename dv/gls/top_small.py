@@ -150,27 +150,15 @@ class MemoryWatch:
         self.stopped = False
         self.done = threading.Event()
 
-    def children(self):
-        own = os.getpid()
-        found = []
-        for entry in Path("/proc").iterdir():
-            if entry.name.isdigit():
-                try:
-                    parent = int((entry / "stat").read_text().rsplit(")", 1)[1].split()[1])
-                except (OSError, IndexError, ValueError):
-                    continue
-                if parent == own:
-                    found.append(int(entry.name))
-        return found
-
     def poll(self):
+        own = os.getpid()
         while not self.done.wait(top_synth.POLL_SECONDS):
-            children = self.children()
-            used = sum(top_synth.tree_memory(pid) for pid in children)
+            used = top_synth.tree_memory(own, exclude=[own])
             self.peak = max(self.peak, used)
             if used > top_synth.MEMORY_LIMIT:
                 self.stopped = True
-                for pid in children:
+                # Every process below, because iverilog leaves the work to its ivl child
+                for pid in top_synth.descendants(own) - {own}:
                     try:
                         os.kill(pid, signal.SIGKILL)
                     except OSError:
@@ -194,15 +182,17 @@ class MemoryWatch:
 # Simulation
 
 def inlined(files):
-    """Copies of the netlists with every cell replaced by the gates and UDPs of its library model.
+    """Copies of the netlists with every cell replaced by its library model's gates or by one UDP per output.
 
-    With a module instance per cell, Icarus took 8.8 KB per cell to elaborate a netlist, which for the
-    whole top is more than the machine can spare, and with the cells' gates in place it takes under half.
+    With a module instance per cell, Icarus took 8.8 KB per cell to elaborate a netlist, and with the
+    cells' gates in place 4.1 KB, which for the whole top is still more than the machine can spare.
     """
     cells = inline_cells.read_cells(cell_models())
     folder = WORK / "inlined"
     folder.mkdir(parents=True, exist_ok=True)
-    copies = []
+    udps = folder / "gls_udps.v"
+    inline_cells.write_udps(cells, udps)
+    copies = [udps]
     for path in files:
         text, _ = inline_cells.inline(path.read_text(), cells)
         copy = folder / path.name

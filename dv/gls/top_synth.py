@@ -112,8 +112,8 @@ def cell_count(top, variant="base"):
     return int(counts[-1][0] or counts[-1][1]) if counts else None
 
 
-def tree_memory(pid):
-    """Resident memory of a process and every process below it, from /proc."""
+def descendants(pid):
+    """A process and every process below it, from /proc."""
     parents = {}
     for entry in Path("/proc").iterdir():
         if entry.name.isdigit():
@@ -126,8 +126,13 @@ def tree_memory(pid):
         below = {child for child, parent in parents.items() if parent in tree} - tree
         grown = bool(below)
         tree |= below
+    return tree
+
+
+def tree_memory(pid, exclude=()):
+    """Resident memory of a process and every process below it."""
     total = 0
-    for member in tree:
+    for member in descendants(pid) - set(exclude):
         try:
             status = Path(f"/proc/{member}/status").read_text()
         except OSError:
