@@ -184,8 +184,9 @@ class MemoryWatch:
 def inlined(files):
     """Copies of the netlists with every cell replaced by its library model's gates or by one UDP per output.
 
-    With a module instance per cell, Icarus took 8.8 KB per cell to elaborate a netlist, and with the
-    cells' gates in place 4.1 KB, which for the whole top is still more than the machine can spare.
+    Icarus took 8.8 KB per cell to elaborate a module instance per cell, 4.1 KB with the cells' gates in
+    place and 2.3 KB with the UDPs, and only the last fits the whole top in the memory we may use.
+    check_inline.py holds every folded cell to the library's model on every input in 0, 1 and x.
     """
     cells = inline_cells.read_cells(cell_models())
     folder = WORK / "inlined"
