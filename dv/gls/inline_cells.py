@@ -88,13 +88,21 @@ def combinational_table(cell, output):
     The gates are evaluated as a network, so the table holds the same X behaviour as the gates themselves.
     """
     inputs = [port for port in cell.ports if port not in cell.outputs]
+    # Gates in an order where each one's sources are known before it
+    known, ordered, waiting = {*inputs, "1'b0", "1'b1"}, [], list(cell.gates)
+    while waiting:
+        ready = [gate for gate in waiting if all(source in known for source in gate[1][1:])]
+        if not ready:
+            raise ValueError(f"{cell.name}: its gates form a loop")
+        for gate in ready:
+            waiting.remove(gate)
+            ordered.append(gate)
+            known.add(gate[1][0])
     rows = []
     for combination in itertools.product(LOGIC, repeat=len(inputs)):
         nets = dict(zip(inputs, combination), **{"1'b0": "0", "1'b1": "1"})
-        for _ in cell.gates:
-            for primitive, (target, *sources) in cell.gates:
-                if all(source in nets for source in sources):
-                    nets[target] = evaluate(primitive, [nets[source] for source in sources])
+        for primitive, (target, *sources) in ordered:
+            nets[target] = evaluate(primitive, [nets[source] for source in sources])
         rows.append((combination, nets.get(output, "x")))
     return inputs, rows
 
