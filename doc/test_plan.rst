@@ -252,15 +252,91 @@ None of these netlists holds a register-file or RAM macro, so the macro models a
 The target fails when Icarus 13, ``$FLOW_HOME``, a cell model or a netlist is missing, when a netlist is older than the RTL, when synthesis or the Icarus build fails, or when a test fails or a run holds another number of tests than listed.
 It runs outside CI, because it takes over ten minutes.
 
-The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is not met for the whole top.
-Its netlist is not simulated, because the top does not finish synthesis on this machine (``doc/architecture.rst``, Synthesis and timing), so each unit in ``GLS_UNITS`` is held to it on its own netlist instead, with its unit test in place of a top-level test.
-The other units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level.
+The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below), which meets the reset half and fails the decode test.
+The large build's top is not run at gate level as a whole, so each large unit in ``GLS_UNITS`` is held to the requirement on its own netlist, with its unit test in place of a top-level test.
+The other large units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level at that size.
 ``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
 With zero delay each clock buffer passes the edge on one delta cycle later, so a flip-flop behind fewer buffers than another could change its output before the other samples it.
 ``run.py`` therefore first checks that every flip-flop and macro clock pin is the same number of buffers and inverters from ``i_clk``, and fails otherwise.
 A layout of irb_vnu_front from the same irb_vnu_front RTL, by the flow of ``make pnr`` with a later revision of ``syn/constraint.sdc``, gave a ``6_final.v`` whose clock tree is four cells deep to each of its 2,685 flip-flops, and that netlist passed both checks in 68 s.
 The other units' netlists after layout have not been simulated.
-The small build's netlists are not simulated.
+The small build's unit netlists are simulated only inside its whole top, below.
+
+The small top's netlist
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top-small`` (``dv/gls/top_small.py``) simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13, starting from X.
+A flattened synthesis of the whole top does not finish here, so the netlist is assembled from runs of the flow that each finish in minutes (``dv/gls/top_synth.py``).
+The levels of ``syn/synth_runs.txt`` (irb_top with irb_top_host and irb_top_decoder, irb_core and irb_pipe) are synthesized flattened with the units below them as black boxes, top first.
+A black box keeps the parameter values of its instance, so each level's netlist gives the parameters of the units and levels under it, and every unit is then synthesized on its own with them (``VERILOG_TOP_PARAMS``, a flow variant per parameter set).
+Values equal to a plain default are left out, so most units run at their defaults.
+The runs go one at a time on two cores, and a run is stopped past 8 GB.
+
+===================================  ========  ======  ===========
+Run (small build)                    Cells     Time    Peak memory
+===================================  ========  ======  ===========
+irb_top, units as black boxes        57        10 s    0.2 GB
+irb_core, units as black boxes       151,826   140 s   0.6 GB
+irb_pipe, units as black boxes       76,118    45 s    0.4 GB
+irb_ram_sp, DEPTH 8, WIDTH 254       21,007    20 s    0.2 GB
+irb_ram_sp, DEPTH 96, WIDTH 254      10,793    15 s    0.2 GB
+irb_out                              12,579    15 s    0.2 GB
+irb_chan                             18,264    30 s    0.2 GB
+irb_vnu_front                        15,294    25 s    0.3 GB
+irb_vnu_back                         10,808    20 s    0.2 GB
+irb_enc                              31,475    45 s    0.3 GB
+irb_dma                              51,379    80 s    0.3 GB
+irb_host                             83,271    185 s   0.8 GB
+irb_cnu                              142,608   165 s   0.6 GB
+irb_code                             90,024    110 s   0.4 GB
+irb_harq                             103,716   180 s   0.7 GB
+irb_dec, INIT_LANES 3                130,698   351 s   0.8 GB
+irb_sched, irb_core's values         80,842    125 s   0.5 GB
+===================================  ========  ======  ===========
+
+The cell counts include the macros, and the times and memory are the wall time and the largest resident size of each run, polled every 5 s, in one run of about 27 minutes.
+Each level's black boxes are then renamed after their parameter sets, and the 17 netlists are read together.
+With two pipelines of six lanes each, the whole top holds 2,087,140 cells and 105 macros, and its 292,765 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
+The clock check matters for the same reason as in ``make gls``.
+Note that a black box connects what its instance connects, so the ext RAMs of irb_pipe (DEPTH 8) take the 7-bit lane address on a 3-bit port, and Icarus warns that it drops the high bits, as the RTL's port connection does.
+
+Icarus needs too much memory for this netlist with the library's cell models as they are.
+It took 8.8 KB per cell to elaborate a module instance per cell (eight copies of irb_chan, 146,000 cells, 1.29 GB), which would be about 18 GB here.
+So ``dv/gls/inline_cells.py`` puts each cell's function in place of its instance.
+A cell of one gate becomes that gate, a flip-flop becomes the library's own UDPs (``altos_dff_err`` and ``altos_dff``) and its output buffer, and a cell of several gates becomes one combinational UDP per output, whose table is the cell's gates evaluated on every input in 0, 1 and x.
+A UDP gives x for the rows it does not list, so the X behaviour is the gates' own.
+The timing checks' delayed copies of the flip-flop pins become the pins, as Icarus makes them when it skips the specify blocks, and the never-driven notifier is one register per module.
+The first attempt, with every cell's gates in place and no UDPs, was still elaborating after 92 s when the memory stop was taken at 8.3 GB.
+That stop reached only the iverilog driver, and its elaboration process went on to 8.9 GB before it was ended by hand, so the script now ends every process below it.
+With the UDPs the whole top took 2.3 KB per cell, and the build 112 s at 4.7 GB.
+
+``dv/gls/check_inline.py --cells`` holds every combinational cell of the library to its inlined copy on every input in 0, 1 and x, 192,603 outputs with no difference, and it finds the 16 rows that differ when one gate of AO21x1 is changed.
+``dv/gls/check_inline.py NETLIST UNIT`` runs a unit's netlist and its inlined copy side by side for 2,000 cycles from X on random inputs (rarely raising the reset and flush inputs) and compares every output in every cycle with ``!==``.
+We ran it on the 14 unit netlists of the top (every unit, and irb_ram_sp at both of its parameter sets), and none showed a difference in any cycle.
+The level netlists hold black boxes, so their cells are checked only by the cell check.
+
+Two tests run on the assembled netlist (``dv/gls/test_top_small.py``), each from X in its own simulation.
+The first holds every input at 0 and ``i_rst_n`` low for one rising edge, and then asks the 13 control outputs of irb_top (``o_irq``, the AXI-Lite readies and valids, the valids and readies of the AXI manager, ``s_axis_tready`` and ``m_axis_tvalid``) to be 0 or 1 through 100 idle cycles.
+It first requires an unknown output bit before the first edge.
+The second uses the top-level testbench (``dv/tests/top/top_bench.py``) unchanged: after a five-cycle reset it reads the identity registers, configures the rings, loads C64[142,71] into slot 0 and decodes one frame at Eb/N0 3.0 dB with at most three iterations, against the model.
+
+================  ======  ===================================================================  ============  =====
+Test              Result  Detail                                                               Memory        Time
+================  ======  ===================================================================  ============  =====
+reset_from_x      pass    322 of 381 output bits X before the first edge, every control        1.9 GB        37 s
+                          output known from the reset edge through 100 cycles
+decode            fail    the table load goes X in irb_code at cycle 309 after reset           2.0 GB        76 s
+================  ======  ===================================================================  ============  =====
+
+The simulation runs at about 6 cycles per second (101 cycles in 16 s after a load of about 20 s), because each edge of the clock evaluates the two UDPs of each of about 292,000 flip-flops.
+
+The decode test fails in the table load, which is the first job.
+The identity reads and the configuration pass, the load's descriptor and image reads go out, and irb_code's loader (``u_load.state_r`` in its netlist) steps through its states while the image streams in, up to cycle 308.
+There its next state depends on ``u_load.rec_cols_r``, which has been X since reset, so at cycle 309 its state and its read-response ready go X, the X enters irb_dma through that ready, and about ten cycles later the testbench stops on an X at ``m_axi_awvalid``.
+A walk of the netlist over the loader's next-state logic with the values of cycle 308 shows that its state flip-flops take 0 or 1 depending on the 0 and 1 given to the X registers, with two bits of ``rec_cols_r`` among those that decide it, so this is not the pessimism of one gate.
+Whether the RTL reads ``rec_cols_r`` before writing it in this state has not been looked at, and the failure is listed in the README's known issues.
+Verilator's random start (``make gls-top``) cannot show it, because the loader is RTL there and every register holds 0 or 1.
+The decode itself has not run on the netlist.
 
 Netlists in the top
 ~~~~~~~~~~~~~~~~~~~
