@@ -532,8 +532,22 @@ module irb_code_load
 
   // Body parse
 
+  // Reset as well as cleared, because a netlist that starts from X keeps lane_r in X through its
+  // clear (x & ~x in the clear-and-enable logic), and lane_r selects the record checks
   always_ff @(posedge i_clk) begin
-    if (state_r == LD_BODY_REQ) begin
+    if (!i_rst_n) begin
+      col_idx_r   <= '0;
+      rec_count_r <= '0;
+      rec_row_r   <= '0;
+      rec_dc_r    <= '0;
+      lane_r      <= '0;
+      par_col_r   <= '0;
+      has_par_r   <= 1'b0;
+      has_prev_r  <= 1'b0;
+      rec_cols_r  <= '0;
+      used_r      <= '0;
+      seen_r      <= '0;
+    end else if (state_r == LD_BODY_REQ) begin
       col_idx_r   <= '0;
       rec_count_r <= '0;
       used_r      <= '0;
