@@ -53,15 +53,29 @@ def module_name(unit, variant):
     return unit if variant == "base" else f"{unit}__{variant}"
 
 
+def sources(text, boxes):
+    """The RTL files a netlist depends on: those its cells name, every package and each black box's own file.
+
+    A change to one unit then leaves the other netlists in use, so that only that unit is synthesized again.
+    """
+    named = set(re.findall(r"\brtl/([\w/]+\.sv)", text)) | {f"{box}.sv" for box in boxes}
+    found = [path for path in irb_unit.read_filelist(BUILD)
+             if path.name.endswith("_pkg.sv") or str(path.relative_to(ROOT / "rtl")) in named]
+    missing = named - {str(path.relative_to(ROOT / "rtl")) for path in found}
+    if missing:
+        raise GlsError(f"the netlist names RTL files that the {BUILD} file list does not: {' '.join(sorted(missing))}")
+    return found
+
+
 def renamed(unit, variant, boxes):
     """A netlist's text with its module renamed for the variant and each black box named for its parameters."""
     netlist = top_synth.netlist_path(unit, variant)
     if not netlist.is_file():
         raise GlsError(f"no netlist of {unit} {variant} at {netlist.relative_to(ROOT)}")
-    newer = [path.name for path in irb_unit.read_filelist(BUILD) if path.stat().st_mtime > netlist.stat().st_mtime]
+    text = netlist.read_text()
+    newer = [path.name for path in sources(text, boxes) if path.stat().st_mtime > netlist.stat().st_mtime]
     if newer:
         raise GlsError(f"the {unit} {variant} netlist is older than {' '.join(newer[:3])}")
-    text = netlist.read_text()
     header = f"module {unit}("
     if text.count(header) != 1:
         raise GlsError(f"{netlist.relative_to(ROOT)} does not hold exactly one module {unit}")
