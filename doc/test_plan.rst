@@ -252,7 +252,7 @@ None of these netlists holds a register-file or RAM macro, so the macro models a
 The target fails when Icarus 13, ``$FLOW_HOME``, a cell model or a netlist is missing, when a netlist is older than the RTL, when synthesis or the Icarus build fails, or when a test fails or a run holds another number of tests than listed.
 It runs outside CI, because it takes over ten minutes.
 
-The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below), which meets the reset half and fails the decode test.
+The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below), which meets the reset half and fails the decode test in the decoder's datapath.
 The large build's top is not run at gate level as a whole, so each large unit in ``GLS_UNITS`` is held to the requirement on its own netlist, with its unit test in place of a top-level test.
 The other large units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level at that size.
 ``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
@@ -288,15 +288,17 @@ irb_enc                              31,475    45 s    0.3 GB
 irb_dma                              51,379    80 s    0.3 GB
 irb_host                             83,271    185 s   0.8 GB
 irb_cnu                              142,608   165 s   0.6 GB
-irb_code                             90,024    110 s   0.4 GB
+irb_code                             89,694    90 s    0.4 GB
 irb_harq                             103,716   180 s   0.7 GB
 irb_dec, INIT_LANES 3                130,698   351 s   0.8 GB
 irb_sched, irb_core's values         80,842    125 s   0.5 GB
 ===================================  ========  ======  ===========
 
 The cell counts include the macros, and the times and memory are the wall time and the largest resident size of each run, polled every 5 s, in one run of about 27 minutes.
+irb_code's row is from a later run of that unit alone, on one core, after the reset change to its loader described below.
+A netlist is taken only if it is newer than every RTL file that its cells name, every package and the file of each of its black boxes, so that a change to one unit asks for that unit's run and no other (``dv/gls/top_synth.py --only irb_code``).
 Each level's black boxes are then renamed after their parameter sets, and the 17 netlists are read together.
-With two pipelines of six lanes each, the whole top holds 2,087,140 cells and 105 macros, and its 292,765 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
+With two pipelines of six lanes each, the whole top holds 2,086,810 cells and 105 macros, and its 292,765 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
 The clock check matters for the same reason as in ``make gls``.
 Note that a black box connects what its instance connects, so the ext RAMs of irb_pipe (DEPTH 8) take the 7-bit lane address on a 3-bit port, and Icarus warns that it drops the high bits, as the RTL's port connection does.
 
@@ -308,11 +310,11 @@ A UDP gives x for the rows it does not list, so the X behaviour is the gates' ow
 The timing checks' delayed copies of the flip-flop pins become the pins, as Icarus makes them when it skips the specify blocks, and the never-driven notifier is one register per module.
 The first attempt, with every cell's gates in place and no UDPs, was still elaborating after 92 s when the memory stop was taken at 8.3 GB.
 That stop reached only the iverilog driver, and its elaboration process went on to 8.9 GB before it was ended by hand, so the script now ends every process below it.
-With the UDPs the whole top took 2.3 KB per cell, and the build 112 s at 4.7 GB.
+With the UDPs the whole top took 2.3 KB per cell, and the build 64 to 112 s at 4.7 to 4.8 GB.
 
 ``dv/gls/check_inline.py --cells`` holds every combinational cell of the library to its inlined copy on every input in 0, 1 and x, 192,603 outputs with no difference, and it finds the 16 rows that differ when one gate of AO21x1 is changed.
 ``dv/gls/check_inline.py NETLIST UNIT`` runs a unit's netlist and its inlined copy side by side for 2,000 cycles from X on random inputs (rarely raising the reset and flush inputs) and compares every output in every cycle with ``!==``.
-We ran it on the 14 unit netlists of the top (every unit, and irb_ram_sp at both of its parameter sets), and none showed a difference in any cycle.
+We ran it on the 14 unit netlists of the top (every unit, and irb_ram_sp at both of its parameter sets), and on irb_code's netlist again after its change, and none showed a difference in any cycle.
 The level netlists hold black boxes, so their cells are checked only by the cell check.
 
 Two tests run on the assembled netlist (``dv/gls/test_top_small.py``), each from X in its own simulation.
@@ -323,20 +325,35 @@ The second uses the top-level testbench (``dv/tests/top/top_bench.py``) unchange
 ================  ======  ===================================================================  ============  =====
 Test              Result  Detail                                                               Memory        Time
 ================  ======  ===================================================================  ============  =====
-reset_from_x      pass    322 of 381 output bits X before the first edge, every control        1.9 GB        37 s
-                          output known from the reset edge through 100 cycles
-decode            fail    the table load goes X in irb_code at cycle 309 after reset           2.0 GB        76 s
+reset_from_x      pass    every control output known from the reset edge through 100 cycles,   1.9 GB        34 s
+                          at 6.9 cycles per second
+decode            fail    the table load passes, and the decoder's first row check goes X      1.9 GB        201 s
+                          at cycle 1107, which reaches ``m_axis_tvalid`` at cycle 1168
 ================  ======  ===================================================================  ============  =====
 
-The simulation runs at about 6 cycles per second (101 cycles in 16 s after a load of about 20 s), because each edge of the clock evaluates the two UDPs of each of about 292,000 flip-flops.
+The simulation runs at about 6 to 7 cycles per second (101 cycles in 15 s after a load of about 20 s), because each edge of the clock evaluates the two UDPs of each of about 292,000 flip-flops.
 
-The decode test fails in the table load, which is the first job.
-The identity reads and the configuration pass, the load's descriptor and image reads go out, and irb_code's loader (``u_load.state_r`` in its netlist) steps through its states while the image streams in, up to cycle 308.
-There its next state depends on ``u_load.rec_cols_r``, which has been X since reset, so at cycle 309 its state and its read-response ready go X, the X enters irb_dma through that ready, and about ten cycles later the testbench stops on an X at ``m_axi_awvalid``.
-A walk of the netlist over the loader's next-state logic with the values of cycle 308 shows that its state flip-flops take 0 or 1 depending on the 0 and 1 given to the X registers, with two bits of ``rec_cols_r`` among those that decide it, so this is not the pessimism of one gate.
-Whether the RTL reads ``rec_cols_r`` before writing it in this state has not been looked at, and the failure is listed in the README's known issues.
-Verilator's random start (``make gls-top``) cannot show it, because the loader is RTL there and every register holds 0 or 1.
-The decode itself has not run on the netlist.
+Both X failures found so far come from the same pattern, a register without reset that the design clears with an enable before it reads it.
+Synthesis folds the clear and the enable into the register's next-state logic, and for some bits that logic takes the register's own output twice, once inverted (for example ``q & ~q`` through an OA21 and an OAI21).
+That gives 0 for 0 and 1 but x for x, so a register that starts in X keeps X in that bit through its clear, where the RTL and a random start give a known value.
+This is X pessimism of the netlist simulation, not a use of an unwritten value by the design, and we fix it in the RTL by resetting the register, which costs little logic and takes the netlist's start out of the question.
+
+The first failure was in the table load.
+At cycle 309 after reset the state of irb_code's loader went X and reached irb_dma and ``m_axi_awvalid``.
+Bit 1 of ``lane_r``, the lane counter of a row record, stayed X through the clear at the row head in this way, so the repeat check and the last-edge test of the first edge word went X.
+``rec_cols_r`` also holds X there, but in the RTL the repeat check reads only the lanes below ``lane_r`` of the same record, and forcing all of ``rec_cols_r`` to 0 or to 1 in the netlist left the state X, because ``lane_r`` was X as well.
+The parse registers of the loader (``rec_row_r``, ``rec_dc_r``, ``lane_r``, ``par_col_r``, ``has_par_r``, ``has_prev_r``, ``rec_cols_r``, and the counters and maps that the body request clears) are now reset in ``rtl/irb_code_load.sv``.
+With that, lint of both builds, ``dv/tests/unit/test_code.py`` (2 tests) and the small build's load tests of ``dv/tests/top/test_load.py`` (8 tests) pass, and on the netlist the load completes with no error about 690 cycles after reset.
+
+The second failure is in the decode.
+We worked back from ``m_axis_tvalid`` with a debugging script, not kept in the project, that follows the X inputs of each gate through the hierarchy and the flip-flops whose D input turns X, cycle by cycle.
+It gives this chain: irb_out's stream valid (cycle 1167), irb_dec's packer state and length (1165), its finished-job flags and ``run_r`` (1109), and the products of the row check (1107), whose decisions come in X.
+The decisions of lanes 0 and 1 of pipeline 0 are X from the first row on, and so is the value of every entry of lane 0's channel list, whose symbols are known.
+In irb_chan that value comes through the margin and the reciprocal product from ``dhd_r``, the distance accumulator, whose bit 19 stays X through the clear by the first square in the same way as ``lane_r`` above.
+``dhd_r`` has no reset in ``rtl/irb_chan.sv``, and the same fix there has not been made, so the decode has not finished on the netlist.
+Other accumulators of the datapath cleared the same way can fail next, and have not been looked for.
+The failure is listed in the README's known issues.
+Verilator's random start (``make gls-top``) cannot show this kind of failure, because every register holds 0 or 1 there.
 
 Netlists in the top
 ~~~~~~~~~~~~~~~~~~~
