@@ -350,8 +350,15 @@ We worked back from ``m_axis_tvalid`` with a debugging script, not kept in the p
 It gives this chain: irb_out's stream valid (cycle 1167), irb_dec's packer state and length (1165), its finished-job flags and ``run_r`` (1109), and the products of the row check (1107), whose decisions come in X.
 The decisions of lanes 0 and 1 of pipeline 0 are X from the first row on, and so is the value of every entry of lane 0's channel list, whose symbols are known.
 In irb_chan that value comes through the margin and the reciprocal product from ``dhd_r``, the distance accumulator, whose bit 19 stays X through the clear by the first square in the same way as ``lane_r`` above.
-``dhd_r`` has no reset in ``rtl/irb_chan.sv``, and the same fix there has not been made, so the decode has not finished on the netlist.
-Other accumulators of the datapath cleared the same way can fail next, and have not been looked for.
+``dhd_r`` has no reset in ``rtl/irb_chan.sv``, and the same fix there has not been made.
+Two other accumulators of the datapath are cleared the same way and have no reset, ``acc_r`` in irb_vnu_front (cleared by the normalization start) and ``least_r`` and ``listed_least_r`` in irb_ecn (set to all ones by the first write), and a search of the RTL for clears written as a conditional expression on the register itself found no other without reset.
+Clears written as a branch of their own, as ``lane_r``'s was, have not been searched for.
+
+As an experiment, and not as a fix, we gated the D input of those flip-flops with ``i_rst_n`` in a copy of the inlined netlists (a synchronous reset on 91 flip-flops of the three modules' netlists) and ran the decode test's steps on it with the same seed.
+It passed: the load, then the frame decoded in three iterations and converged, checked against the model, in about 3,140 cycles, 629 s and 2.7 GB.
+With ``dhd_r`` alone gated it failed as before, at cycle 1168 on ``m_axis_tvalid``, and with ``dhd_r`` and ``acc_r`` gated (37 flip-flops of the two modules' netlists) it passed again, in 604 s.
+So the decode test on the netlist is expected to pass once ``dhd_r`` and ``acc_r`` are reset in the RTL and irb_chan and irb_vnu_front are synthesized again, but that has not been done, and ``make gls-top-small`` fails until then.
+irb_ecn's two registers were not needed by this test and would be reset the same way to be safe.
 The failure is listed in the README's known issues.
 Verilator's random start (``make gls-top``) cannot show this kind of failure, because every register holds 0 or 1 there.
 

@@ -205,7 +205,7 @@ None of these is a data corruption or a hang.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
 * Timing is measured before placement for most units, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. A flattened synthesis of the whole small top, on one core, had reached Yosys's optimization after technology mapping after 55 minutes at 6.6 GB and was stopped to free memory for the unit runs. irb_sched's worst path, from a context's go input to its launch output, has 40 % of the period inside the unit and passes by 40.9 ps (`make synth`, doc/architecture.rst, Synthesis and timing), a thin margin for a port-to-port path whose input comes from a flip-flop in irb_core. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair after the clock tree was not run for it.
 * Layout (`make pnr`): on the current RTL and constraint irb_vnu_front, irb_vnu_back, irb_prep and irb_ecn have been laid out (doc/architecture.rst, Layout). irb_out was laid out with the port delays on the ideal clock, and irb_chan, which is in `PNR_UNITS`, has not finished a run on this RTL, because the layouts run one at a time and irb_prep's took 174 minutes. irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. A unit of about 25,000 cells takes an hour and a half to three hours on two or three cores of this loaded machine, so the decoder as a whole, irb_dma and the units above 60,000 cells are not laid out. The whole top of each build has not been run past synthesis: a flattened synthesis of the small top reached Yosys's optimization after technology mapping in 55 minutes at 6.6 GB and was stopped.
-* The release check on the top's netlist is met only in part. `make gls-top-small` assembles the small build's whole irb_top (2,086,810 cells) from its units' and levels' own netlists and runs it in Icarus from X: every control output of irb_top is known after a one-cycle reset, and the decode test loads the code table without error but fails in the decode. At cycle 1107 after reset the decoder's row check takes X decisions, and the X reaches `m_axis_tvalid` through irb_dec's packer at cycle 1168, where the testbench stops. The decisions are X because the values of the channel lists are X, and they come from irb_chan's distance accumulator `dhd_r`, which has no reset and whose bit 19 keeps its start-up X through the clear by the first square: with the clear on, the netlist's next-state logic for that bit takes the bit's own output both plain and inverted (`q & ~q`), which is a known value in hardware and x in simulation. The table load failed the same way before (irb_code's `lane_r` at cycle 309), and the loader's parse registers are now reset in `rtl/irb_code_load.sv`. The same reset of `dhd_r` in `rtl/irb_chan.sv` has not been made, other registers of the datapath cleared the same way have not been looked for, and the decode has not finished on the netlist (`doc/test_plan.rst`, The small top's netlist). Icarus cannot elaborate this netlist with the library's cell models as modules within the 8 GB a run may take here (8.8 KB per cell), so each cell is replaced by its model's gates or one UDP per output, which `dv/gls/check_inline.py` holds to the models on every input in 0, 1 and x. The simulation runs at about 6 to 7 cycles per second. The large build's top is not run at gate level as a whole: `make gls` holds seven large units to the check on their own netlists in Icarus, with a unit test in place of a top-level test, and `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
+* The release check on the top's netlist is met only in part. `make gls-top-small` assembles the small build's whole irb_top (2,086,810 cells) from its units' and levels' own netlists and runs it in Icarus from X: every control output of irb_top is known after a one-cycle reset, and the decode test loads the code table without error but fails in the decode. At cycle 1107 after reset the decoder's row check takes X decisions, and the X reaches `m_axis_tvalid` through irb_dec's packer at cycle 1168, where the testbench stops. The decisions are X because the values of the channel lists are X, and they come from irb_chan's distance accumulator `dhd_r`, which has no reset and whose bit 19 keeps its start-up X through the clear by the first square: with the clear on, the netlist's next-state logic for that bit takes the bit's own output both plain and inverted (`q & ~q`), which is a known value in hardware and x in simulation. The table load failed the same way before (irb_code's `lane_r` at cycle 309), and the loader's parse registers are now reset in `rtl/irb_code_load.sv`. The same reset of `dhd_r` in `rtl/irb_chan.sv`, and of the two accumulators cleared the same way (`acc_r` in `rtl/irb_vnu_front.sv`, `least_r` and `listed_least_r` in `rtl/irb_ecn.sv`), has not been made. With `dhd_r` and `acc_r` gated by `i_rst_n` in a copy of the netlist, as an experiment, the decode test passed (about 3,140 cycles in about 10 minutes), and with `dhd_r` alone gated it failed as before, so `make gls-top-small` fails until the RTL has those resets and irb_chan and irb_vnu_front are synthesized again (`doc/test_plan.rst`, The small top's netlist). Icarus cannot elaborate this netlist with the library's cell models as modules within the 8 GB a run may take here (8.8 KB per cell), so each cell is replaced by its model's gates or one UDP per output, which `dv/gls/check_inline.py` holds to the models on every input in 0, 1 and x. The simulation runs at about 6 to 7 cycles per second. The large build's top is not run at gate level as a whole: `make gls` holds seven large units to the check on their own netlists in Icarus, with a unit test in place of a top-level test, and `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles. Its last run, on the current RTL with every test passing, measured 98.7 % of lines, 99.2 % of branch arms and 43 of 43 cover points on the small build, and 98.0 %, 99.0 % and 47 of 47 on the large build (which leaves out the 16 tests of `top_bench.REGRESS_ONLY`), in 83 minutes with two groups at a time. Three load cases of `test_load.py` written after that run were run on the coverage models and merged with its data, which gives 98.9 % and 99.3 % on the small build and 98.2 % and 99.1 % on the large build. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the pending-load rule of stream samples (`irb_host_stream`) has no proof. The fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3 without convergence, so the flush behind a converging row is not in them, with the plan unit as a cut point, and their helper invariants that name the bench's shadow of the pipelines run only in the proof.
