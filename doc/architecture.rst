@@ -1164,9 +1164,10 @@ The levels with black boxes give these worst setup slacks (netlist timing, no ho
 Level, build                                 Setup slack  Worst setup endpoint
 ===========================================  ===========  ==========================================
 irb_top, large and small                     +2,103 ps    table-slot arbiter owner register
-irb_core, large (with irb_smp_store)         +798 ps      init ready (output)
-irb_core, small                              +738 ps      init ready (output)
-irb_pipe, small                              +1,021 ps    decision columns (output)
+irb_core, large (with irb_smp_store)         +802 ps      init ready (output) from the go context (input)
+irb_core, small                              +766 ps      init ready (output) from the go context (input)
+irb_pipe, large                              +991 ps      decision columns (output)
+irb_pipe, small                              +1,027 ps    decision columns (output)
 ===========================================  ===========  ==========================================
 
 Before the change, 73 % of irb_dma's area was its flip-flop buffers (``irb_ram_ff``), and after its engines were widened 81 % of irb_harq's area was the flip-flop arrays of its two engines (45 % in flip-flops themselves, the rest their write and read multiplexers).

@@ -130,7 +130,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
-| Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps, irb_core +798 ps (large) and +738 ps (small), irb_pipe +1,021 ps (small) | no negative slack | `make synth` |
+| Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
 
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
@@ -206,7 +206,7 @@ None of these is a data corruption or a hang.
 
 * The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
-* Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. The levels with black boxes (irb_top, irb_core, irb_pipe) were last timed before the go register of each context moved from irb_core into irb_sched, and have not been run again. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair runs only after the clock tree. Its layout, where that repair runs, has +1.5 ps of hold slack at WC and +8.1 ps at BC.
+* Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair runs only after the clock tree. Its layout, where that repair runs, has +1.5 ps of hold slack at WC and +8.1 ps at BC.
 * Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out, irb_chan and irb_dma of the large build, and irb_enc of the small build (32,359 cells, against 67,500 in the large build's synthesis), are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma's first run was stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, and its second run, from the first one's global route, passed at 18.9 GB. irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
 * The release check on the top's netlist is met only in part. `make gls-top-small` assembles the small build's whole irb_top (2,086,810 cells) from its units' and levels' own netlists and runs it in Icarus from X: every control output of irb_top is known after a one-cycle reset, and the decode test loads the code table without error but fails in the decode. At cycle 1107 after reset the decoder's row check takes X decisions, and the X reaches `m_axis_tvalid` through irb_dec's packer at cycle 1168, where the testbench stops. The decisions are X because the values of the channel lists are X, and they come from irb_chan's distance accumulator `dhd_r`, which has no reset and whose bit 19 keeps its start-up X through the clear by the first square: with the clear on, the netlist's next-state logic for that bit takes the bit's own output both plain and inverted (`q & ~q`), which is a known value in hardware and x in simulation. The table load failed the same way before (irb_code's `lane_r` at cycle 309), and the loader's parse registers are now reset in `rtl/irb_code_load.sv`. The same reset of `dhd_r` in `rtl/irb_chan.sv`, and of the two accumulators cleared the same way (`acc_r` in `rtl/irb_vnu_front.sv`, `least_r` and `listed_least_r` in `rtl/irb_ecn.sv`), has not been made. With `dhd_r` and `acc_r` gated by `i_rst_n` in a copy of the netlist, as an experiment, the decode test passed (about 3,140 cycles in about 10 minutes), and with `dhd_r` alone gated it failed as before, so `make gls-top-small` fails until the RTL has those resets and irb_chan and irb_vnu_front are synthesized again (`doc/test_plan.rst`, The small top's netlist). Icarus cannot elaborate this netlist with the library's cell models as modules within the 8 GB a run may take here (8.8 KB per cell), so each cell is replaced by its model's gates or one UDP per output, which `dv/gls/check_inline.py` holds to the models on every input in 0, 1 and x. The simulation runs at about 6 to 7 cycles per second. The large build's top is not run at gate level as a whole: `make gls` holds seven large units to the check on their own netlists in Icarus, with a unit test in place of a top-level test, and `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
