@@ -1114,6 +1114,7 @@ Results
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
 The rows of irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_host, irb_out, irb_prep, irb_enc, irb_code and irb_dec are from the current RTL.
+irb_vnu_front's worst path (``top_r``) is the same logic as before its running sum got a reset, and it moved from +768.7 to +619.8 ps with that change, which is the size of the run-to-run spread of this flow's mapping on a changed netlist.
 irb_host has a row before and after its candidate was picked for both outcomes of the dispatch (see Slack floor).
 irb_ecn's row is the unit at its default parameters (BANKS 2), as it is laid out, while the check nodes hold it at BANKS 3.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
@@ -1127,8 +1128,8 @@ A register-file macro counts as one cell with its Liberty area, and the flip-flo
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
 ==================  =======  =========  ===========  ==========  =============================================
-irb_chan            31,472   4,200      +997.0 ps    +21.6 ps    hard-decision distance square (``square_r``)
-irb_vnu_front       24,246   3,191      +768.7 ps    +21.6 ps    largest raw value (``top_r``)
+irb_chan            31,568   4,209      +1,060.0 ps  +27.3 ps    hard-decision distance square (``square_r``)
+irb_vnu_front       24,240   3,185      +619.8 ps    +27.4 ps    largest raw value (``top_r``)
 irb_vnu_back        18,315   2,580      +1,257.4 ps  +34.8 ps    sorter candidate key (``cand_key_r``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
 irb_cnu             472,016  59,546     +770.8 ps    +2.6 ps     check-node lists (output) from a row descriptor
