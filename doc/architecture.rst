@@ -1114,7 +1114,7 @@ Results
 
 Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
 The rows of irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_host, irb_out, irb_prep, irb_enc, irb_code and irb_dec are from the current RTL.
-irb_vnu_front's worst path (``top_r``) is the same logic as before its running sum got a reset, and it moved from +768.7 to +619.8 ps with that change, which is the size of the run-to-run spread of this flow's mapping on a changed netlist.
+irb_vnu_front's worst path (``top_r``) does not pass through its running sum, and it moved from +768.7 to +619.8 ps when that sum got a reset, so the move comes from the synthesis mapping a changed netlist differently, not from a longer path.
 irb_host has a row before and after its candidate was picked for both outcomes of the dispatch (see Slack floor).
 irb_ecn's row is the unit at its default parameters (BANKS 2), as it is laid out, while the check nodes hold it at BANKS 3.
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
