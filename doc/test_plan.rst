@@ -253,7 +253,7 @@ None of these netlists holds a register-file or RAM macro, so the macro models a
 The target fails when Icarus 13, ``$FLOW_HOME``, a cell model or a netlist is missing, when a netlist is older than the RTL, when synthesis or the Icarus build fails, or when a test fails or a run holds another number of tests than listed.
 It runs outside CI, because it takes over ten minutes.
 
-The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below), which meets the reset half and fails the decode test in the decoder's datapath.
+The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below), which passes both on the release RTL.
 The large build's top is not run at gate level as a whole, so each large unit in ``GLS_UNITS`` is held to the requirement on its own netlist, with its unit test in place of a top-level test.
 The other large units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level at that size.
 ``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
@@ -276,30 +276,29 @@ The runs go one at a time on two cores, and a run is stopped past 8 GB.
 ===================================  ========  ======  ===========
 Run (small build)                    Cells     Time    Peak memory
 ===================================  ========  ======  ===========
-irb_top, units as black boxes        57        10 s    0.2 GB
-irb_core, units as black boxes       151,826   140 s   0.6 GB
-irb_pipe, units as black boxes       76,118    45 s    0.4 GB
-irb_ram_sp, DEPTH 8, WIDTH 254       21,007    20 s    0.2 GB
-irb_ram_sp, DEPTH 96, WIDTH 254      10,793    15 s    0.2 GB
-irb_out                              12,579    15 s    0.2 GB
-irb_chan                             18,264    30 s    0.2 GB
-irb_vnu_front                        15,294    25 s    0.3 GB
-irb_vnu_back                         10,808    20 s    0.2 GB
-irb_enc                              31,475    45 s    0.3 GB
-irb_dma                              51,379    80 s    0.3 GB
-irb_host                             83,271    185 s   0.8 GB
-irb_cnu                              142,608   165 s   0.6 GB
-irb_code                             89,694    90 s    0.4 GB
-irb_harq                             103,716   180 s   0.7 GB
-irb_dec, INIT_LANES 3                130,698   351 s   0.8 GB
-irb_sched, irb_core's values         80,842    125 s   0.5 GB
+irb_top, units as black boxes        64        5 s     0.0 GB
+irb_core, units as black boxes       148,092   100 s   0.6 GB
+irb_pipe, units as black boxes       76,118    25 s    0.4 GB
+irb_ram_sp, DEPTH 8, WIDTH 254       21,007    10 s    0.2 GB
+irb_ram_sp, DEPTH 96, WIDTH 254      10,793    10 s    0.2 GB
+irb_out                              12,579    10 s    0.2 GB
+irb_chan                             18,296    20 s    0.3 GB
+irb_vnu_front                        14,990    15 s    0.3 GB
+irb_vnu_back                         10,808    15 s    0.2 GB
+irb_enc                              31,475    30 s    0.3 GB
+irb_dma                              53,436    40 s    0.3 GB
+irb_host                             84,068    100 s   0.9 GB
+irb_cnu                              142,608   110 s   0.7 GB
+irb_code                             89,694    80 s    0.4 GB
+irb_harq                             120,635   115 s   0.8 GB
+irb_dec, INIT_LANES 3                130,698   225 s   0.8 GB
+irb_sched, irb_core's values         82,532    65 s    0.5 GB
 ===================================  ========  ======  ===========
 
-The cell counts include the macros, and the times and memory are the wall time and the largest resident size of each run, polled every 5 s, in one run of about 27 minutes.
-irb_code's row is from a later run of that unit alone, on one core, after the reset change to its loader described below.
+The cell counts include the macros, and the times and memory are the wall time and the largest resident size of each run, polled every 5 s, in the run on the release RTL, which took 16 minutes.
 A netlist is taken only if it is newer than every RTL file that its cells name, every package and the file of each of its black boxes, so that a change to one unit asks for that unit's run and no other (``dv/gls/top_synth.py --only irb_code``).
 Each level's black boxes are then renamed after their parameter sets, and the 17 netlists are read together.
-With two pipelines of six lanes each, the whole top holds 2,086,810 cells and 105 macros, and its 292,765 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
+With two pipelines of six lanes each, the whole top holds 2,101,275 cells and 105 macros on the release RTL, and its 293,198 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
 The clock check matters for the same reason as in ``make gls``.
 Note that a black box connects what its instance connects, so the ext RAMs of irb_pipe (DEPTH 8) take the 7-bit lane address on a 3-bit port, and Icarus warns that it drops the high bits, as the RTL's port connection does.
 
@@ -326,10 +325,10 @@ The second uses the top-level testbench (``dv/tests/top/top_bench.py``) unchange
 ================  ======  ===================================================================  ============  =====
 Test              Result  Detail                                                               Memory        Time
 ================  ======  ===================================================================  ============  =====
-reset_from_x      pass    every control output known from the reset edge through 100 cycles,   1.9 GB        34 s
-                          at 6.9 cycles per second
-decode            fail    the table load passes, and the decoder's first row check goes X      1.9 GB        201 s
-                          at cycle 1107, which reaches ``m_axis_tvalid`` at cycle 1168
+reset_from_x      pass    every control output known from the reset edge through 100 cycles,   1.9 GB        32 s
+                          at 7.3 cycles per second
+decode            pass    the table load, then the frame decoded in three iterations and       2.1 GB        687 s
+                          converged, against the model, in 3,141 cycles
 ================  ======  ===================================================================  ============  =====
 
 The simulation runs at about 6 to 7 cycles per second (101 cycles in 15 s after a load of about 20 s), because each edge of the clock evaluates the two UDPs of each of about 292,000 flip-flops.
@@ -351,16 +350,15 @@ We worked back from ``m_axis_tvalid`` with a debugging script, not kept in the p
 It gives this chain: irb_out's stream valid (cycle 1167), irb_dec's packer state and length (1165), its finished-job flags and ``run_r`` (1109), and the products of the row check (1107), whose decisions come in X.
 The decisions of lanes 0 and 1 of pipeline 0 are X from the first row on, and so is the value of every entry of lane 0's channel list, whose symbols are known.
 In irb_chan that value comes through the margin and the reciprocal product from ``dhd_r``, the distance accumulator, whose bit 19 stays X through the clear by the first square in the same way as ``lane_r`` above.
-``dhd_r`` has no reset in ``rtl/irb_chan.sv``, and the same fix there has not been made.
+``dhd_r`` had no reset in ``rtl/irb_chan.sv``.
 Two other accumulators of the datapath are cleared the same way and have no reset, ``acc_r`` in irb_vnu_front (cleared by the normalization start) and ``least_r`` and ``listed_least_r`` in irb_ecn (set to all ones by the first write), and a search of the RTL for clears written as a conditional expression on the register itself found no other without reset.
 Clears written as a branch of their own, as ``lane_r``'s was, have not been searched for.
 
 As an experiment, and not as a fix, we gated the D input of those flip-flops with ``i_rst_n`` in a copy of the inlined netlists (a synchronous reset on 91 flip-flops of the three modules' netlists) and ran the decode test's steps on it with the same seed.
 It passed: the load, then the frame decoded in three iterations and converged, checked against the model, in about 3,140 cycles, 629 s and 2.7 GB.
 With ``dhd_r`` alone gated it failed as before, at cycle 1168 on ``m_axis_tvalid``, and with ``dhd_r`` and ``acc_r`` gated (37 flip-flops of the two modules' netlists) it passed again, in 604 s.
-So the decode test on the netlist is expected to pass once ``dhd_r`` and ``acc_r`` are reset in the RTL and irb_chan and irb_vnu_front are synthesized again, but that has not been done, and ``make gls-top-small`` fails until then.
-irb_ecn's two registers were not needed by this test and would be reset the same way to be safe.
-The failure is listed in the README's known issues.
+``dhd_r`` and ``acc_r`` are now reset in the RTL, and with them the whole ``make gls-top-small`` (synthesis of every unit and level, assembly, build and both tests) passed on the release RTL in 1,760 s, with the results in the table above.
+irb_ecn's two registers were not needed by this test and are not reset, which the README's known issues list.
 Verilator's random start (``make gls-top``) cannot show this kind of failure, because every register holds 0 or 1 there.
 
 Netlists in the top

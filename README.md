@@ -84,7 +84,7 @@ Outside CI:
 * `make formal-known` runs the proofs listed in `dv/formal/known.txt`, none today.
 * `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit again when its sources have changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
 * `make gls-top` builds the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (`dv/gls/top.py`, or the netlists of `GLS_TOP_UNITS`), checks that every control output leaves reset the same under four random starts, and runs a decode test and a reset in mid-traffic on the RTL and on the netlists (`doc/test_plan.rst`, Netlists in the top).
-* `make gls-top-small` simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13 from X (`dv/gls/top_small.py`, see `doc/test_plan.rst`, The small top's netlist). Every unit and every level above the units is synthesized on its own at the parameters of its instances (`dv/gls/top_synth.py`, one run at a time, about 27 minutes), the 17 netlists are read together with each cell replaced by its library model's gates or UDP (`dv/gls/inline_cells.py`), and the top must leave a one-cycle reset with every control output known and then load a code and decode one frame against the model.
+* `make gls-top-small` simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13 from X (`dv/gls/top_small.py`, see `doc/test_plan.rst`, The small top's netlist). Every unit and every level above the units is synthesized on its own at the parameters of its instances (`dv/gls/top_synth.py`, one run at a time, 16 minutes in the last run), the 17 netlists are read together with each cell replaced by its library model's gates or UDP (`dv/gls/inline_cells.py`), and the top must leave a one-cycle reset with every control output known and then load a code and decode one frame against the model.
 * `make coverage` builds the testbench models with Verilator's line and user coverage, runs the unit, decoder-core and top-level tests of both builds under it and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`).
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
@@ -128,6 +128,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +1,060 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +1,164 ps, irb_harq +544 ps, irb_enc +710 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
+| Small build's whole irb_top as a synthesized netlist (2,101,275 cells) in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | pass (3,141 cycles in 687 s) | | `make gls-top-small` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
@@ -138,7 +139,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and gate-level runs used the others, passed in 2,869 s. That tree differs from the landed head in README and document text, the gate-level top script (`dv/gls`, outside CI) and the testbench's use of the model's table cache for its inverse tables. Its groups took, in wall time: top-large 1,299 s, top-small 708 s, core-small 505 s, formal-sched 500 s, mutants 447 s, unit-large 429 s, unit-small 304 s, elab-large 267 s, equiv 214 s, model 166 s, formal-pick_bulk 116 s, formal-pick_urg 111 s, lint 50 and 76 s, elab-small 48 s, formal-fetch 26 s and the other four proofs under 5 s each. The tree as landed, whose code differs from that one only in the testbench's table cache, passed `.ci/run` the same way in 3,138 s while a second CI run on three cores (`taskset -c 2,3,4`, passed in 2,197 s) and a layout shared the machine.
+CI time: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
 
 ### Latency bound
 
@@ -198,9 +199,9 @@ Layout (`make pnr`, at 450 MHz, both corners, no negative slack and no DRC viola
 irb_chan and irb_vnu_front were laid out before their sums got a reset, which adds one reset term to one register of each.
 Not laid out: irb_cnu, irb_dec, irb_harq, irb_sched, irb_code and irb_host, which have 80,000 to 143,000 cells even in the small build (113,000 to 472,000 in the large one) and are signed off on their synthesis timing with at least 500 ps of setup slack, and the levels above the units and the whole top of either build.
 
-GATE_LEVEL_PLACEHOLDER
+Gate level (`make gls-top-small`): the small build's whole irb_top, assembled from its units' netlists (2,101,275 cells), leaves reset from X with every control output known in Icarus and decodes a frame against the model. The large build's top is not simulated as a netlist, and seven of its units are (`make gls`), three of them inside the RTL top (`make gls-top`).
 
-CI_PLACEHOLDER
+`.ci/run` passes on a clean clone with an empty HOME on two cores in 997 s (Measured results), and `make core-large`, `make top-regress` and `make coverage` pass outside it.
 
 It does not contain the requirements' later work (symbol demapping from 16- and 64-QAM, a trellis check node, a second decoder core, parity on the message memories and clock gating of idle pipelines).
 These issues remain, each given in full under Known issues:
@@ -220,7 +221,7 @@ None of these is a data corruption or a hang.
 * Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
 * Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair runs only after the clock tree. Its layout, where that repair runs, has +1.5 ps of hold slack at WC and +8.1 ps at BC.
 * Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out, irb_chan and irb_dma of the large build, and irb_enc of the small build (32,359 cells, against 67,500 in the large build's synthesis), are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma's first run was stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, and its second run, from the first one's global route, passed at 18.9 GB. irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
-* The release check on the top's netlist is met only in part. `make gls-top-small` assembles the small build's whole irb_top (2,086,810 cells) from its units' and levels' own netlists and runs it in Icarus from X: every control output of irb_top is known after a one-cycle reset, and the decode test loads the code table without error but fails in the decode. At cycle 1107 after reset the decoder's row check takes X decisions, and the X reaches `m_axis_tvalid` through irb_dec's packer at cycle 1168, where the testbench stops. The decisions are X because the values of the channel lists are X, and they come from irb_chan's distance accumulator `dhd_r`, which has no reset and whose bit 19 keeps its start-up X through the clear by the first square: with the clear on, the netlist's next-state logic for that bit takes the bit's own output both plain and inverted (`q & ~q`), which is a known value in hardware and x in simulation. The table load failed the same way before (irb_code's `lane_r` at cycle 309), and the loader's parse registers are now reset in `rtl/irb_code_load.sv`. The same reset of `dhd_r` in `rtl/irb_chan.sv`, and of the two accumulators cleared the same way (`acc_r` in `rtl/irb_vnu_front.sv`, `least_r` and `listed_least_r` in `rtl/irb_ecn.sv`), has not been made. With `dhd_r` and `acc_r` gated by `i_rst_n` in a copy of the netlist, as an experiment, the decode test passed (about 3,140 cycles in about 10 minutes), and with `dhd_r` alone gated it failed as before, so `make gls-top-small` fails until the RTL has those resets and irb_chan and irb_vnu_front are synthesized again (`doc/test_plan.rst`, The small top's netlist). Icarus cannot elaborate this netlist with the library's cell models as modules within the 8 GB a run may take here (8.8 KB per cell), so each cell is replaced by its model's gates or one UDP per output, which `dv/gls/check_inline.py` holds to the models on every input in 0, 1 and x. The simulation runs at about 6 to 7 cycles per second. The large build's top is not run at gate level as a whole: `make gls` holds seven large units to the check on their own netlists in Icarus, with a unit test in place of a top-level test, and `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL, and everything else in the top stays RTL, the 32 instances each of irb_chan, irb_vnu_front and irb_vnu_back and the 72 of irb_ecn among it: with those netlists in place Verilator had not finished building the top after 26 minutes at 12 GB. Verilator has no X, so that reset check asks every control output to take the same values under four random starts, and Icarus, which has X, cannot read the top's RTL (irb_planner, irb_cnu, irb_ecn, irb_pipe, irb_dma_rd and ten other files give errors). With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The same netlist passes its Icarus test with the library's model. The netlists after layout, except irb_vnu_front's, are not simulated.
+* The top's netlist is simulated for the small build only. `make gls-top-small` assembles the small build's whole irb_top (2,101,275 cells) from its units' and levels' own netlists and runs it in Icarus from X, where it leaves a one-cycle reset with every control output known and decodes a C64[142,71] frame in three iterations against the model (3,141 cycles in 687 s), `make gls-top-small` taking 1,760 s in all. The run first failed in the table load and then in the decode, on registers without reset that the design clears before it reads them: the netlist's next-state logic of some of their bits takes the bit's own output both plain and inverted (`q & ~q`), which is known in hardware and x in simulation. The code loader's parse registers, irb_chan's distance sum and irb_vnu_front's running sum are now reset. `least_r` and `listed_least_r` in irb_ecn are cleared the same way and have no reset, and a search for such clears written as a branch of their own has not been made, so a longer gate-level run may find more. Icarus cannot elaborate this netlist with the library's cell models as modules within the 8 GB a run may take here (8.8 KB per cell), so each cell is replaced by its model's gates or one UDP per output, which `dv/gls/check_inline.py` holds to the models on every input in 0, 1 and x. The large build's top is not run at gate level as a whole: `make gls` holds seven large units to the check on their own netlists in Icarus, with a unit test in place of a top-level test, and `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (with all its netlists in place Verilator had not finished building that top after 26 minutes at 12 GB). Verilator has no X, so that reset check asks every control output to take the same values under four random starts. With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The netlists after layout, except irb_vnu_front's, are not simulated.
 * The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
 * Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it runs outside CI. Its last run, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), with every test passing, measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build (which leaves out the 29 tests of `top_bench.REGRESS_ONLY`), in 14 minutes with four groups at a time on five cores. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
 * Formal proofs (`make formal`): the fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3, with the plan unit and, except in the spacing proof, the announcement unit as cut points, as a chain of four proofs in which each assumes the invariants that the ones before it proved, and their helper invariants that name the bench's shadow of the pipelines run only in the proof. The stream proofs hold the urgent ring's window, first dispatch stage and stream matcher, with irb_harq as a free environment that gives a job's go before it reports the end of its sample stage.
@@ -231,4 +232,4 @@ None of these is a data corruption or a hang.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores took 48 to 52 minutes (2,869 s and 3,138 s, see Measured results) on a machine busy with other work: under the hour but over the half hour aimed at. The two top-level groups take 33 minutes of it, and the scheduler's interlock proof over 8 minutes of one core. Sampling the ports only in busy cycles would make the top-level testbench cheaper, but its exact-cycle latency checks count on the monitor's per-cycle clock, so it has not been changed. The large decoder-core group (`make core-large`) and the 16 tests of `top_bench.REGRESS_ONLY` run outside CI.
+* CI on two cores took 997 s on the release RTL (see Measured results), and 48 to 52 minutes in earlier runs on a machine busier with layouts. `make coverage` (14 minutes on five cores) runs outside CI, and so do the large decoder-core group (`make core-large`) and the 29 tests of `top_bench.REGRESS_ONLY`, which passed on the release RTL in 448 s and 216 s.
