@@ -1244,6 +1244,7 @@ Each row below compares the two runs of the same RTL.
 Unit            ``make synth``   ``make pnr``, WC setup  Loss
 ==============  ===============  ======================  ========
 irb_vnu_front   +825.1 ps        +327.6 ps               497.5 ps
+irb_vnu_front   +619.8 ps        +247.7 ps               372.1 ps
 irb_vnu_back    +1,259.1 ps      +839.1 ps               420.0 ps
 irb_prep        +1,163.5 ps      +704.8 ps               458.7 ps
 irb_out         +496.9 ps        +77.5 ps                419.4 ps
@@ -1251,6 +1252,7 @@ irb_ecn         +811.5 ps        +671.8 ps               139.7 ps
 ==============  ===============  ======================  ========
 
 The four larger units (20,000 to 34,000 cells after layout) lost 420 to 500 ps, and irb_ecn (14,225 cells) lost 140 ps.
+irb_vnu_front's second row is its RTL with the running sum reset, synthesized and laid out again.
 irb_out's row is the RTL that was laid out, with the port delays on the ideal clock, and its current RTL gives +546.9 ps.
 The floor applies to a unit's worst path, whether it starts and ends at a register or at a port.
 
@@ -1415,7 +1417,7 @@ Slacks are the worst over all paths at each corner after routing, and run time a
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 Unit            Cells   Area um2  Utilization  WC setup   WC hold   BC setup   BC hold   DRC  Run time  Peak memory
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
-irb_vnu_front   25,648  3,264     41.5 %       +327.6 ps  +42.2 ps  +1,087 ps  +23.8 ps  0    90 min    7.8 GB
+irb_vnu_front   25,362  3,244     41.5 %       +247.7 ps  +47.0 ps  +1,137 ps  +25.6 ps  0    14 min    8.4 GB
 irb_vnu_back    20,144  2,712     42.6 %       +839.1 ps  +49.0 ps  +1,218 ps  +28.3 ps  0    66 min    6.7 GB
 irb_prep        32,924  4,329     35.8 %       +704.8 ps  +49.1 ps  +1,139 ps  +29.2 ps  0    174 min   12.7 GB
 irb_ecn         14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
@@ -1426,7 +1428,7 @@ irb_dma         57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
-irb_vnu_front spends 74 minutes of its 90 in detailed routing, which ends with no violation.
+irb_vnu_front's row is its run on the release RTL, with its running sum reset, on four cores. Its earlier run, on the RTL before that reset and on two cores, gave +327.6 ps at WC in 90 minutes, 74 of them in detailed routing.
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
 irb_out, irb_chan and irb_enc ran on three or four cores, with detailed routing 23, 44 and about 10 minutes of their runs.

@@ -122,7 +122,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,610 cells, 4,141 um2, utilization 41.0 %, 0 DRC; WC setup +790.1 ps, hold +55.0 ps; BC setup +1,271 ps, hold +31.3 ps; 55 min, 9.5 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
 | irb_dma (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 57,002 cells, 8,900 um2, utilization 42.0 %, 0 DRC; WC setup +277.1 ps, hold +1.5 ps; BC setup +637.4 ps, hold +8.1 ps; 30 min, 18.9 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
-| irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,648 cells, 3,264 um2, utilization 41.5 %, 0 DRC; WC setup +327.6 ps, hold +42.2 ps; BC setup +1,087 ps, hold +23.8 ps; 90 min, 7.8 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
+| irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,362 cells, 3,244 um2, utilization 41.5 %, 0 DRC; WC setup +247.7 ps, hold +47.0 ps; BC setup +1,137 ps, hold +25.6 ps; 14 min, 8.4 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
