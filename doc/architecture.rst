@@ -1244,16 +1244,19 @@ Each row below compares the two runs of the same RTL.
 Unit            ``make synth``   ``make pnr``, WC setup  Loss
 ==============  ===============  ======================  ========
 irb_vnu_front   +825.1 ps        +327.6 ps               497.5 ps
-irb_vnu_front   +619.8 ps        +247.7 ps               372.1 ps
 irb_vnu_back    +1,259.1 ps      +839.1 ps               420.0 ps
 irb_prep        +1,163.5 ps      +704.8 ps               458.7 ps
 irb_out         +496.9 ps        +77.5 ps                419.4 ps
 irb_ecn         +811.5 ps        +671.8 ps               139.7 ps
+irb_vnu_front   +619.8 ps        +247.7 ps               372.1 ps
+irb_chan        +1,060.0 ps      +687.9 ps               372.1 ps
+irb_out         +546.9 ps        +333.4 ps               213.5 ps
+irb_dma         +550.4 ps        +277.1 ps               273.3 ps
 ==============  ===============  ======================  ========
 
-The four larger units (20,000 to 34,000 cells after layout) lost 420 to 500 ps, and irb_ecn (14,225 cells) lost 140 ps.
-irb_vnu_front's second row is its RTL with the running sum reset, synthesized and laid out again.
-irb_out's row is the RTL that was laid out, with the port delays on the ideal clock, and its current RTL gives +546.9 ps.
+The first five rows are runs on the RTL before this release's timing changes, and in them the four larger units (20,000 to 34,000 cells after layout) lost 420 to 500 ps and irb_ecn (14,225 cells) lost 140 ps.
+irb_out's row among them had the port delays on the ideal clock.
+The last four rows are the release RTL with the reference pin, on which irb_vnu_front, irb_chan, irb_out and irb_dma lost 213 to 372 ps.
 The floor applies to a unit's worst path, whether it starts and ends at a register or at a port.
 
 irb_host fell below the floor on the current RTL, at +250.2 ps, on a path from a slot's valid bit (``i_slot_valid``) through the urgent ring's engine checks, which hold the bulk ring's HARQ offer in the same cycle, and the bulk ring's engine checks to the candidate register of its first dispatch stage (``irb_host_pick``).
@@ -1422,15 +1425,15 @@ irb_vnu_back    20,144  2,712     42.6 %       +839.1 ps  +49.0 ps  +1,218 ps  +
 irb_prep        32,924  4,329     35.8 %       +704.8 ps  +49.1 ps  +1,139 ps  +29.2 ps  0    174 min   12.7 GB
 irb_ecn         14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
 irb_out         30,186  4,166     41.4 %       +333.4 ps  +44.5 ps  +633.5 ps  +25.7 ps  0    32 min    9.6 GB
-irb_chan        30,610  4,141     41.0 %       +790.1 ps  +55.0 ps  +1,271 ps  +31.3 ps  0    55 min    9.5 GB
+irb_chan        30,724  4,159     41.0 %       +687.9 ps  +55.0 ps  +1,269 ps  +33.4 ps  0    17 min    10.1 GB
 irb_enc, small  32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 ps  +9.6 ps   0    18 min    10.7 GB
 irb_dma         57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +8.1 ps   0    30 min    18.9 GB
 ==============  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
-irb_vnu_front's row is its run on the release RTL, with its running sum reset, on four cores. Its earlier run, on the RTL before that reset and on two cores, gave +327.6 ps at WC in 90 minutes, 74 of them in detailed routing.
+The rows of irb_vnu_front and irb_chan are their runs on the release RTL, with their sums reset, on four cores. Their earlier runs, before that reset, gave +327.6 ps at WC in 90 minutes on two cores (irb_vnu_front) and +790.1 ps in 55 minutes on three (irb_chan).
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
-irb_out, irb_chan and irb_enc ran on three or four cores, with detailed routing 23, 44 and about 10 minutes of their runs.
+irb_out and irb_enc ran on three and four cores.
 irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine and was stopped by hand, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).

@@ -67,7 +67,7 @@ make check
 
 which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
 `make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
-Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL of the decoder core in 448 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
+Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL in 424 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
 A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. None is marked today.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
@@ -119,7 +119,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
-| irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,610 cells, 4,141 um2, utilization 41.0 %, 0 DRC; WC setup +790.1 ps, hold +55.0 ps; BC setup +1,271 ps, hold +31.3 ps; 55 min, 9.5 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
+| irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
 | irb_dma (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 57,002 cells, 8,900 um2, utilization 42.0 %, 0 DRC; WC setup +277.1 ps, hold +1.5 ps; BC setup +637.4 ps, hold +8.1 ps; 30 min, 18.9 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
 | irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,362 cells, 3,244 um2, utilization 41.5 %, 0 DRC; WC setup +247.7 ps, hold +47.0 ps; BC setup +1,137 ps, hold +25.6 ps; 14 min, 8.4 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
@@ -196,7 +196,6 @@ Compared with the last untagged state, the release moves the go register of each
 It fixes the stream matcher for a dispatched stream job that retires before the rest of its packet (design review row 32), which could stall the input stream or give the rest of the packet to a later job, and it resets the code loader's parse registers, irb_chan's distance sum and irb_vnu_front's running sum, so that the top's netlist decodes from X.
 
 Layout (`make pnr`, at 450 MHz, both corners, no negative slack and no DRC violation): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn (BANKS 2), irb_out, irb_chan and irb_dma of the large build, and irb_enc of the small build.
-irb_chan and irb_vnu_front were laid out before their sums got a reset, which adds one reset term to one register of each.
 Not laid out: irb_cnu, irb_dec, irb_harq, irb_sched, irb_code and irb_host, which have 80,000 to 143,000 cells even in the small build (113,000 to 472,000 in the large one) and are signed off on their synthesis timing with at least 500 ps of setup slack, and the levels above the units and the whole top of either build.
 
 Gate level (`make gls-top-small`): the small build's whole irb_top, assembled from its units' netlists (2,101,275 cells), leaves reset from X with every control output known in Icarus and decodes a frame against the model. The large build's top is not simulated as a netlist, and seven of its units are (`make gls`), three of them inside the RTL top (`make gls-top`).
@@ -232,4 +231,4 @@ None of these is a data corruption or a hang.
 * Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
 * The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores took 997 s on the release RTL (see Measured results), and 48 to 52 minutes in earlier runs on a machine busier with layouts. `make coverage` (14 minutes on five cores) runs outside CI, and so do the large decoder-core group (`make core-large`) and the 29 tests of `top_bench.REGRESS_ONLY`, which passed on the release RTL in 448 s and 216 s.
+* CI on two cores took 997 s on the release RTL (see Measured results), and 48 to 52 minutes in earlier runs on a machine busier with layouts. `make coverage` (14 minutes on five cores) runs outside CI, and so do the large decoder-core group (`make core-large`) and the 29 tests of `top_bench.REGRESS_ONLY`, which passed on the release RTL in 424 s and 174 s.
