@@ -1,9 +1,10 @@
 // Write-back record of the scheduler
 // The write-backs and the columns they free must not come from the write-back ports, whose paths
-// through the interlock and the stop to the issue, launch and stop outputs miss the clock. The pipelines only hold rows of one
-// context, so every row in flight has the same L_row and rows write back in issue order, at most one
-// per cycle, exactly L_row after their issue. We keep our own queue of them, form the clear mask one
-// cycle ahead, and at a flush name the oldest row that has not written back.
+// through the interlock and the stop to the issue, launch and stop outputs miss the clock. The
+// pipelines only hold rows of one context, so every row in flight has the same L_row and rows write
+// back in issue order, at most one per cycle, exactly L_row after their issue. We keep our own queue
+// of them, form the clear mask one cycle ahead, and at a flush name the oldest row that has not
+// written back.
 module irb_sched_record
   import irb_pkg::*;
   import irb_sched_pkg::*;

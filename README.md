@@ -139,7 +139,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text and in the line number of one mutant row (d1-21), which the runner finds by its text. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
+CI time: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text in the line number of one mutant row (d1-21), which the runner finds by its text, and in a reflowed comment of irb_sched_record. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
 
 ### Latency bound
 
