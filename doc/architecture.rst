@@ -36,7 +36,7 @@ GF(64) uses the polynomial x^6 + x^4 + x^3 + x + 1 and GF(256) uses x^8 + x^4 + 
 These are the default (Conway) polynomials of the galois package, so the model uses ``galois.GF(2**m)`` unchanged.
 A symbol is an m-bit integer whose bit i is the coefficient of alpha^i, and addition is XOR.
 Code bit i of a symbol is bit i of that integer, and samples of a symbol arrive in the order i = 0 to m - 1.
-The constellation is BPSK with bit 1 sent as +1 and bit 0 as -1.
+With BPSK, bit 1 is sent as +1 and bit 0 as -1, and Symbol-level demapping gives the QAM constellations.
 
 Lists
 -----
@@ -120,6 +120,82 @@ Shortened symbol
   Known zero: one entry (0, VMAX), floor 0, length 1.
   The shortened flag wins over a nonzero count, which a stored HARQ record from another shortening can leave.
   Its hard decision is 0.
+
+Symbol-level demapping (16- and 64-QAM)
+---------------------------------------
+
+A decode job can take its samples from BPSK, 16-QAM or 64-QAM, chosen by the descriptor's MOD field (interface specification, Descriptors).
+The block never sees a complex point.
+Every QAM point is two PAM dimensions (I and Q), each with its own Gray labels, and the block takes one signed 8-bit sample per dimension.
+So the three modulations are PAM with b = 1, 2 and 3 bits per dimension, and a symbol of m bits rides on D = m / b dimensions.
+BPSK is the case b = 1, and every rule below gives exactly the lists and decisions of the channel lists above for it.
+
+=========  ===  ===================  ================  ================  ===========================
+MOD        b    Level unit A_b       D for GF(64)      D for GF(256)     Levels, sample units
+=========  ===  ===================  ================  ================  ===========================
+0 BPSK     1    32 (``CHAN_AMP``)    6                 8                 -32, +32
+1 16-QAM   2    24 (``QAM_AMP16``)   3                 4                 -72, -24, +24, +72
+2 64-QAM   3    12 (``QAM_AMP64``)   2                 refused           -84, -60, ..., +60, +84
+=========  ===  ===================  ================  ================  ===========================
+
+We picked the units so that the outer levels keep at least 43 sample units of headroom below 127 for noise, against 95 for BPSK.
+
+Dimensions and labels
+  Dimension d of a symbol (d = 0 to D - 1) carries its code bits ``d b`` to ``d b + b - 1``, and label bit j is code bit ``d b + j``.
+  Level L of a dimension (0 to 2^b - 1) has the amplitude ``a_L A_b`` with ``a_L = 2 L - 2^b + 1`` and carries the label ``Gray(L) = L XOR (L >> 1)``.
+  For 16-QAM the levels -3, -1, +1, +3 (in units of A_2) carry the labels 00, 01, 11, 10.
+  The transmitter's side of this mapping is in the interface specification (Samples).
+
+Sums
+  irb_harq adds the samples of every transmission of a symbol per dimension, so a symbol with count k has D sums ``Y[d]``.
+  A QAM sum is ``QSUM_W`` = 12 bits wide and sits at bits ``12 d + 11`` to ``12 d`` of the flat sum vector of ``sym_samples_t`` and of the HARQ record, which have room for it because D <= m / 2.
+  BPSK sums keep their 10 bits, their places and their saturation.
+  A QAM transmission of a symbol whose count is already 15 adds nothing, neither to the sums nor to the count, so the sums always belong to the count they are stored with.
+  Otherwise each addition saturates to -2,048 and 2,047, which a record written by the block never reaches (15 x 127 = 1,905).
+
+Level costs
+  For a symbol with count k >= 1, the cost of level L in dimension d is ``c_d(L) = (Y[d] - k A_b a_L)^2``.
+  The nearest level ``L*_d`` is the number of thresholds ``k A_b (2 j - 2^b)``, j = 1 to 2^b - 1, that ``Y[d]`` exceeds strictly.
+  It is the level of least cost, and a tie between two levels goes to the lower one.
+  The hard decision h takes ``Gray(L*_d)`` in the bits of each dimension d.
+  The excess cost of a level is ``e_d(L) = c_d(L) - c_d(L*_d)``, which is 0 for the nearest level and at least 0 for every other.
+  It is a multiple of k, because ``e_d(L) = k A_b (a* - a_L) (2 Y[d] - k A_b (a* + a_L))`` with ``a* = a_{L*_d}``, so the RTL can carry ``e_d(L) / k`` in the merge network and multiply by k once, as it does for BPSK.
+  For BPSK the one other level has ``e = 4 k A |Y|``, the flip cost of the channel lists above.
+
+Distance and clipping
+  A candidate symbol x takes the level ``L_d(x)`` in each dimension, and its distance is ``d(x) = min(sum over d of c_d(L_d(x)), dmax_k,b)``.
+  The clipping distance is ``dmax_k,b = k^2 dmax_b 1,024``, where ``dmax_b`` is the table's dmax for the modulation (Code table image), always in units of BPSK's ``A_1^2 = 1,024``.
+  Its reciprocal is ``recip_k,b = floor((2^p - 1) 2^24 / dmax_k,b)``.
+  The loader's PARAMS rule holds for every ``dmax_b``, so every reciprocal fits in 17 bits and every clipping distance in 25 bits, as for BPSK.
+  irb_code computes both for every modulation and every count 1 to 15 when a table loads.
+  The sum of the level costs can pass 25 bits for D = 4, so the RTL saturates each partial sum at ``dmax_k,b``, which gives the same ``d(x)``.
+  Possibility, normalization against entry 0 and the floor follow the channel lists above unchanged.
+
+Level order and dimension order
+  The levels of dimension d are ranked by ``(e_d(L), L)``, smallest first, so rank 0 is the nearest level, and ``rho_d(L)`` is the rank of level L.
+  The dimensions are ranked by ``(e_d of their rank-1 level, d)``, smallest first, and dimension rank s names a dimension ``dim(s)``.
+  For BPSK these are the bit ranks of the channel lists above.
+  The key of a candidate x is the pair ``(sum over d of e_d(L_d(x)), sum over s of rho_dim(s)(L_dim(s)(x)) 2^(b s))``, compared as integers, smallest first.
+  The first part is the exact sum, without clipping.
+  The channel list is the first n_m + 1 candidates in key order, with entries 0 to n_m - 1 listed and candidate n_m giving the floor.
+  Candidate 0 is the hard decision.
+
+Merge network
+  The list generator keeps the structure of the BPSK one.
+  Stage s takes the running list in key order and merges 2^b copies of it, copy r adding the excess cost of the level of rank r in dimension ``dim(s)``, and it keeps the first n_m + 1 entries.
+  A tie between copies goes to the copy of the lower rank, and entries of one copy keep their order.
+  There are D stages, which produce exactly the key order above, because the later stage's level rank is the more significant part of the second key.
+  For example, a 64-QAM symbol of GF(64) passes two stages of eight-way merges, where BPSK passes six stages of two-way merges.
+
+Punctured and shortened symbols
+  These keep their fixed lists and a hard decision of 0 for every modulation.
+
+Timing
+  The generator keeps ``CHAN_LAT = n_m + 20`` cycles and one symbol every T_row cycles for every modulation, so T_row, L_row, START_LAT, the cycle figures and the urgent start path are those of BPSK.
+  ``dv/tests/unit/test_chan.py`` measures the latency and the rate of every modulation.
+
+The modulation of each context's job reaches irb_prep with the job's start (``i_start_mod`` of irb_core), and irb_prep passes it to the generators with each symbol and picks the constants of the modulation and the count.
+irb_harq writes the hard decision of every column into the decision store with the rule above, so the store and the first list agree for every modulation.
 
 VNU front: extrinsic, mu rule and permutation
 ----------------------------------------------
@@ -556,14 +632,15 @@ Port         Dir    Type             Meaning
 i_flush      in     logic            drop every symbol in flight
 i_valid      in     logic            start a symbol
 i_field      in     field_e
+i_mod        in     mod_e            modulation of the symbol's job
 i_samples    in     sym_samples_t    sums, count and shortened flag
-i_par        in     chan_par_t       dmax_k and recip_k for the symbol's count
+i_par        in     chan_par_t       dmax_k,b and recip_k,b for the symbol's modulation and count
 o_valid      out    logic
 o_list       out    list_t           normalized channel list
 o_hd         out    sym_t            hard decision
 ===========  =====  ===============  ==============================================
 
-irb_prep gives each generator the constants of its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
+irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
 A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
 
 irb_vnu_front
@@ -719,12 +796,15 @@ A job gives the shortening S (0 to K - 1), the number of punctured parity symbol
 * Redundancy version rv starts at ``start = floor(rv * Ncb / 4)``, and transmitted symbol t (0 to E - 1) is buffer entry ``(start + t) mod Ncb``. When E exceeds Ncb the transmission wraps, which repeats symbols.
 * Each transmitted symbol gives m bits, bit 0 first, so the output has E * m bits, packed into bytes least significant bit first.
 
-De-rate-matching takes E * m signed 8-bit samples in the same order.
-Sample t * m + i adds to sum i of the symbol that transmitted symbol t carries, and every transmitted symbol adds 1 to its receive count.
+De-rate-matching takes E * D signed 8-bit samples in the same order, where D is m for BPSK and the dimension count of Symbol-level demapping for QAM.
+Sample t * D + d adds to sum d of the symbol that transmitted symbol t carries, and every transmitted symbol adds 1 to its receive count.
+For BPSK, sum i is the sum of code bit i.
 When the job combines with a stored HARQ process, the sums and counts start from the process's record, otherwise from zero.
-Sums saturate to -512 and 511 after every addition and counts saturate at 15.
+BPSK sums saturate to -512 and 511 after every addition and counts saturate at 15.
+QAM sums are 12 bits wide and a QAM transmission of a symbol whose count is 15 adds nothing (Symbol-level demapping).
 A shortened symbol is flagged as shortened, and a symbol with count 0 is treated as punctured.
 The HARQ process record of a symbol is 64 bits for GF(64) (sum i in bits 10i + 9 to 10i, the count in bits 63 to 60) and 128 bits for GF(256) (sums in bits 79 to 0, the count in bits 83 to 80, the rest zero).
+A QAM record keeps the count in the same place and sum d in bits 12d + 11 to 12d, with the bits above the last sum zero.
 
 The encoder and irb_harq take these rules from one place, so they cannot disagree.
 ``irb_rm_seq`` walks the circular buffer and gives the column of every transmitted symbol, and the package ``irb_rm_pkg`` holds the column function, the FIELD checks on S, PN and E (DETAIL 1 to 3, in that order) and the layout of a stored HARQ record.
@@ -760,7 +840,7 @@ go and result       engine 1 first, and a result that is not taken keeps its por
 The core can take the hard decisions of a context's next job unless both of the context's decision halves still hold a job, so an urgent job's stored record is usually requested on ARID 4 two cycles after the job arrives.
 When both halves are in use, we hold the request back until one frees rather than let the response wait in irb_dma's read buffer, where it would hold read slots and the later ARID 4 reads behind it.
 A stream job's packet is let in only after every record is in, in step 4.
-TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E m / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
+TREADY is high only in step 4 of a stream job, and the beat that ends the packet (the beat with TLAST, or beat ``ceil(E D / 8)``) is held with TREADY low while ``i_strm_hold_last`` is high.
 A packet whose TLAST comes early or late ends the job with STREAM_LENGTH, and the engine then takes the rest of the packet through TLAST.
 irb_host raises ``i_expire`` for context 1 while the deadline of the stream job it has dispatched has passed.
 When the engine sees it before the last beat of the packet is in, the job ends with MISSING_PACKET (DETAIL 2).
@@ -785,6 +865,10 @@ Sample rate
   The engine therefore takes up to three symbols per cycle, so neither source waits for it and the samples are in the core a few cycles after the last beat.
   irb_harq_src keeps the sample bytes in a 40-byte buffer, which takes a whole beat whenever 24 bytes or fewer are held and gives out as many whole symbols as it holds, up to three.
   irb_harq_walk gives the columns of the next three transmitted symbols, and the walk, the source and the accumulator all step by the number of symbols taken.
+  A QAM symbol is D bytes, so a beat carries more symbols than the engine takes in a cycle (a 128-bit beat holds eight 64-QAM symbols of GF(64)).
+  On the stream the source then holds TREADY low while its buffer is full, and the backlog at the last beat is a few symbols.
+  From memory the engine paces its sample read requests by the room in its own buffer, so that the beats of the last burst do not arrive much faster than the engine takes them, and its first row still comes within 64 cycles of the last sample read beat.
+  Sample pacing below gives the rule and the backlog it leaves at the last beat.
 
 Accumulator banks
   The running records are held in four banks by the column's two low bits, each an ``irb_ram_1r1w`` of N_MAX / 4 records.
@@ -834,7 +918,8 @@ Word        Contents
 3           [15:0] M, [19:16] dc_max, [23:20] largest column weight
 4           [7:0] offset c, [13:8] scale s
 5           [15:0] number of words in the image
-6, 7        zero
+6           [7:0] dmax of 16-QAM, [15:8] dmax of 64-QAM, 0 for the BPSK dmax of word 1
+7           zero
 8 to 8+N-1  column j: [7:0] bank, [15:8] address in the bank
 then        M row records in the host's row order
 ==========  =================================================================

@@ -8,6 +8,7 @@ Rows 19 to 26 came from a review of the specification of the two decoding contex
 Row 19 needed no change, and rows 20 to 26 are applied.
 Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24 for a previous job that converged, and they are applied.
 Row 32 was found by a proof of the stream matching written after release testing, not by a review of the plan, and it is applied.
+Rows 33 to 37 (Q1 to Q5) came from a review of the symbol-level demapping from 16- and 64-QAM (microarchitecture specification, Symbol-level demapping), done from the requirements and the plan before the change was designed, and they are applied.
 
 A covering test is named with the make target that runs it. None of them is marked as a known issue.
 
@@ -180,3 +181,28 @@ A covering test is named with the make target that runs it. None of them is mark
      - high
      - irb_host_stream keeps its own record that the packet's owner was dispatched, passes the packet to irb_harq through TLAST from then on, whatever happens to the owner's window entry, and drops its owner output after the dispatch, so the entry's next job is never taken as the packet's owner.
      - ``dv/tests/top/test_stream_reuse.py`` on both builds (``make top``, ``make regress``), where five of its cases hung before the fix, and the ``stream_owner`` proof (``make formal``)
+   * - 33 (Q1)
+     - A 64-QAM symbol received eight times at level +7 sums to 8 x 7 x 12 = 672, which a 10-bit sum saturates at 511. Its nearest eightfold level becomes +5, and at count 15 every outer level decodes as an inner one, so a noiseless frame fails to decode.
+     - high
+     - QAM dimension sums are 12 bits wide, which the record and the sample buffer word have room for because D <= m / 2. A QAM transmission of a symbol whose count is already 15 adds nothing, so no sum passes 15 x 127. BPSK sums are unchanged.
+     - ``dv/tests/top/test_qam.py::combining_chain``, 64-QAM and 16-QAM up to count 15 on noiseless and noisy frames, both builds, matched to the model (``make top``), and ``dv/tests/unit/test_harq.py::qam_count_stop`` (``make unit``)
+   * - 34 (Q2)
+     - A clipping distance of ``k^2 dmax A_3^2`` with A_3 = 12, p = 8 and dmax = 40 gives ``recip_1`` = 742,741, past the 17-bit reciprocal, and no dmax that PARAMS accepts fits.
+     - high
+     - Every modulation's dmax is in units of ``A_1^2`` = 1,024, so the PARAMS rule that bounds the BPSK reciprocal and distance bounds them for every modulation. The level costs are summed with saturation at the clipping distance.
+     - ``dv/tests/unit/test_code.py::qam_params_extremes`` (``make unit``) and ``dv/tests/top/test_qam.py::params_extremes``, decodes at the PARAMS extremes of each modulation (``make top``)
+   * - 35 (Q3)
+     - An urgent 64-QAM C64[142,71] job from memory reads 18 beats, which arrive in about 17 cycles but take 48 cycles at three symbols a cycle, so its first row comes about 78 cycles after the last read beat.
+     - medium
+     - The engine paces its sample reads by the room in its own buffer, so the 64-cycle start holds from the last sample read beat for every modulation.
+     - ``dv/tests/top/test_latency.py::qam_urgent_latency``, stream and memory on both builds, by the shared check of every urgent job (``make top``)
+   * - 36 (Q4)
+     - irb_harq writes the channel hard decisions into the decision store as per-bit signs. For a 64-QAM symbol that irb_chan decides as 45 it writes 3, so the first-touch check fires and a job cut before its first iteration outputs wrong symbols.
+     - medium
+     - irb_harq takes the nearest level of each dimension with irb_chan's thresholds and tie rule.
+     - ``dv/tests/top/test_qam.py::cut_before_first_iteration``, output matched to the model for every modulation (``make top``)
+   * - 37 (Q5)
+     - A per-process modulation register reset to BPSK refuses a legitimate 16-QAM retransmission after a reset or a HARQ_BASE rewrite, and passes a BPSK job that combines with a 16-QAM record.
+     - low
+     - The state is unknown after reset and after each HARQ_BASE write, and a combine against an unknown state is taken. A combine against a known, different modulation fails with FIELD (DETAIL 9).
+     - ``dv/tests/top/test_qam.py::modulation_state``, a combine after reset, after a HARQ_BASE write and a refused mismatch (``make top``)

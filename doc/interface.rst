@@ -227,7 +227,7 @@ Offset       Name                Access  Reset           Meaning
 ===========  ==================  ======  ==============  =====================================================
 
 The ID value reads as the bytes "IRBC" in memory order.
-VERSION reads 0x00010000, which is release 1.0, on both builds.
+VERSION reads 0x00010001, which is release 1.1, on both builds.
 The counters saturate at 0xFFFFFFFF.
 When a write clears a counter in the cycle in which it would count, the clear wins and that event is not counted.
 
@@ -395,6 +395,7 @@ Word   Bits     Field           Used by   Meaning
 1      [15:0]   S               dec, enc  shortened information symbols, 0 to K - 1
 1      [31:16]  PN              dec, enc  punctured parity symbols, 0 to M - 1
 2      [15:0]   E               dec, enc  transmitted symbols, 1 to 65535
+2      [17:16]  MOD             decode    modulation: 0 BPSK, 1 16-QAM, 2 64-QAM, 3 reserved
 3      [31:0]   DEADLINE        decode    absolute timestamp of the deadline, 0 for none
 4      [31:0]   SRC_ADDR        all       samples (decode), information symbols (encode), image (load)
 5      [31:0]   SRC_LEN         all       length in bytes of the buffer at SRC_ADDR
@@ -456,10 +457,24 @@ Data formats
 ------------
 
 Samples
-  A decode job takes ``E m`` signed 8-bit samples, one byte each, where m is 6 for GF(64) and 8 for GF(256).
-  Sample ``t m + i`` is code bit i of transmitted symbol t, as in the microarchitecture specification, Rate matching.
-  From memory, SRC_LEN must be exactly ``E m``.
-  On the input stream the packet has ``ceil(E m / 8)`` beats, sample 8b + j in bits [8j+7:8j] of beat b, and the bytes after the last sample are ignored.
+  A decode job takes ``E D`` signed 8-bit samples, one byte each, where D is the number of samples per symbol.
+
+  ========  ===  =============  ==============  =================
+  MOD       b    Unit A_b       D for GF(64)    D for GF(256)
+  ========  ===  =============  ==============  =================
+  BPSK      1    32             6               8
+  16-QAM    2    24             3               4
+  64-QAM    3    12             2               (FIELD error)
+  ========  ===  =============  ==============  =================
+
+  Sample ``t D + d`` is dimension d of transmitted symbol t, as in the microarchitecture specification, Rate matching.
+  Dimension d carries code bits ``d b`` to ``d b + b - 1`` of the symbol, where code bit i is bit i of the symbol's value.
+  The transmitter forms the label ``g = sum over j of (code bit d b + j) 2^j``, takes the level L with ``L XOR (L >> 1) = g`` and sends ``(2 L - 2^b + 1) A_b`` plus noise, rounded and saturated to -128 to 127.
+  For BPSK this is -32 for bit 0 and +32 for bit 1.
+  For 16-QAM the bits 1 and 1 of a dimension (g = 3) give L = 2 and the sample +24, and g = 2 gives L = 3 and +72.
+  How consecutive dimensions pair up as I and Q is the transmitter's choice and does not matter to the block.
+  From memory, SRC_LEN must be exactly ``E D``.
+  On the input stream the packet has ``ceil(E D / 8)`` beats, sample 8b + j in bits [8j+7:8j] of beat b, and the bytes after the last sample are ignored.
 
 Information symbols
   The information symbols that are not shortened, columns 0 to K - S - 1, are packed m bits each, least significant bit first.
@@ -477,6 +492,14 @@ HARQ processes
   Process p holds one record per column, N records at HARQ_BASE[p] in column order.
   A record is 8 bytes for GF(64) and 16 bytes for GF(256), with the layout of the microarchitecture specification, Rate matching.
   A job with HARQ_EN writes all N records back after de-rate-matching, and a job with HARQ_COMBINE reads all N first.
+  A QAM record holds the sum of dimension d in bits ``12 d + 11`` to ``12 d`` and the count where BPSK has it.
+
+  Each process also has a modulation state on chip, which is unknown after reset and after every accepted write of its HARQ_BASE.
+  A decode job with HARQ_EN whose write-back completes without error sets it to the job's MOD, and a write-back that fails (WRITE with DETAIL 2) sets it unknown.
+  A job that ends before its write-back leaves it unchanged.
+  A job with HARQ_COMBINE whose process state is a known modulation other than its own MOD fails with FIELD (DETAIL 9) before any read.
+  Against an unknown state it combines, and software answers for the match, as it does for the shortening.
+  When a HARQ_BASE write and a write-back end meet in one cycle, the state is unknown afterwards.
 
 Code tables
   A load job reads the image format of the microarchitecture specification, Code table image, and SRC_LEN gives its length (see Table loading).
@@ -509,7 +532,8 @@ Sub-code  Name             The load fails when
 0x07      DC_MAX           the header's dc_max is outside 3 to DC_MAX
 0x08      DV_MAX           the header's column weight is outside 1 to DV_MAX
 0x09      PARAMS           p is outside 1 to the field's value width (9 bits for GF(64), 10 for GF(256)),
-                           dmax is outside 1 to 145, ``2^p - 1`` is not below ``8 dmax``, or s is above 32
+                           a dmax is outside 1 to 145, ``2^p - 1`` is not below ``8 dmax`` for a dmax, or
+                           s is above 32
 0x10      ROW_WEIGHT       a row's weight is outside 3 to the header's dc_max
 0x11      COLUMN           an edge names a column at or above N, or a row names one column twice
 0x12      COL_WEIGHT       a column has more edges than the header's column weight
@@ -524,7 +548,8 @@ Sub-code  Name             The load fails when
 0x1A      LENGTH           word 5 is not ``8 + N + M + (total edges)`` rounded up to a multiple of four
 ========  ===============  =================================================================================
 
-The PARAMS limits keep the k-fold clipping distance within 25 bits for k up to 15 and the reciprocal within 17 bits (microarchitecture specification, Channel lists).
+The PARAMS rules apply to each of the three dmax values, BPSK's in word 1 and the 16-QAM and 64-QAM values in word 6, where 0 stands for BPSK's value (microarchitecture specification, Code table image).
+They keep the k-fold clipping distance within 25 bits for k up to 15 and the reciprocal within 17 bits for every modulation (microarchitecture specification, Channel lists and Symbol-level demapping).
 The edge total needs no rule of its own, because M_MAX x DC_MAX equals E_MAX on both builds.
 
 Errors
@@ -547,11 +572,13 @@ Code    Name             Cause and DETAIL
                          entry names another slot
 0x05    SLOT_INVALID     the slot holds no valid table (DETAIL is the slot)
 0x06    FIELD            1 S not below K, 2 PN not below M, 3 E is 0, 4 MAX_ITER is 0, 5 HARQ_COMBINE
-                         without HARQ_EN, 6 SRC_STREAM on the bulk ring, 7 DST_STREAM on an encode job
-0x07    LENGTH           1 SRC_LEN is not ``E m`` (decode from memory), 2 SRC_LEN is not the packed
+                         without HARQ_EN, 6 SRC_STREAM on the bulk ring, 7 DST_STREAM on an encode job,
+                         8 MOD is 3, or 2 on a GF(256) table, 9 HARQ_COMBINE on a process whose
+                         modulation state is known and differs from MOD
+0x07    LENGTH           1 SRC_LEN is not ``E D`` (decode from memory), 2 SRC_LEN is not the packed
                          information byte count (encode)
 0x08    TABLE            the image failed validation (DETAIL is the sub-code)
-0x09    STREAM_LENGTH    1 TLAST came before beat ``ceil(E m / 8)``, 2 that beat came without TLAST
+0x09    STREAM_LENGTH    1 TLAST came before beat ``ceil(E D / 8)``, 2 that beat came without TLAST
 0x0A    MISSING_PACKET   1 a later stream job's packet arrived first, 2 the deadline passed before the
                          packet's last beat
 0x0B    DEADLINE_PASSED  1 the deadline was reached while the decode job waited for its dispatch, 2 it was

@@ -45,7 +45,7 @@ package irb_host_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_HARQ_BASE = 12'h100;
 
   localparam logic [31:0] ID_VALUE = 32'h4342_5249;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Capabilities
   localparam int unsigned HARQ_PROCS = 16;

@@ -10,6 +10,14 @@ package irb_pkg;
     FIELD_GF256 = 1'b1
   } field_e;
 
+  // Modulations, the descriptor's MOD field. MOD_RESERVED is refused at dispatch.
+  typedef enum logic [1:0] {
+    MOD_BPSK     = 2'd0,
+    MOD_QAM16    = 2'd1,
+    MOD_QAM64    = 2'd2,
+    MOD_RESERVED = 2'd3
+  } mod_e;
+
   localparam int unsigned SYM_W = GF256_EN ? 8 : 6;
   localparam int unsigned VAL_W = GF256_EN ? 10 : 9;
   localparam int unsigned NM_MAX = GF256_EN ? 24 : 16;
@@ -52,6 +60,16 @@ package irb_pkg;
   localparam int unsigned RECIP_FRAC = 24;
   localparam int unsigned PBITS_W = 4;
   localparam int unsigned DMAX_W = 8;
+
+  // QAM dimensions: one PAM dimension carries b bits, its level unit is QAM_AMP_b in sample units,
+  // and its sum is QSUM_W bits wide, packed at QSUM_W d in the flat sum vector of a symbol
+  localparam int unsigned MODS = 3;
+  localparam int unsigned MOD_W = 2;
+  localparam int unsigned QAM_AMP16 = 24;
+  localparam int unsigned QAM_AMP64 = 12;
+  localparam int unsigned QSUM_W = 12;
+  localparam int unsigned DIMS_MAX = MBITS_GF256;
+  localparam int unsigned DIM_W = $clog2(DIMS_MAX + 1);
 
   // Sample path into the core: symbols per cycle, enough for a 128-bit beat of GF(64) samples
   localparam int unsigned SMP_LANES = 3;
@@ -172,6 +190,37 @@ package irb_pkg;
 
   function automatic int unsigned chan_floor_offset_of(field_e field);
     return (field == FIELD_GF256) ? CHAN_FLOOR_OFFSET_GF256 : CHAN_FLOOR_OFFSET_GF64;
+  endfunction
+
+  function automatic int unsigned bits_per_dim(mod_e modulation);
+    case (modulation)
+      MOD_QAM16: return 2;
+      MOD_QAM64: return 3;
+      default:   return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned amp_of(mod_e modulation);
+    case (modulation)
+      MOD_QAM16: return QAM_AMP16;
+      MOD_QAM64: return QAM_AMP64;
+      default:   return CHAN_AMP;
+    endcase
+  endfunction
+
+  // Dimensions per symbol, D = m / b. GF(256) with 64-QAM is refused before it gets here.
+  function automatic int unsigned dims_of(field_e field, mod_e modulation);
+    case (modulation)
+      MOD_QAM16: return (field == FIELD_GF256) ? 4 : 3;
+      MOD_QAM64: return 2;
+      default:   return (field == FIELD_GF256) ? MBITS_GF256 : MBITS_GF64;
+    endcase
+  endfunction
+
+  // GF(64) takes every modulation, GF(256) BPSK and 16-QAM
+  function automatic logic mod_supported(field_e field, mod_e modulation);
+    return modulation == MOD_BPSK || modulation == MOD_QAM16 ||
+        (modulation == MOD_QAM64 && field == FIELD_GF64);
   endfunction
 
   function automatic int unsigned chan_lat_of(field_e field);

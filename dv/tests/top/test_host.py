@@ -25,8 +25,8 @@ async def register_rules(dut):
     await bench.start()
     await bench.check_identity()
     version = await bench.read("VERSION")
-    if (regs.get("VERSION_MAJOR", version), regs.get("VERSION_MINOR", version)) != (1, 0):
-        bench.fail(f"VERSION reads {version:#010x}, expected release 1.0")
+    if (regs.get("VERSION_MAJOR", version), regs.get("VERSION_MINOR", version)) != (1, 1):
+        bench.fail(f"VERSION reads {version:#010x}, expected release 1.1")
     bad_index = regs.const("ERR_BAD_INDEX_MASK")
 
     # HARQ process bases: reset value, then the used bits written back

@@ -24,7 +24,7 @@ ENGINE_DETAILS = {
 
 # Release 1.0
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 
 # Doc field names that the header spells differently
 FIELD_NAMES = {
