@@ -13,7 +13,8 @@ A line is control when it is an if or case condition, or when one of its names h
 CONTROL_WORDS (valid, ready, state, count and so on). Every other line is datapath.
 
 Another coreutils version may shuffle differently, so the table, not a new draw, is the record.
-The first draw writes the table. Later draws (--add N) only append rows, on lines not yet in it.
+The first draw writes the table. Later draws (--add N) only append rows, on lines not yet in it,
+and --since REV limits a draw to the lines that git diff finds new or changed since REV.
 """
 import argparse
 import csv
@@ -413,12 +414,33 @@ def write_table(rows):
     TABLE.write_text("\n".join(HEADER) + "\n" + text.getvalue())
 
 
-def draw(count, draw_index, taken):
+def changed_lines(since):
+    """Lines of each unit that are new or changed since the revision `since`, by git diff."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", since, "--", "rtl"], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    lines = {}
+    current = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and current:
+            first = int(hunk.group(1))
+            size = 1 if hunk.group(2) is None else int(hunk.group(2))
+            lines.setdefault(current, set()).update(range(first, first + size))
+    return lines
+
+
+def draw(count, draw_index, taken, since=None):
     graph = instances()
+    scope = changed_lines(since) if since else None
     pool = {}
     for path in units():
         rel = path.relative_to(ROOT).as_posix()
         for number, raw, kind, found in candidates(path):
+            if scope is not None and number not in scope.get(rel, ()):
+                continue
             if (rel, str(number)) not in taken:
                 pool[f"{rel}:{number}"] = (rel, number, raw, kind, found)
 
@@ -460,6 +482,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--add", type=int, metavar="N", help="append N rows to an existing table")
     parser.add_argument("--print", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines new or changed since the git revision REV")
     args = parser.parse_args()
 
     if args.print:
@@ -475,7 +499,7 @@ def main():
     draws = {row["id"].split("-")[0] for row in rows if row["id"].startswith("d")}
     draw_index = len(draws) + 1
     taken = {(row["file"], row["line"]) for row in rows}
-    new = draw(count, draw_index, taken)
+    new = draw(count, draw_index, taken, args.since)
     for n, row in enumerate(new, 1):
         row["id"] = f"d{draw_index}-{n:02d}"
     write_table(rows + new)
