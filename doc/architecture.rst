@@ -642,6 +642,9 @@ o_hd         out    sym_t            hard decision
 
 irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
 A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
+irb_prep keeps the slot and the modulation of each context's job from its launch, and irb_pipe hands the modulation to every lane's generator with ``i_valid``.
+The lookup is a table select by slot and modulation, shared by the lanes of a row, and then a select by count in each lane.
+We register the slot and modulation of a row one cycle before its samples arrive, with a launch in that cycle forwarded, so the three-way wider table select starts from a flip-flop and the lists are still ready one row ahead.
 
 irb_vnu_front
 ~~~~~~~~~~~~~
@@ -926,6 +929,29 @@ then        M row records in the host's row order
 
 A row record is one header word (``[15:0]`` natural row index, ``[19:16]`` row weight d_c) followed by d_c edge words (``[15:0]`` column, ``[23:16]`` h, ``[31:24]`` h^-1).
 The image is padded with zero words to a multiple of four words.
+
+Channel constants
+~~~~~~~~~~~~~~~~~
+
+irb_code keeps ``dmax_k,b`` and ``recip_k,b`` of every slot, modulation and count 1 to 15 in flip-flops and gives them on two ports.
+The entry of count 0 reads as zero on both.
+
+===================  =====  ==============================================  ====================================
+Port                 Dir    Type                                            Meaning
+===================  =====  ==============================================  ====================================
+o_slot_chan          out    ``chan_par_t [SLOTS-1:0][CHAN_PARS-1:0]``       BPSK constants per slot and count
+o_slot_chan_qam      out    ``chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0]``  16-QAM (index 1) and 64-QAM (index 2)
+===================  =====  ==============================================  ====================================
+
+The loader takes the three dmax values from words 1 and 6 (a QAM field of 0 gives BPSK's dmax) and checks the PARAMS rule on each of them.
+Once the header passes, ``irb_recip_div`` divides one dmax at a time, 15 counts of 18 cycles each (a load step and 17 quotient bits).
+Each result is written to every modulation with that dmax, so we divide once for a table whose QAM fields are 0 or equal to BPSK's, twice for two distinct values and three times for three.
+The divider therefore runs for 271, 541 or 811 cycles from the header check.
+It runs beside the body parse and the loader's done waits for it, so a load of a table with distinct QAM dmax values can end up to 540 cycles later than one without, and only when its body takes fewer cycles than the divider.
+``dv/tests/unit/test_recip_div.py`` checks every written constant against the formula and the run lengths, for shared and distinct dmax values and the PARAMS extremes.
+
+The 60 constants of a slot per QAM modulation add 5,040 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
+We keep them as flip-flops rather than a RAM, because irb_prep reads any slot's constants for every lane in every cycle.
 
 First-iteration span
 ~~~~~~~~~~~~~~~~~~~~

@@ -11,6 +11,7 @@ module irb_chan
     input  logic         i_flush,
     input  logic         i_valid,
     input  field_e       i_field,
+    input  mod_e         i_mod,
     input  sym_samples_t i_samples,
     input  chan_par_t    i_par,
     output logic         o_valid,

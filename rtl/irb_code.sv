@@ -44,6 +44,9 @@ module irb_code
     output chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] o_slot_chan,
     output logic      [SLOTS-1:0][         15:0] o_slot_span,
 
+    // Channel constants of 16-QAM (1) and 64-QAM (2)
+    output chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0] o_slot_chan_qam,
+
     // Scheduler rows
     input  logic                  i_tab_req,
     input  slot_t                 i_tab_slot,
@@ -82,50 +85,54 @@ module irb_code
   localparam int unsigned COL_WORD_W = $bits(col_word_t);
 
   // Loader
-  logic                                  load_take;
-  logic                                  loading;
-  slot_t                                 load_slot;
-  logic                                  commit;
-  logic      [      15:0]                span;
-  logic                                  par_wr;
-  code_par_t                             par;
-  logic                                  chan_wr;
-  count_t                                chan_count;
-  chan_par_t                             chan_par;
-  logic                                  colmap_wr;
-  col_t                                  colmap_wr_col;
-  bank_t                                 colmap_wr_bank;
-  addr_t                                 colmap_wr_addr;
-  logic                                  colmap_rd;
-  col_t                                  colmap_rd_col;
-  logic                                  row_wr;
-  row_idx_t                              row_wr_pos;
-  row_t                                  row_wr_row;
-  col_t      [DC_MAX-1:0]                row_wr_cols;
+  logic                                                 load_take;
+  logic                                                 loading;
+  slot_t                                                load_slot;
+  logic                                                 commit;
+  logic      [      15:0]                               span;
+  logic                                                 par_wr;
+  code_par_t                                            par;
+  logic                                                 chan_wr;
+  count_t                                               chan_count;
+  chan_par_t                                            chan_par;
+  logic                                                 colmap_wr;
+  col_t                                                 colmap_wr_col;
+  bank_t                                                colmap_wr_bank;
+  addr_t                                                colmap_wr_addr;
+  logic                                                 colmap_rd;
+  col_t                                                 colmap_rd_col;
+  logic                                                 row_wr;
+  row_idx_t                                             row_wr_pos;
+  row_t                                                 row_wr_row;
+  col_t      [DC_MAX-1:0]                               row_wr_cols;
+
+  logic      [  MODS-1:0]                               chan_mods;
 
   // Slot memories
-  logic      [ SLOTS-1:0]                slot_loading;
-  logic      [ SLOTS-1:0]                tab_hit;
-  logic      [ SLOTS-1:0]                pass_hit;
-  row_word_t                             row_rd_data    [SLOTS];
-  col_word_t                             col_rd_data    [SLOTS];
+  logic      [ SLOTS-1:0]                               slot_loading;
+  logic      [ SLOTS-1:0]                               tab_hit;
+  logic      [ SLOTS-1:0]                               pass_hit;
+  row_word_t                                            row_rd_data    [SLOTS];
+  col_word_t                                            col_rd_data    [SLOTS];
 
   // Read pipelines
-  logic                                  live_r;
-  logic                                  pass_block;
-  logic      [       1:0]                pass_ack_r;
-  slot_t     [       1:0]                tab_slot_r;
-  slot_t     [       1:0]                pass_slot_r;
-  slot_t     [       1:0]                col_slot_r;
-  row_word_t                             tab_word;
-  row_word_t                             pass_word;
-  col_word_t                             col_word;
+  logic                                                 live_r;
+  logic                                                 pass_block;
+  logic      [       1:0]                               pass_ack_r;
+  slot_t     [       1:0]                               tab_slot_r;
+  slot_t     [       1:0]                               pass_slot_r;
+  slot_t     [       1:0]                               col_slot_r;
+  row_word_t                                            tab_word;
+  row_word_t                                            pass_word;
+  col_word_t                                            col_word;
 
   // Slot state
-  logic      [ SLOTS-1:0]                valid_r;
-  code_par_t [ SLOTS-1:0]                par_r;
-  chan_par_t [ SLOTS-1:0][CHAN_PARS-1:1] chan_r;
-  logic      [ SLOTS-1:0][         15:0] span_r;
+  logic      [ SLOTS-1:0]                               valid_r;
+  code_par_t [ SLOTS-1:0]                               par_r;
+  chan_par_t [ SLOTS-1:0][CHAN_PARS-1:1]                chan_r;
+  logic      [ SLOTS-1:0][         15:0]                span_r;
+
+  chan_par_t [ SLOTS-1:0][     MODS-1:1][CHAN_PARS-1:1] qam_r;
 
   irb_code_load u_load (
       .i_clk           (i_clk),
@@ -156,6 +163,7 @@ module irb_code
       .o_par_wr        (par_wr),
       .o_par           (par),
       .o_chan_wr       (chan_wr),
+      .o_chan_mods     (chan_mods),
       .o_chan_count    (chan_count),
       .o_chan_par      (chan_par),
       .o_colmap_wr     (colmap_wr),
@@ -269,7 +277,10 @@ module irb_code
 
   always_ff @(posedge i_clk) begin
     if (par_wr) par_r[load_slot] <= par;
-    if (chan_wr) chan_r[load_slot][chan_count] <= chan_par;
+    if (chan_wr && chan_mods[MOD_BPSK]) chan_r[load_slot][chan_count] <= chan_par;
+    for (int b = 1; b < MODS; b++) begin
+      if (chan_wr && chan_mods[b]) qam_r[load_slot][b][chan_count] <= chan_par;
+    end
     if (commit) span_r[load_slot] <= span;
   end
 
@@ -281,6 +292,10 @@ module irb_code
     for (int s = 0; s < SLOTS; s++) begin
       o_slot_chan[s][0] = '0;
       o_slot_chan[s][CHAN_PARS-1:1] = chan_r[s];
+      for (int b = 1; b < MODS; b++) begin
+        o_slot_chan_qam[s][b][0] = '0;
+        o_slot_chan_qam[s][b][CHAN_PARS-1:1] = qam_r[s][b];
+      end
     end
   end
 
@@ -303,6 +318,39 @@ module irb_code
 
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |=> !commit);
+
+  // Every constant of every modulation is written during the load that makes its slot valid
+  logic [SLOTS-1:0][MODS-1:0][CHAN_PARS-1:1] chan_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_written_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (load_take && i_load_slot == slot_t'(s)) chan_written_r[s] <= '0;
+      end
+      for (int b = 0; b < MODS; b++) begin
+        if (chan_wr && chan_mods[b]) chan_written_r[load_slot][b][chan_count] <= 1'b1;
+      end
+    end
+  end
+
+  a_chan_write_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_wr |-> loading && chan_count != '0);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_chan_check
+    a_chan_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[s] |-> chan_written_r[s] == '1)
+    else $error("irb_code: slot %0d valid with a channel constant not written", s);
+
+    // The 15-fold distance of every QAM modulation fits its 25 bits, as the PARAMS rule promises
+    for (genvar b = 1; b < MODS; b++) begin : g_mod
+      a_qam_dmax_fits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          valid_r[s] |-> qam_r[s][b][1].dmax != '0 &&
+          32'(qam_r[s][b][CHAN_PARS-1].dmax) == COUNT_MAX * COUNT_MAX * 32'(qam_r[s][b][1].dmax));
+    end
+  end
 `endif
 
 endmodule

@@ -49,11 +49,12 @@ module irb_code_load
     output slot_t o_slot,
 
     // Header and channel parameters
-    output logic      o_par_wr,
-    output code_par_t o_par,
-    output logic      o_chan_wr,
-    output count_t    o_chan_count,
-    output chan_par_t o_chan_par,
+    output logic                 o_par_wr,
+    output code_par_t            o_par,
+    output logic                 o_chan_wr,
+    output logic      [MODS-1:0] o_chan_mods,
+    output count_t               o_chan_count,
+    output chan_par_t            o_chan_par,
 
     // Column map of the slot
     output logic  o_colmap_wr,
@@ -80,7 +81,7 @@ module irb_code_load
   localparam int unsigned BEAT_WORDS = DMA_DATA_W / WORD_W;
   localparam int unsigned HDR_WORDS = 8;
   localparam int unsigned HDR_BYTES = HDR_WORDS * WORD_W / 8;
-  localparam int unsigned HDR_USED = 6;
+  localparam int unsigned HDR_USED = 7;
   localparam int unsigned CAPACITY = HDR_WORDS + N_MAX + M_MAX + E_MAX;
   localparam int unsigned BANKS = DC_MAX;
   localparam int unsigned SLOTS_USED = BANKS * BANK_DEPTH;
@@ -170,6 +171,8 @@ module irb_code_load
   half_t hdr_m;
   logic [3:0] hdr_p;
   logic [7:0] hdr_dmax;
+  logic [MODS-1:0][DMAX_W-1:0] mod_dmax;
+  logic [MODS-1:0] mod_dmax_bad;
   logic [3:0] hdr_dc_max;
   logic [3:0] hdr_dv_max;
   logic [7:0] hdr_offset;
@@ -260,6 +263,18 @@ module irb_code_load
   assign hdr_scale = hdr_r[4][13:8];
   assign hdr_words = hdr_r[5][15:0];
 
+  // dmax of each modulation, where a QAM dmax of 0 takes BPSK's
+  assign mod_dmax[MOD_BPSK] = hdr_dmax;
+  assign mod_dmax[MOD_QAM16] = (hdr_r[6][7:0] == '0) ? hdr_dmax : hdr_r[6][7:0];
+  assign mod_dmax[MOD_QAM64] = (hdr_r[6][15:8] == '0) ? hdr_dmax : hdr_r[6][15:8];
+
+  always_comb begin
+    for (int b = 0; b < MODS; b++) begin
+      mod_dmax_bad[b] = mod_dmax[b] == '0 || 32'(mod_dmax[b]) > DMAX_LIMIT ||
+          (32'(1) << hdr_p) - 1 >= 32'(mod_dmax[b]) << 3;
+    end
+  end
+
   always_comb begin
     int unsigned p_max;
     p_max   = hdr_gf256 ? P_MAX_GF256 : P_MAX_GF64;
@@ -275,8 +290,7 @@ module irb_code_load
     else if (hdr_k != hdr_n - hdr_m) hdr_sub = TAB_K_VALUE;
     else if (32'(hdr_dc_max) < DC_MIN || 32'(hdr_dc_max) > DC_MAX) hdr_sub = TAB_DC_MAX;
     else if (hdr_dv_max == '0 || 32'(hdr_dv_max) > DV_MAX) hdr_sub = TAB_DV_MAX;
-    else if (hdr_p == '0 || 32'(hdr_p) > p_max || hdr_dmax == '0 || 32'(hdr_dmax) > DMAX_LIMIT ||
-             (32'(1) << hdr_p) - 1 >= 32'(hdr_dmax) << 3 || 32'(hdr_scale) > SCALE_MAX)
+    else if (hdr_p == '0 || 32'(hdr_p) > p_max || mod_dmax_bad != '0 || 32'(hdr_scale) > SCALE_MAX)
       hdr_sub = TAB_PARAMS;
   end
 
@@ -639,9 +653,10 @@ module irb_code_load
       .i_rst_n   (i_rst_n),
       .i_start   (div_start),
       .i_p       (hdr_p),
-      .i_dmax    (hdr_dmax),
+      .i_dmax    (mod_dmax),
       .o_busy    (div_busy),
       .o_wr      (o_chan_wr),
+      .o_wr_mods (o_chan_mods),
       .o_wr_count(o_chan_count),
       .o_wr_par  (o_chan_par)
   );

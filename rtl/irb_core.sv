@@ -24,6 +24,7 @@ module irb_core
     output logic      [CTX_N-1:0] o_start_ready,
     input  ctx_t                  i_start_ctx,
     input  slot_t                 i_start_slot,
+    input  mod_e                  i_start_mod,
     input  code_par_t             i_start_par,
     input  iter_t                 i_start_max_iter,
     input  ts_t                   i_start_deadline,
@@ -31,6 +32,7 @@ module irb_core
 
     // Channel constants of every table slot, from irb_code
     input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+    input chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0] i_slot_chan_qam,
 
     // Samples and hard decisions of the started job are in
     input logic i_go_valid,
@@ -178,9 +180,12 @@ module irb_core
     if (i_abort_valid && alive_r) abort[i_abort_ctx] = 1'b1;
   end
 
+  mod_e [CTX_N-1:0] job_mod_r;
+
   always_ff @(posedge i_clk) begin
     if (start_fire) begin
       job_slot_r[i_start_ctx] <= i_start_slot;
+      job_mod_r[i_start_ctx]  <= i_start_mod;
       job_par_r[i_start_ctx]  <= i_start_par;
       job_info_r[i_start_ctx] <= i_start_info;
     end
@@ -358,6 +363,7 @@ module irb_core
   logic         [ PIPES-1:0]             chan_start;
   sym_samples_t [ PIPES-1:0][DC_MAX-1:0] chan_samples;
   chan_par_t    [ PIPES-1:0][DC_MAX-1:0] chan_par;
+  mod_e         [ PIPES-1:0]             chan_mod;
 
   irb_smp_store u_smp_store (
       .i_clk       (i_clk),
@@ -387,7 +393,9 @@ module irb_core
       .i_start_ctx     (launch_ctx),
       .i_start_field   (job_par_r[launch_ctx].field),
       .i_start_slot    (job_slot_r[launch_ctx]),
+      .i_start_mod     (job_mod_r[launch_ctx]),
       .i_slot_chan     (i_slot_chan),
+      .i_slot_chan_qam (i_slot_chan_qam),
       .i_prep_valid    (prep_valid),
       .i_prep_pipe     (prep_pipe),
       .i_prep_ctx      (prep_ctx),
@@ -399,7 +407,8 @@ module irb_core
       .i_smp_rd_samples(smp_out_samples),
       .o_pipe_valid    (chan_start),
       .o_samples       (chan_samples),
-      .o_par           (chan_par)
+      .o_par           (chan_par),
+      .o_mod           (chan_mod)
   );
 
   // Row pipelines
@@ -440,6 +449,7 @@ module irb_core
         .i_prep_valid       (chan_start[p]),
         .i_prep_samples     (chan_samples[p]),
         .i_prep_par         (chan_par[p]),
+        .i_prep_mod         (chan_mod[p]),
         .i_post             (fetch_post),
         .o_dec_valid        (dec_valid[p]),
         .o_dec_ctx          (dec_ctx[p]),

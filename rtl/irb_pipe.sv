@@ -33,6 +33,7 @@ module irb_pipe
     input logic                      i_prep_valid,
     input sym_samples_t [DC_MAX-1:0] i_prep_samples,
     input chan_par_t    [DC_MAX-1:0] i_prep_par,
+    input mod_e                      i_prep_mod,
 
     // Posteriors, FETCH_LAT - 1 cycles after issue
     input list_t [DC_MAX-1:0] i_post,
@@ -413,6 +414,7 @@ module irb_pipe
         .i_flush  (i_flush),
         .i_valid  (i_prep_valid),
         .i_field  (i_field),
+        .i_mod    (i_prep_mod),
         .i_samples(i_prep_samples[lane]),
         .i_par    (i_prep_par[lane]),
         .o_valid  (chan_valid[lane]),

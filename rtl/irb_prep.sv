@@ -1,6 +1,7 @@
 // Channel list preparation: turns the scheduler's prepare events into lane generator starts.
 // For each announced row we read its samples from the sample buffer, look up the channel constants of
-// each lane's receive count in the job's table slot, and start the generators of the row's pipeline.
+// the job's modulation and each lane's receive count in the job's table slot, and start the generators
+// of the row's pipeline with the samples and the modulation.
 // The lists come out CHAN_LAT later and wait in the pipeline's queue until the row is fetched.
 module irb_prep
   import irb_pkg::*;
@@ -17,7 +18,11 @@ module irb_prep
     input ctx_t                                 i_start_ctx,
     input field_e                               i_start_field,
     input slot_t                                i_start_slot,
+    input mod_e                                 i_start_mod,
     input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+
+    // Channel constants of 16-QAM (1) and 64-QAM (2)
+    input chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0] i_slot_chan_qam,
 
     // Prepare events
     input logic  i_prep_valid,
@@ -35,19 +40,24 @@ module irb_prep
     // Lane generators
     output logic         [PIPES-1:0]             o_pipe_valid,
     output sym_samples_t [PIPES-1:0][DC_MAX-1:0] o_samples,
-    output chan_par_t    [PIPES-1:0][DC_MAX-1:0] o_par
+    output chan_par_t    [PIPES-1:0][DC_MAX-1:0] o_par,
+    output mod_e         [PIPES-1:0]             o_mod
 );
 
   localparam int unsigned CTX_N = 2;
   localparam int unsigned SMP_LAT = 3;
   localparam int unsigned TROW_CNT_W = 5;
 
-  // Table slot of each context's job. The constants stay in irb_code, because a slot is never loaded
-  // while a job that uses it runs.
+  // Table slot and modulation of each context's job. The constants stay in irb_code, because a slot is
+  // never loaded while a job that uses it runs.
   slot_t [CTX_N-1:0] slot_r;
+  mod_e  [CTX_N-1:0] mod_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_start_valid) slot_r[i_start_ctx] <= i_start_slot;
+    if (i_start_valid) begin
+      slot_r[i_start_ctx] <= i_start_slot;
+      mod_r[i_start_ctx]  <= i_start_mod;
+    end
   end
 
   // Event register
@@ -92,12 +102,43 @@ module irb_prep
 
   assign arrive = wait_valid_r[SMP_LAT-1];
 
+  // Slot and modulation of the read that arrives next cycle. We pick them a cycle early, with the start
+  // of that cycle forwarded, so the wider table select before each lane's count select starts from a
+  // register.
+  slot_t sel_slot_r;
+  mod_e  sel_mod_r;
+  ctx_t  sel_ctx;
+
+  assign sel_ctx = wait_ctx_r[SMP_LAT-2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid && i_start_ctx == sel_ctx) begin
+      sel_slot_r <= i_start_slot;
+      sel_mod_r  <= i_start_mod;
+    end else begin
+      sel_slot_r <= slot_r[sel_ctx];
+      sel_mod_r  <= mod_r[sel_ctx];
+    end
+  end
+
+  // Constants of the job's slot and modulation for every count
+  chan_par_t [CHAN_PARS-1:0] sel_chan;
+
+  always_comb begin
+    case (sel_mod_r)
+      MOD_QAM16: sel_chan = i_slot_chan_qam[sel_slot_r][MOD_QAM16];
+      MOD_QAM64: sel_chan = i_slot_chan_qam[sel_slot_r][MOD_QAM64];
+      default:   sel_chan = i_slot_chan[sel_slot_r];
+    endcase
+  end
+
   // Constants of each lane's count, held per pipeline until its generators are free. The scheduler
   // announces a row only once its pipeline's generators are free again, so a start is never held, but
   // the T_row spacing is kept here as well.
   logic         [PIPES-1:0]                 hold_valid_r;
   sym_samples_t [PIPES-1:0][    DC_MAX-1:0] hold_samples_r;
   chan_par_t    [PIPES-1:0][    DC_MAX-1:0] hold_par_r;
+  mod_e         [PIPES-1:0]                 hold_mod_r;
   logic         [PIPES-1:0][TROW_CNT_W-1:0] gap_r;
   logic         [PIPES-1:0]                 start;
   pipe_t                                    arrive_pipe;
@@ -131,8 +172,9 @@ module irb_prep
   always_ff @(posedge i_clk) begin
     if (arrive) begin
       hold_samples_r[arrive_pipe] <= i_smp_rd_samples;
+      hold_mod_r[arrive_pipe]     <= sel_mod_r;
       for (int l = 0; l < DC_MAX; l++) begin
-        hold_par_r[arrive_pipe][l] <= i_slot_chan[slot_r[wait_ctx_r[SMP_LAT-1]]][i_smp_rd_samples[l].count];
+        hold_par_r[arrive_pipe][l] <= sel_chan[i_smp_rd_samples[l].count];
       end
     end
   end
@@ -140,6 +182,7 @@ module irb_prep
   assign o_pipe_valid = start;
   assign o_samples    = hold_samples_r;
   assign o_par        = hold_par_r;
+  assign o_mod        = hold_mod_r;
 
 `ifndef SYNTHESIS
   // Samples return at their fixed latency
@@ -151,6 +194,46 @@ module irb_prep
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r & ~start) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arrive |-> !hold_valid_r[arrive_pipe] || start[arrive_pipe]);
+
+  // Every job's modulation is one its field takes, and the constants come from the slot and the
+  // modulation that the arriving row's context holds
+  a_start_mod :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> mod_supported(
+      i_start_field, i_start_mod
+  ));
+
+  slot_t arrive_slot;
+  mod_e  arrive_mod;
+
+  assign arrive_slot = slot_r[wait_ctx_r[SMP_LAT-1]];
+  assign arrive_mod  = mod_r[wait_ctx_r[SMP_LAT-1]];
+
+  a_sel_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arrive |-> sel_slot_r == arrive_slot && sel_mod_r == arrive_mod);
+
+  for (genvar l = 0; l < DC_MAX; l++) begin : g_lane_check
+    chan_par_t want_par;
+
+    always_comb begin
+      case (arrive_mod)
+        MOD_QAM16: want_par = i_slot_chan_qam[arrive_slot][1][i_smp_rd_samples[l].count];
+        MOD_QAM64: want_par = i_slot_chan_qam[arrive_slot][2][i_smp_rd_samples[l].count];
+        default:   want_par = i_slot_chan[arrive_slot][i_smp_rd_samples[l].count];
+      endcase
+    end
+
+    a_lane_par :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |=> hold_par_r[$past(
+        arrive_pipe
+    )][l] == $past(
+        want_par
+    ) && hold_mod_r[$past(
+        arrive_pipe
+    )] == $past(
+        arrive_mod
+    ));
+  end
 
   // No generator starts for a flushed announcement
   irb_flush_check #(

@@ -53,6 +53,7 @@ module irb_top_decoder
     output logic      [   CTX_N-1:0] o_core_start_ready,
     input  ctx_t                     i_core_start_ctx,
     input  slot_t                    i_core_start_slot,
+    input  mod_e                     i_core_start_mod = MOD_BPSK,
     input  code_par_t                i_core_start_par,
     input  iter_t                    i_core_start_max_iter,
     input  ts_t                      i_core_start_deadline,
@@ -100,44 +101,45 @@ module irb_top_decoder
   localparam int unsigned ROW_ENC = 1;
 
   // Code table slots
-  chan_par_t [ SLOTS-1:0][CHAN_PARS-1:0] slot_chan;
-  logic      [ SLOTS-1:0][         15:0] slot_span;
+  chan_par_t [ SLOTS-1:0][CHAN_PARS-1:0]                slot_chan;
+  chan_par_t [ SLOTS-1:0][     MODS-1:1][CHAN_PARS-1:0] slot_chan_qam;
+  logic      [ SLOTS-1:0][         15:0]                slot_span;
 
   // Code table read ports
-  logic                                  tab_req;
-  slot_t                                 tab_slot;
-  row_idx_t                              tab_pos;
-  row_t                                  tab_row;
-  col_t      [DC_MAX-1:0]                tab_cols;
-  logic                                  pass_req;
-  logic                                  pass_ack;
-  slot_t                                 pass_slot;
-  row_idx_t                              pass_pos;
-  logic                                  pass_rvalid;
-  logic                                  col_req;
-  slot_t                                 col_slot;
-  col_t                                  col_col;
-  logic      [       1:0]                row_client_req;
-  logic      [       1:0]                row_client_ack;
-  slot_t     [       1:0]                row_client_slot;
-  row_idx_t  [       1:0]                row_client_pos;
-  logic      [       1:0]                row_client_rvalid;
+  logic                                                 tab_req;
+  slot_t                                                tab_slot;
+  row_idx_t                                             tab_pos;
+  row_t                                                 tab_row;
+  col_t      [DC_MAX-1:0]                               tab_cols;
+  logic                                                 pass_req;
+  logic                                                 pass_ack;
+  slot_t                                                pass_slot;
+  row_idx_t                                             pass_pos;
+  logic                                                 pass_rvalid;
+  logic                                                 col_req;
+  slot_t                                                col_slot;
+  col_t                                                 col_col;
+  logic      [       1:0]                               row_client_req;
+  logic      [       1:0]                               row_client_ack;
+  slot_t     [       1:0]                               row_client_slot;
+  row_idx_t  [       1:0]                               row_client_pos;
+  logic      [       1:0]                               row_client_rvalid;
 
   // Core measurement ports
-  logic                                  plan_valid;
+  logic                                                 plan_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                                  plan_ctx;
-  ctx_t                                  iss_ctx;
+  ctx_t                                                 plan_ctx;
+  ctx_t                                                 iss_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  iter_t                                 plan_iter;
-  logic      [  VT_W-1:0]                plan_start;
-  logic      [  VT_W-1:0]                plan_last_wb;
-  logic                                  iss_valid;
-  pipe_t                                 iss_pipe;
-  row_idx_t                              iss_pos;
-  iter_t                                 iss_iter;
-  logic      [ CTX_N-1:0]                core_busy;
-  logic                                  core_flush;
+  iter_t                                                plan_iter;
+  logic      [  VT_W-1:0]                               plan_start;
+  logic      [  VT_W-1:0]                               plan_last_wb;
+  logic                                                 iss_valid;
+  pipe_t                                                iss_pipe;
+  row_idx_t                                             iss_pos;
+  iter_t                                                iss_iter;
+  logic      [ CTX_N-1:0]                               core_busy;
+  logic                                                 core_flush;
 
   // Code tables
   irb_code u_code (
@@ -165,6 +167,7 @@ module irb_top_decoder
       .o_slot_valid   (o_slot_valid),
       .o_slot_par     (o_slot_par),
       .o_slot_chan    (slot_chan),
+      .o_slot_chan_qam(slot_chan_qam),
       .o_slot_span    (slot_span),
       .i_tab_req      (tab_req),
       .i_tab_slot     (tab_slot),
@@ -216,11 +219,13 @@ module irb_top_decoder
       .o_start_ready      (o_core_start_ready),
       .i_start_ctx        (i_core_start_ctx),
       .i_start_slot       (i_core_start_slot),
+      .i_start_mod        (i_core_start_mod),
       .i_start_par        (i_core_start_par),
       .i_start_max_iter   (i_core_start_max_iter),
       .i_start_deadline   (i_core_start_deadline),
       .i_start_info       (i_core_start_info),
       .i_slot_chan        (slot_chan),
+      .i_slot_chan_qam    (slot_chan_qam),
       .i_go_valid         (i_core_go_valid),
       .i_go_ctx           (i_core_go_ctx),
       .i_abort_valid      (i_core_abort_valid),
