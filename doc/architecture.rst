@@ -936,12 +936,12 @@ Channel constants
 irb_code keeps ``dmax_k,b`` and ``recip_k,b`` of every slot, modulation and count 1 to 15 in flip-flops and gives them on two ports.
 The entry of count 0 reads as zero on both.
 
-===================  =====  ==============================================  ====================================
-Port                 Dir    Type                                            Meaning
-===================  =====  ==============================================  ====================================
-o_slot_chan          out    ``chan_par_t [SLOTS-1:0][CHAN_PARS-1:0]``       BPSK constants per slot and count
-o_slot_chan_qam      out    ``chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0]``  16-QAM (index 1) and 64-QAM (index 2)
-===================  =====  ==============================================  ====================================
+===============  ===  ===================================================  ==================================================================
+Port             Dir  Type                                                 Meaning
+===============  ===  ===================================================  ==================================================================
+o_slot_chan      out  ``chan_par_t [SLOTS-1:0][CHAN_PARS-1:0]``            BPSK constants per slot and count
+o_slot_chan_qam  out  ``chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0]``  16-QAM (index 1) and 64-QAM (index 2) constants per slot and count
+===============  ===  ===================================================  ==================================================================
 
 The loader takes the three dmax values from words 1 and 6 (a QAM field of 0 gives BPSK's dmax) and checks the PARAMS rule on each of them.
 Once the header passes, ``irb_recip_div`` divides one dmax at a time, 15 counts of 18 cycles each (a load step and 17 quotient bits).
@@ -950,7 +950,7 @@ The divider therefore runs for 271, 541 or 811 cycles from the header check.
 It runs beside the body parse and the loader's done waits for it, so a load of a table with distinct QAM dmax values can end up to 540 cycles later than one without, and only when its body takes fewer cycles than the divider.
 ``dv/tests/unit/test_recip_div.py`` checks every written constant against the formula and the run lengths, for shared and distinct dmax values and the PARAMS extremes.
 
-The 60 constants of a slot per QAM modulation add 5,040 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
+The QAM constants (15 counts of 42 bits for each slot and QAM modulation) add 5,040 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
 We keep them as flip-flops rather than a RAM, because irb_prep reads any slot's constants for every lane in every cycle.
 
 First-iteration span

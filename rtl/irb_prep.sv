@@ -212,28 +212,34 @@ module irb_prep
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arrive |-> sel_slot_r == arrive_slot && sel_mod_r == arrive_mod);
 
-  for (genvar l = 0; l < DC_MAX; l++) begin : g_lane_check
-    chan_par_t want_par;
+  // Expected constants of each lane, registered beside the design's own so both are compared after
+  // the same clock edge
+  chan_par_t [DC_MAX-1:0] want_par;
+  chan_par_t [DC_MAX-1:0] want_par_r;
+  mod_e                   want_mod_r;
+  pipe_t                  want_pipe_r;
+  logic                   want_valid_r;
 
-    always_comb begin
+  always_comb begin
+    for (int l = 0; l < DC_MAX; l++) begin
       case (arrive_mod)
-        MOD_QAM16: want_par = i_slot_chan_qam[arrive_slot][1][i_smp_rd_samples[l].count];
-        MOD_QAM64: want_par = i_slot_chan_qam[arrive_slot][2][i_smp_rd_samples[l].count];
-        default:   want_par = i_slot_chan[arrive_slot][i_smp_rd_samples[l].count];
+        MOD_QAM16: want_par[l] = i_slot_chan_qam[arrive_slot][1][i_smp_rd_samples[l].count];
+        MOD_QAM64: want_par[l] = i_slot_chan_qam[arrive_slot][2][i_smp_rd_samples[l].count];
+        default:   want_par[l] = i_slot_chan[arrive_slot][i_smp_rd_samples[l].count];
       endcase
     end
-
-    a_lane_par :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |=> hold_par_r[$past(
-        arrive_pipe
-    )][l] == $past(
-        want_par
-    ) && hold_mod_r[$past(
-        arrive_pipe
-    )] == $past(
-        arrive_mod
-    ));
   end
+
+  always_ff @(posedge i_clk) begin
+    want_valid_r <= i_rst_n && arrive;
+    want_pipe_r  <= arrive_pipe;
+    want_mod_r   <= arrive_mod;
+    want_par_r   <= want_par;
+  end
+
+  a_lane_par :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      want_valid_r |-> hold_par_r[want_pipe_r] == want_par_r && hold_mod_r[want_pipe_r] == want_mod_r);
 
   // No generator starts for a flushed announcement
   irb_flush_check #(
