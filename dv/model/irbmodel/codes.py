@@ -1,7 +1,9 @@
 """Code tables: loading the generated JSON and building the table image."""
 
 import json
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
+
+from .params import MOD_BPSK, MOD_QAM16, MOD_QAM64, VAL_BITS
 
 IMAGE_MAGIC = 0x31425249
 IMAGE_HEADER_WORDS = 8
@@ -50,6 +52,9 @@ class Table:
     dv_max: int
     columns: tuple
     rows: tuple
+    # Word 6 of the image, 0 for BPSK's dmax
+    dmax16: int = 0
+    dmax64: int = 0
 
 
 def table_from_dict(data):
@@ -59,7 +64,28 @@ def table_from_dict(data):
     )
     columns = tuple((bank, addr) for bank, addr in data["columns"])
     fields = ("name", "build", "q", "n", "k", "m", "p", "dmax", "offset", "scale", "dc_max", "dv_max")
-    return Table(**{key: data[key] for key in fields}, columns=columns, rows=rows)
+    return Table(**{key: data[key] for key in fields}, columns=columns, rows=rows,
+                 dmax16=data.get("dmax16", 0), dmax64=data.get("dmax64", 0))
+
+
+def with_qam_dmax(table, dmax16, dmax64):
+    return replace(table, dmax16=dmax16, dmax64=dmax64)
+
+
+def mod_dmax(table, mod):
+    """dmax_b, the dmax that the channel lists of modulation mod use."""
+    own = {MOD_BPSK: 0, MOD_QAM16: getattr(table, "dmax16", 0), MOD_QAM64: getattr(table, "dmax64", 0)}[mod]
+    return own or table.dmax
+
+
+def params_ok(q, p, dmax):
+    """The loader's PARAMS rule for p and one dmax (s is checked apart)."""
+    return 1 <= p <= VAL_BITS[q] and 1 <= dmax <= 145 and (1 << p) - 1 < 8 * dmax
+
+
+def table_params_ok(table):
+    dmaxes = [table.dmax] + [value for value in (table.dmax16, table.dmax64) if value]
+    return all(params_ok(table.q, table.p, dmax) for dmax in dmaxes) and table.scale <= 32
 
 
 def load_table(path):
@@ -76,7 +102,7 @@ def table_image(table):
         table.m | table.dc_max << 16 | table.dv_max << 20,
         table.offset | table.scale << 8,
         0,
-        0,
+        table.dmax16 | table.dmax64 << 8,
         0,
     ]
 

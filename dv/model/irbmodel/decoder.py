@@ -3,8 +3,10 @@
 from dataclasses import dataclass, field
 
 from .chan import chan_list
+from .codes import mod_dmax
 from .cnu import cnu
 from .gf import mul_table
+from .params import MOD_BPSK
 from .vnu import vnu_back, vnu_front
 
 
@@ -36,21 +38,23 @@ def sample_fields(sample):
     return sums, count, shortened
 
 
-def decode(table, sym_samples, max_iter, first_touch_chan=True, trace=None, row_limit=None):
+def decode(table, sym_samples, max_iter, first_touch_chan=True, trace=None, row_limit=None, mod=MOD_BPSK):
     """Decode one job.
 
     row_limit stops the job after that many row write-backs in total, as a
     deadline cut of a suspended job does. trace, when given, is called at every
     row write-back with the iteration (from 1), the row's position in the
-    order, the row, the lane lists and the run counter.
+    order, the row, the lane lists and the run counter. mod picks the demapping
+    of the channel lists, whose sums then number D per symbol.
     """
     q = table.q
 
     # Channel lists and hard decisions
+    dmax = mod_dmax(table, mod)
     chan = []
     for j in range(table.n):
         sums, count, shortened = sample_fields(sym_samples[j])
-        chan.append(chan_list(sums, count, shortened, q, table.p, table.dmax))
+        chan.append(chan_list(sums, count, shortened, q, table.p, dmax, mod))
     hard = [hd for _, hd in chan]
     decisions = list(hard)
 

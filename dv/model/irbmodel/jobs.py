@@ -4,9 +4,25 @@ from dataclasses import dataclass
 
 from .decoder import decode
 from .harq import pack_process, process_bytes
-from .params import MBITS, NM, T_ROW, l_row
+from .params import MBITS, MOD_BPSK, NM, T_ROW, dims, l_row, mod_supported
 from .planner import plan, slot_span
 from .ratematch import derate, pack_bits, sym_samples
+
+# Record error codes and details of the sample stage's checks
+FIELD = 0x06
+LENGTH = 0x07
+STREAM_LENGTH = 0x09
+FIELD_S = 1
+FIELD_PN = 2
+FIELD_E = 3
+FIELD_MAX_ITER = 4
+FIELD_COMBINE = 5
+FIELD_STREAM_BULK = 6
+FIELD_MOD = 8
+FIELD_MOD_STATE = 9
+LENGTH_SAMPLES = 1
+STREAM_SHORT = 1
+STREAM_LONG = 2
 
 
 @dataclass
@@ -21,19 +37,22 @@ class JobResult:
     counts: list
 
 
-def decode_job(table, samples, S, Pn, rv, E, max_iter, stored=None, row_limit=None):
+def decode_job(table, samples, S, Pn, rv, E, max_iter, stored=None, row_limit=None, mod=MOD_BPSK):
     """Decodes one job alone, from its samples and the stored process it combines with.
 
-    row_limit cuts the job after that many kept row write-backs, as a deadline does.
+    row_limit cuts the job after that many kept row write-backs, as a deadline does, and 0 gives a job cut
+    before its first iteration, whose decisions are the channel hard decisions. stored is the unpacked
+    process (unpack_process with the same mod).
     """
-    sums, counts, shortened = derate(table, samples, S, Pn, rv, E, stored=stored)
+    sums, counts, shortened = derate(table, samples, S, Pn, rv, E, stored=stored, mod=mod)
     positions = []
 
     def trace(iteration, position, run, **_):
         if run == table.m:
             positions.append(position)
 
-    result = decode(table, sym_samples(sums, counts, shortened), max_iter, trace=trace, row_limit=row_limit)
+    result = decode(table, sym_samples(sums, counts, shortened), max_iter, trace=trace, row_limit=row_limit,
+                    mod=mod)
     if result.converged:
         rows = (result.iterations - 1) * table.m + positions[0] + 1
     elif row_limit is not None:
@@ -53,9 +72,64 @@ def info_bytes(table, decisions, S):
     return pack_bits(bits)
 
 
-def harq_image(table, sums, counts):
+def harq_image(table, sums, counts, mod=MOD_BPSK):
     """Memory image of a HARQ process after a job's write-back."""
-    return process_bytes(table.q, pack_process(table.q, sums, counts))
+    return process_bytes(table.q, pack_process(table.q, sums, counts, mod))
+
+
+def samples_per_symbol(table, mod):
+    return dims(table.q, mod)
+
+
+def sample_count(table, E, mod=MOD_BPSK):
+    """E D, the samples of a decode job and its SRC_LEN from memory."""
+    return E * dims(table.q, mod)
+
+
+def stream_beats(table, E, mod=MOD_BPSK):
+    return -(-sample_count(table, E, mod) // 8)
+
+
+def decode_check(table, S, Pn, E, max_iter, mod=MOD_BPSK, harq_en=False, combine=False, src_stream=False,
+                 urgent=False, src_len=None, states=None, proc=0):
+    """(ERROR, DETAIL) of a decode job's FIELD and LENGTH checks at its dispatch, (0, 0) when it passes.
+
+    The lowest DETAIL broken is reported, FIELD before LENGTH. states is the ModulationStates of the HARQ
+    processes, src_len the descriptor's SRC_LEN of a job from memory.
+    """
+    fields = []
+    if S >= table.k:
+        fields.append(FIELD_S)
+    if Pn >= table.m:
+        fields.append(FIELD_PN)
+    if E == 0:
+        fields.append(FIELD_E)
+    if max_iter == 0:
+        fields.append(FIELD_MAX_ITER)
+    if combine and not harq_en:
+        fields.append(FIELD_COMBINE)
+    if src_stream and not urgent:
+        fields.append(FIELD_STREAM_BULK)
+    if not mod_supported(table.q, mod):
+        fields.append(FIELD_MOD)
+    if combine and states is not None and states.conflicts(proc, mod):
+        fields.append(FIELD_MOD_STATE)
+    if fields:
+        return FIELD, min(fields)
+    if not src_stream and src_len is not None and src_len != sample_count(table, E, mod):
+        return LENGTH, LENGTH_SAMPLES
+    return 0, 0
+
+
+def stream_length_error(table, E, last_at, mod=MOD_BPSK):
+    """(ERROR, DETAIL) of a stream packet whose TLAST is on beat index last_at, None when the expected last
+    beat came without TLAST."""
+    want = stream_beats(table, E, mod)
+    if last_at is not None and last_at < want - 1:
+        return STREAM_LENGTH, STREAM_SHORT
+    if last_at != want - 1:
+        return STREAM_LENGTH, STREAM_LONG
+    return 0, 0
 
 
 def stream_packet(samples):
@@ -170,3 +244,42 @@ def waiting_record(deadline, fetched, detail=DEADLINE_PASSED_WAITING):
 def cut_in_time(stop, deadline):
     """The Latency rule for a job that the deadline cuts: STOP_TS is not later than the deadline."""
     return not deadline or not later(stop, deadline)
+
+
+@dataclass
+class ExpectedDecode:
+    """What a decode job's record, output and HARQ write-back should hold.
+
+    error and detail are nonzero for a job that fails its checks, and then nothing else applies.
+    """
+    error: int
+    detail: int
+    iterations: int = 0
+    converged: bool = False
+    syndrome_weight: int = 0
+    rows: int = 0
+    output: bytes = b""
+    harq: bytes = None
+    result: JobResult = None
+
+
+def expected_decode(table, samples, S, Pn, rv, E, max_iter, mod=MOD_BPSK, stored=None, row_limit=None,
+                    harq_en=False, combine=False, src_stream=False, urgent=False, src_len=None, states=None,
+                    proc=0):
+    """The model's expectation of one decode job that runs alone.
+
+    stored is the unpacked process a combining job starts from. row_limit cuts the job after that many
+    kept rows (0 before its first iteration, which outputs the channel hard decisions). With states, a job
+    that writes back updates its process's modulation state.
+    """
+    error, detail = decode_check(table, S, Pn, E, max_iter, mod, harq_en, combine, src_stream, urgent, src_len,
+                                 states, proc)
+    if error:
+        return ExpectedDecode(error, detail)
+    result = decode_job(table, samples, S, Pn, rv, E, max_iter, stored=stored if combine else None,
+                        row_limit=row_limit, mod=mod)
+    harq = harq_image(table, result.sums, result.counts, mod) if harq_en else None
+    if harq_en and states is not None:
+        states.write_back(proc, mod)
+    return ExpectedDecode(0, 0, result.iterations, result.converged, result.syndrome_weight, result.rows,
+                          info_bytes(table, result.decisions, S), harq, result)

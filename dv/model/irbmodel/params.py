@@ -22,6 +22,17 @@ SUM_MAX = 511
 SUM_BITS = 10
 COUNT_MAX = 15
 
+# Modulations of the descriptor's MOD field
+MOD_BPSK = 0
+MOD_QAM16 = 1
+MOD_QAM64 = 2
+MODS = (MOD_BPSK, MOD_QAM16, MOD_QAM64)
+MOD_BITS = {MOD_BPSK: 1, MOD_QAM16: 2, MOD_QAM64: 3}
+MOD_AMP = {MOD_BPSK: CHAN_AMP, MOD_QAM16: 24, MOD_QAM64: 12}
+QSUM_BITS = 12
+QSUM_MIN = -2048
+QSUM_MAX = 2047
+
 RECIP_FRAC = 24
 RECIP_BITS = 17
 SCALE_FRAC = 5
@@ -29,3 +40,13 @@ SCALE_FRAC = 5
 
 def l_row(q, dc_max):
     return 3 * NM[q] + 48 + 8 * (dc_max - 3)
+
+
+def mod_supported(q, mod):
+    return mod in MODS and MBITS[q] % MOD_BITS[mod] == 0
+
+
+def dims(q, mod):
+    """Samples per symbol, D."""
+    assert mod_supported(q, mod), f"modulation {mod} on GF({q})"
+    return MBITS[q] // MOD_BITS[mod]
