@@ -482,29 +482,25 @@ void store(const Msg& msg, int cap, i64* out) {
   }
 }
 
-}  // namespace
+void load(const i64* in, Msg& msg) {
+  msg.len = int(in[0]);
+  msg.floor = in[1];
+  msg.has_bound = false;
+  for (int e = 0; e < msg.len; e++) {
+    msg.sym[e] = int(in[2 + 2 * e]);
+    msg.val[e] = in[3 + 2 * e];
+  }
+}
 
-extern "C" {
-
-// Returns the iterations used. Final posteriors and messages go to post_out and msg_out when given.
-int irb_decode(const IrbCode* code, const IrbOptions* opt, const i64* sums, const i64* counts,
-               const i64* shortened, int max_iter, i64* decisions_out, i64* converged_out,
-               i64* weight_out, i64* hard_out, i64* post_out, i64* msg_out) {
-  Decoder dec(*code, *opt);
+int decode_from(const IrbCode* code, Decoder& dec, std::vector<Msg>& chan, std::vector<int>& decisions,
+                int max_iter, i64* decisions_out, i64* converged_out, i64* weight_out, i64* post_out,
+                i64* msg_out) {
   int q = int(code->q);
   int n = int(code->n);
   int m = int(code->m);
-  int bits = log2_of(q);
   int cap = std::min(dec.nm, q);
-
-  // Channel lists and hard decisions
-  std::vector<Msg> chan(n), posterior(n);
+  std::vector<Msg> posterior(n);
   std::vector<bool> touched(n, false);
-  std::vector<int> decisions(n);
-  for (int j = 0; j < n; j++) {
-    decisions[j] = dec.chan_list(sums + j * bits, counts[j], shortened[j] != 0, chan[j]);
-    if (hard_out) hard_out[j] = decisions[j];
-  }
 
   i64 edges = code->row_start[m];
   std::vector<Msg> old(edges);
@@ -569,5 +565,44 @@ int irb_decode(const IrbCode* code, const IrbOptions* opt, const i64* sums, cons
       store(has_old[e] ? old[e] : none, cap, msg_out + e * (2 + 2 * cap));
     }
   return iterations;
+}
+
+}  // namespace
+
+extern "C" {
+
+// Returns the iterations used. Final posteriors and messages go to post_out and msg_out when given.
+int irb_decode(const IrbCode* code, const IrbOptions* opt, const i64* sums, const i64* counts,
+               const i64* shortened, int max_iter, i64* decisions_out, i64* converged_out,
+               i64* weight_out, i64* hard_out, i64* post_out, i64* msg_out) {
+  Decoder dec(*code, *opt);
+  int n = int(code->n);
+  int bits = log2_of(int(code->q));
+
+  // Channel lists and hard decisions
+  std::vector<Msg> chan(n);
+  std::vector<int> decisions(n);
+  for (int j = 0; j < n; j++) {
+    decisions[j] = dec.chan_list(sums + j * bits, counts[j], shortened[j] != 0, chan[j]);
+    if (hard_out) hard_out[j] = decisions[j];
+  }
+  return decode_from(code, dec, chan, decisions, max_iter, decisions_out, converged_out, weight_out, post_out,
+                     msg_out);
+}
+
+// The same from channel lists made outside (QAM demapping), in store's layout, and their hard decisions
+int irb_decode_lists(const IrbCode* code, const IrbOptions* opt, const i64* lists, const i64* hard, int max_iter,
+                     i64* decisions_out, i64* converged_out, i64* weight_out, i64* post_out, i64* msg_out) {
+  Decoder dec(*code, *opt);
+  int n = int(code->n);
+  int cap = std::min(dec.nm, int(code->q));
+  std::vector<Msg> chan(n);
+  std::vector<int> decisions(n);
+  for (int j = 0; j < n; j++) {
+    load(lists + j * (2 + 2 * cap), chan[j]);
+    decisions[j] = int(hard[j]);
+  }
+  return decode_from(code, dec, chan, decisions, max_iter, decisions_out, converged_out, weight_out, post_out,
+                     msg_out);
 }
 }

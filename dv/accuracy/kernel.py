@@ -9,6 +9,7 @@ import subprocess
 
 import numpy as np
 
+from irbmodel.chan import chan_list
 from irbmodel.gf import mul_table
 from irbmodel.params import CHAN_FLOOR_OFFSET, CN_FLOOR_OFFSET, MBITS, NM, VMAX
 
@@ -155,6 +156,39 @@ class Kernel:
             ctypes.byref(self.code), options.packed(), _pointer(sums), _pointer(counts),
             _pointer(shortened), max_iter, _pointer(decisions), _pointer(converged),
             _pointer(weight), _pointer(hard),
+            _pointer(posteriors) if state else none, _pointer(messages) if state else none)
+        return KernelResult([int(x) for x in decisions], iterations, bool(converged[0]), int(weight[0]),
+                            [int(x) for x in hard], posteriors, messages)
+
+    def channel_lists(self, sym_samples, options, mod):
+        """The model's channel lists of one frame in the kernel's layout, and their hard decisions."""
+        cap = min(options.nm, self.q)
+        lists = np.zeros((self.table.n, 2 + 2 * cap), dtype=np.int64)
+        hard = np.zeros(self.table.n, dtype=np.int64)
+        for j, (sums, count, short) in enumerate(sym_samples):
+            msg, hard[j] = chan_list(sums, count, short, self.q, options.p, options.dmax, mod)
+            lists[j, 0] = len(msg.entries)
+            lists[j, 1] = msg.floor
+            for e, (sym, val) in enumerate(msg.entries):
+                lists[j, 2 + 2 * e] = sym
+                lists[j, 3 + 2 * e] = val
+        return lists, hard
+
+    def decode_mod(self, sym_samples, max_iter, options, mod, state=False):
+        """Decode one frame of any modulation, its channel lists made by the model (options.dmax is dmax_b)."""
+        lists, hard = self.channel_lists(sym_samples, options, mod)
+        n = self.table.n
+        decisions = np.zeros(n, dtype=np.int64)
+        converged = np.zeros(1, dtype=np.int64)
+        weight = np.zeros(1, dtype=np.int64)
+        cap = min(options.nm, self.q)
+        posteriors = np.zeros((n, 2 + 2 * cap), dtype=np.int64) if state else None
+        messages = np.zeros((self.edges, 2 + 2 * cap), dtype=np.int64) if state else None
+        none = ctypes.POINTER(ctypes.c_int64)()
+        self.lib.irb_decode_lists.restype = ctypes.c_int
+        iterations = self.lib.irb_decode_lists(
+            ctypes.byref(self.code), options.packed(), _pointer(lists), _pointer(hard), max_iter,
+            _pointer(decisions), _pointer(converged), _pointer(weight),
             _pointer(posteriors) if state else none, _pointer(messages) if state else none)
         return KernelResult([int(x) for x in decisions], iterations, bool(converged[0]), int(weight[0]),
                             [int(x) for x in hard], posteriors, messages)

@@ -168,3 +168,24 @@ def test_capped_check_node_offset_changes_the_messages():
     assert plain.hard_decisions == lowered.hard_decisions
     assert (plain.messages[:, 0] == lowered.messages[:, 0]).all()
     assert (plain.messages != lowered.messages).any()
+
+
+@pytest.mark.parametrize("code,mod,ebn0", [("c64_142_small", 2, 5.0), ("c256_106_large", 1, 3.5)])
+def test_qam_frames_match(code, mod, ebn0):
+    # The kernel decodes from the model's QAM channel lists, so the rest of the decoder must agree
+    table = load_table(ROOT / "dv" / "codes" / f"{code}.json")
+    kern = Kernel(table)
+    options = product_options(table)
+    rng = np.random.default_rng(77 + mod)
+    for frame in range(4):
+        S = 3 * frame
+        Pn = frame
+        E = len(circular_buffer(table, S, Pn)) + 5 * frame
+        cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k - S)] + [0] * S)
+        samples = received_symbols(table, cw, rng, ebn0_db=ebn0 - 0.5 * frame, S=S, Pn=Pn, rv=frame, E=E, mod=mod)
+        expect = decode(table, samples, 8, mod=mod)
+        got = kern.decode_mod(samples, 8, options, mod)
+        assert got.decisions == expect.decisions
+        assert got.hard_decisions == expect.hard_decisions
+        assert (got.iterations, got.converged, got.syndrome_weight) == \
+            (expect.iterations, expect.converged, expect.syndrome_weight)
