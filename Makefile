@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
+.PHONY: all venv check test known regress top-regress accuracy accuracy-qam mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
 	synth pnr gls gls-top gls-top-small clean $(TEST_GROUPS)
 
 all: check
@@ -82,6 +82,10 @@ top-%: venv
 # Decoding accuracy against the floating-point QSPA, outside CI (about 40 minutes on two processes)
 accuracy: venv
 	$(PY) dv/accuracy/run.py $(ACCURACY_ARGS)
+
+# The model against the QSPA on 64-QAM (C64[142,71]) and 16-QAM (C256[106,53]), measured without a target
+accuracy-qam: venv
+	$(PY) dv/accuracy/run.py --qam $(ACCURACY_ARGS)
 
 # Regenerate the committed code tables and print their iteration costs
 codes: venv

@@ -22,10 +22,11 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(HERE))
 
-from irbmodel.codes import load_table  # noqa: E402
+from irbmodel.codes import load_table, mod_dmax, with_qam_dmax  # noqa: E402
 from irbmodel.encoder import encode  # noqa: E402
-from irbmodel.params import CHAN_AMP, MBITS, SAMPLE_MAX, SAMPLE_MIN  # noqa: E402
+from irbmodel.params import CHAN_AMP, MBITS, MOD_BPSK, MOD_QAM16, MOD_QAM64, SAMPLE_MAX, SAMPLE_MIN  # noqa: E402
 from irbmodel.qspa import decode_qspa, sigma2_of  # noqa: E402
+from irbmodel.ratematch import dim_snr_db, noisy_samples  # noqa: E402
 
 import kernel  # noqa: E402
 import variants  # noqa: E402
@@ -48,8 +49,31 @@ START_DB = {
 DEFAULT_START_DB = 2.0
 STEP_DB = 0.2
 
+# The QAM mode's code and modulation pairs, the dmax_b it uses unless told otherwise, and its first Eb/N0
+QAM_MODS = {"c64_142_small": MOD_QAM64, "c256_106_large": MOD_QAM16}
+QAM_DMAX = {"c64_142_small": 32, "c256_106_large": 64}
+QAM_START_DB = {
+    ("c64_142_small", "qspa"): 6.2,
+    ("c64_142_small", "model"): 7.0,
+    ("c256_106_large", "qspa"): 3.8,
+    ("c256_106_large", "model"): 4.6,
+}
+MOD_NAMES = {MOD_BPSK: "BPSK", MOD_QAM16: "16-QAM", MOD_QAM64: "64-QAM"}
+
 _tables = {}
 _kernels = {}
+
+# The modulation and the QAM dmax values of the run, per code, set in every process by the pool's initializer
+_mods = {}
+
+
+def set_modulation(mods, dmax):
+    _mods.clear()
+    _mods.update(mods)
+    _tables.clear()
+    for code, value in dmax.items():
+        base = table_of(code)
+        _tables[code] = with_qam_dmax(base, value, value)
 
 
 def table_of(code):
@@ -58,12 +82,33 @@ def table_of(code):
     return _tables[code]
 
 
+def mod_of(code):
+    return _mods.get(code, MOD_BPSK)
+
+
+def qam_frames(code, ebn0_db, chunk, mod):
+    """CHUNK codewords and their quantized QAM samples (ratematch.noisy_samples), full-length transmission."""
+    table = table_of(code)
+    q, n, k = table.q, table.n, table.k
+    rng = np.random.default_rng([SEED, CODES.index(code), int(round(ebn0_db * 1000)), chunk, mod])
+    snr_db = dim_snr_db(table, 0, n, ebn0_db, mod)
+    codewords = []
+    samples = []
+    for _ in range(CHUNK):
+        cw = encode(table, [int(x) for x in rng.integers(0, q, k)])
+        codewords.append(cw)
+        samples.append(np.array(noisy_samples(cw, q, mod, rng, snr_db), dtype=np.int64).reshape(n, -1))
+    return np.array(codewords), samples
+
+
 def frames(code, ebn0_db, chunk):
     """CHUNK codewords and their quantized BPSK samples, the same for every decoder.
 
     The draws match ratematch.received_symbols for a full-length transmission
     (information symbols, then one normal draw per code bit).
     """
+    if mod_of(code) != MOD_BPSK:
+        return qam_frames(code, ebn0_db, chunk, mod_of(code))
     table = table_of(code)
     q, n, k = table.q, table.n, table.k
     m = MBITS[q]
@@ -90,9 +135,10 @@ def run_chunk(task):
     code, decoder, ebn0_db, chunk = task
     table = table_of(code)
     codewords, samples = frames(code, ebn0_db, chunk)
+    mod = mod_of(code)
     if decoder == "qspa":
         decisions, done = decode_qspa(table, [as_sym_samples(s) for s in samples],
-                                      sigma2_of(table, ebn0_db), QSPA_ITERATIONS)
+                                      sigma2_of(table, ebn0_db, mod), QSPA_ITERATIONS, mod)
         errors = int((decisions != codewords).any(axis=1).sum())
         iterations = int(np.where(done > 0, done, QSPA_ITERATIONS).sum())
         return errors, iterations
@@ -100,10 +146,16 @@ def run_chunk(task):
         _kernels[code] = kernel.Kernel(table)
     decoder_kernel = _kernels[code]
     options = variants.variant(decoder, table)
+    if mod != MOD_BPSK:
+        assert decoder == "model", "the QAM mode runs the model and the QSPA only"
+        options.dmax = mod_dmax(table, mod)
     errors = 0
     iterations = 0
     for cw, sums in zip(codewords, samples):
-        result = decoder_kernel.decode_arrays(sums, MODEL_ITERATIONS, options)
+        if mod != MOD_BPSK:
+            result = decoder_kernel.decode_mod(as_sym_samples(sums), MODEL_ITERATIONS, options, mod)
+        else:
+            result = decoder_kernel.decode_arrays(sums, MODEL_ITERATIONS, options)
         errors += int(result.decisions != list(cw))
         iterations += result.iterations
     return errors, iterations
@@ -138,10 +190,10 @@ def crossing(points):
     return None
 
 
-def curve(pool, processes, code, decoder, min_errors, max_frames, log, start=None):
+def curve(pool, processes, code, decoder, min_errors, max_frames, log, start=None, qam=False):
     """Grid points from the start value, up or down, until two of them bracket TARGET_FER."""
     if start is None:
-        start = START_DB.get((code, decoder), DEFAULT_START_DB)
+        start = (QAM_START_DB if qam else START_DB).get((code, decoder), DEFAULT_START_DB)
     points = {}
     ebn0_db = start
     for _ in range(20):
@@ -195,8 +247,15 @@ def main():
     parser.add_argument("--frames", type=int, default=1000)
     parser.add_argument("--min-errors", type=int, default=50)
     parser.add_argument("--max-frames", type=int, default=400000)
-    parser.add_argument("--output", type=pathlib.Path, default=ROOT / "build" / "accuracy" / "results.json")
+    parser.add_argument("--output", type=pathlib.Path, help="results file, build/accuracy/results.json "
+                        "(qam-results.json with --qam)")
+    parser.add_argument("--qam", action="store_true",
+                        help="C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, measured without a target")
+    parser.add_argument("--qam-dmax", nargs="+", default=[], metavar="CODE=DMAX",
+                        help="dmax_b of a code's QAM modulation in the QAM mode")
     args = parser.parse_args()
+    if args.output is None:
+        args.output = ROOT / "build" / "accuracy" / ("qam-results.json" if args.qam else "results.json")
 
     kernel.build()
     began = time.time()
@@ -204,6 +263,9 @@ def main():
 
     def log(text):
         print(text, flush=True)
+
+    if args.qam:
+        return qam_mode(args, log, began, results)
 
     if args.fixed_db is not None:
         return fixed_point(args, log)
@@ -247,6 +309,51 @@ def main():
         log("incomplete: a point lacks its frame errors or a decoder has no crossing")
     log(f"target of {TARGET_GAP_DB} dB for the model: {'met' if met else 'missed'}")
     return 0 if complete and met and not screening else 1
+
+
+def qam_mode(args, log, began, results):
+    """FER 1e-2 crossings of the model and the QSPA on QAM. There is no target, so a complete run passes."""
+    mods = {code: QAM_MODS[code] for code in args.codes}
+    dmax = dict(QAM_DMAX)
+    for item in args.qam_dmax:
+        code, value = item.split("=")
+        dmax[code] = int(value)
+    dmax = {code: dmax[code] for code in args.codes}
+    set_modulation(mods, dmax)
+    results["qam_dmax"] = dmax
+    if args.min_errors < 50:
+        log(f"screening run: {args.min_errors} frame errors per point, below the required 50")
+    with multiprocessing.Pool(args.processes, initializer=set_modulation, initargs=(mods, dmax)) as pool:
+        for code in args.codes:
+            log(f"{code} on {MOD_NAMES[mods[code]]}, dmax_b {dmax[code]}")
+            per_code = {"modulation": MOD_NAMES[mods[code]], "dmax_b": dmax[code]}
+            for decoder in args.decoders:
+                points = curve(pool, args.processes, code, decoder, args.min_errors, args.max_frames, log,
+                               args.start_db, qam=True)
+                per_code[decoder] = {"points": points, "ebn0_at_target": crossing(points)}
+            results["codes"][code] = per_code
+
+    log("")
+    log(f"{'code':16s} {'modulation':10s} {'decoder':10s} {'Eb/N0 at FER 1e-2':>18s} {'gap to QSPA':>12s}")
+    complete = True
+    for code, per_code in results["codes"].items():
+        reference = per_code.get("qspa", {}).get("ebn0_at_target")
+        for decoder in args.decoders:
+            entry = per_code[decoder]
+            value = entry["ebn0_at_target"]
+            gap = value - reference if value is not None and reference is not None else None
+            entry["gap_db"] = gap
+            complete &= value is not None and all(p["enough_errors"] for p in entry["points"])
+            shown = f"{value:.3f} dB" if value is not None else "not bracketed"
+            shown_gap = f"{gap:+.3f} dB" if gap is not None and decoder != "qspa" else ""
+            log(f"{code:16s} {per_code['modulation']:10s} {decoder:10s} {shown:>18s} {shown_gap:>12s}")
+    results["seconds"] = round(time.time() - began)
+    log(f"{results['seconds']} s on {args.processes} processes")
+    args.output.parent.mkdir(parents=True, exist_ok=True)
+    args.output.write_text(json.dumps(results, indent=1))
+    if not complete:
+        log("incomplete: a point lacks its frame errors or a decoder has no crossing")
+    return 0 if complete and args.min_errors >= 50 else 1
 
 
 if __name__ == "__main__":

@@ -5,7 +5,7 @@ from functools import lru_cache
 import numpy as np
 
 from .gf import mul_table
-from .params import CHAN_AMP, MBITS
+from .params import MBITS, MOD_AMP, MOD_BITS, MOD_BPSK, dims
 
 PROB_MIN = 1e-30
 
@@ -37,22 +37,39 @@ def symbol_bits(q):
     return ((np.arange(q)[:, None] >> np.arange(m)) & 1).astype(float)
 
 
-def channel_llr(q, sym_samples, sigma2):
+@lru_cache(maxsize=None)
+def symbol_levels(q, mod):
+    """Amplitude a_L of every symbol's level in every dimension, shape (q, D)."""
+    b = MOD_BITS[mod]
+    gray_to_level = np.zeros(1 << b, dtype=int)
+    for level in range(1 << b):
+        gray_to_level[level ^ (level >> 1)] = level
+    labels = (np.arange(q)[:, None] >> (b * np.arange(dims(q, mod)))) & ((1 << b) - 1)
+    return (2.0 * gray_to_level[labels] - (1 << b) + 1)
+
+
+def channel_llr(q, sym_samples, sigma2, mod=MOD_BPSK):
     """Per-symbol log-likelihoods from the summed 8-bit samples, shape (N, q).
 
-    A sum over k receptions is a sufficient statistic, so the bit LLR is
-    2 * sum / (CHAN_AMP * sigma2) whatever k is. Shortened symbols are pinned
-    to zero and punctured ones (k = 0) are flat.
+    A dimension's sum Y over k receptions is Gaussian around k a_L with
+    variance k sigma2 (in units of A_b), so every level has the exact
+    log-likelihood (Y a_L - k a_L^2 / 2) / sigma2 up to a constant, and a
+    symbol takes the sum over its dimensions. For BPSK this is the bit LLR
+    2 * sum / (CHAN_AMP * sigma2) on each bit, whatever k is. Shortened symbols
+    are pinned to zero and punctured ones (k = 0) are flat.
     """
-    signs = 2.0 * symbol_bits(q) - 1.0
+    amps = symbol_levels(q, mod)
     llr = np.zeros((len(sym_samples), q))
     for j, (sums, count, shortened) in enumerate(sym_samples):
         if shortened:
             llr[j] = -np.inf
             llr[j, 0] = 0.0
         elif count:
-            y = np.asarray(sums, dtype=float) / CHAN_AMP
-            llr[j] = signs @ y / sigma2
+            y = np.asarray(sums, dtype=float) / MOD_AMP[mod]
+            if mod == MOD_BPSK:
+                llr[j] = amps @ y / sigma2
+            else:
+                llr[j] = (amps @ y - 0.5 * count * (amps ** 2).sum(axis=1)) / sigma2
     return llr
 
 
@@ -133,11 +150,11 @@ def flooding_iteration(graph, chan, c2v):
     return c2v, chan + np.matmul(graph.incidence, c2v)
 
 
-def log_posteriors(table, sym_samples, sigma2, iterations):
+def log_posteriors(table, sym_samples, sigma2, iterations, mod=MOD_BPSK):
     """Normalized log posteriors (frames, N, q) after a fixed number of iterations, without stopping."""
     frames = sym_samples if isinstance(sym_samples[0], list) else [sym_samples]
     graph = Graph(table)
-    chan = np.stack([channel_llr(graph.q, f, sigma2) for f in frames])
+    chan = np.stack([channel_llr(graph.q, f, sigma2, mod) for f in frames])
     c2v = np.zeros((len(frames), len(graph.cols), graph.q))
     for _ in range(iterations):
         c2v, post = flooding_iteration(graph, chan, c2v)
@@ -145,7 +162,7 @@ def log_posteriors(table, sym_samples, sigma2, iterations):
     return post - top - np.log(np.exp(post - top).sum(axis=2, keepdims=True))
 
 
-def decode_qspa(table, sym_samples, sigma2, max_iter=30):
+def decode_qspa(table, sym_samples, sigma2, max_iter=30, mod=MOD_BPSK):
     """Flooding QSPA of one or more frames.
 
     sym_samples is one frame's list of (sums, count, shortened) or a list of
@@ -158,7 +175,7 @@ def decode_qspa(table, sym_samples, sigma2, max_iter=30):
     q = graph.q
     nf = len(frames)
     ne = len(graph.cols)
-    chan = np.stack([channel_llr(q, f, sigma2) for f in frames])
+    chan = np.stack([channel_llr(q, f, sigma2, mod) for f in frames])
     c2v = np.zeros((nf, ne, q))
     done = np.zeros(nf, dtype=int)
     decisions = np.argmax(chan, axis=2)
@@ -177,7 +194,13 @@ def decode_qspa(table, sym_samples, sigma2, max_iter=30):
     return decisions, done
 
 
-def sigma2_of(table, ebn0_db):
-    """Noise variance per real dimension for BPSK at amplitude one, full-length transmission."""
-    esn0_db = ebn0_db + 10.0 * np.log10(table.k / table.n)
-    return 1.0 / (2.0 * 10.0 ** (esn0_db / 10.0))
+def sigma2_of(table, ebn0_db, mod=MOD_BPSK):
+    """Noise variance per real dimension in units of A_b, full-length transmission.
+
+    For BPSK the unit is the amplitude one, and for QAM the noise is set by the
+    mean level energy (2^2b - 1) / 3 of a dimension, as ratematch.noisy_samples does.
+    """
+    b = MOD_BITS[mod]
+    energy = ((1 << (2 * b)) - 1) / 3.0
+    esn0_db = ebn0_db + 10.0 * np.log10(table.k * MBITS[table.q] / (table.n * dims(table.q, mod)))
+    return energy / (2.0 * 10.0 ** (esn0_db / 10.0))

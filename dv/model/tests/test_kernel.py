@@ -189,3 +189,22 @@ def test_qam_frames_match(code, mod, ebn0):
         assert got.hard_decisions == expect.hard_decisions
         assert (got.iterations, got.converged, got.syndrome_weight) == \
             (expect.iterations, expect.converged, expect.syndrome_weight)
+
+
+def test_runner_qam_frames_follow_the_model_channel():
+    """The QAM mode's frames are what ratematch.received_symbols draws for the code's modulation."""
+    import run
+
+    run.set_modulation({"c64_142_small": 2}, {"c64_142_small": 32})
+    try:
+        table = run.table_of("c64_142_small")
+        assert (table.dmax16, table.dmax64) == (32, 32)
+        codewords, samples = run.frames("c64_142_small", 7.0, 0)
+        rng = np.random.default_rng([run.SEED, run.CODES.index("c64_142_small"), 7000, 0, 2])
+        for cw, sums in zip(codewords[:3], samples[:3]):
+            expect_cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
+            expect = received_symbols(table, expect_cw, rng, ebn0_db=7.0, mod=2)
+            assert list(cw) == expect_cw
+            assert [list(map(int, row)) for row in sums] == [list(s) for s, _, _ in expect]
+    finally:
+        run.set_modulation({}, {})

@@ -173,3 +173,15 @@ def test_two_level_example():
     assert [sym for sym, _ in msg.entries[:5]] == [0o66, 0o62, 0o67, 0o26, 0o76]
     dmax_k, recip = chan_par(8, 40, 1)
     assert msg.entries[1][1] == VMAX[64] - (((dmax_k * recip) >> 24) - (((dmax_k - 576) * recip) >> 24))
+
+
+def test_chan_par_fits_for_every_allowed_dmax():
+    # Every dmax_b the loader's PARAMS rule accepts keeps recip_k in 17 bits and dmax_k in 25 bits
+    for p in range(1, 11):
+        for dmax in range(1, 146):
+            if (1 << p) - 1 >= 8 * dmax:
+                continue
+            for k in (1, 15):
+                dmax_k, recip = chan_par(p, dmax, k)
+                assert dmax_k == k * k * dmax * 1024 and dmax_k < 1 << 25
+                assert 0 < recip < 1 << 17 and recip == ((1 << p) - 1) * (1 << 24) // dmax_k

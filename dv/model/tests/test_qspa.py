@@ -108,3 +108,35 @@ def test_channel_llr_is_the_gaussian_log_likelihood():
     points = 2.0 * ((np.arange(64)[:, None] >> np.arange(6)) & 1) - 1.0
     exact = -((y[None] - points) ** 2).sum(axis=1) / (2 * sigma2)
     assert np.allclose(llr - llr[0], exact - exact[0])
+
+
+@pytest.mark.parametrize("q,mod,b,amp", [(64, 1, 2, 24), (64, 2, 3, 12), (256, 1, 2, 24)])
+def test_qam_llr_is_the_gaussian_symbol_likelihood(q, mod, b, amp):
+    """Per dimension the k-fold sum's Gaussian likelihood of each Gray-labelled level, multiplied over dimensions."""
+    rng = np.random.default_rng(4 + mod)
+    sigma2 = 0.3
+    D = MBITS[q] // b
+    gray = {level ^ (level >> 1): level for level in range(2 ** b)}
+    for count in (1, 3):
+        sums = [int(x) for x in rng.integers(-100 * count, 100 * count, D)]
+        llr = channel_llr(q, [(sums, count, False)], sigma2, mod)[0]
+        exact = np.zeros(q)
+        for x in range(q):
+            for d in range(D):
+                level = gray[(x >> (b * d)) & (2 ** b - 1)]
+                mean = count * (2 * level - 2 ** b + 1)
+                exact[x] -= (sums[d] / amp - mean) ** 2 / (2 * count * sigma2)
+        assert np.allclose(llr - llr[0], exact - exact[0])
+
+
+@pytest.mark.parametrize("mod,ebn0", [(1, 5.0), (2, 8.0)])
+def test_qspa_corrects_noisy_qam_frames(mod, ebn0):
+    table = staircase_code(64, 142, 71, 4, seed=5)
+    rng = np.random.default_rng(20 + mod)
+    cws = [encode(table, [int(x) for x in rng.integers(0, 64, 71)]) for _ in range(6)]
+    frames = [received_symbols(table, cw, rng, ebn0_db=ebn0, mod=mod) for cw in cws]
+    decisions, done = decode_qspa(table, frames, sigma2_of(table, ebn0, mod), mod=mod)
+    llr_hard = [list(np.argmax(channel_llr(64, f, 1.0, mod), axis=1)) for f in frames]
+    assert llr_hard != cws
+    assert (decisions == np.array(cws)).all()
+    assert done.all()
