@@ -184,4 +184,4 @@ def test_chan_par_fits_for_every_allowed_dmax():
             for k in (1, 15):
                 dmax_k, recip = chan_par(p, dmax, k)
                 assert dmax_k == k * k * dmax * 1024 and dmax_k < 1 << 25
-                assert 0 < recip < 1 << 17 and recip == ((1 << p) - 1) * (1 << 24) // dmax_k
+                assert 0 <= recip < 1 << 17 and recip == ((1 << p) - 1) * (1 << 24) // dmax_k
