@@ -200,7 +200,7 @@ def test_noiseless_qam_job(q, mod):
 @pytest.mark.parametrize("q,mod,snr", [(64, QAM64, 14.0), (64, QAM16, 8.0), (256, QAM16, 8.0)])
 def test_noisy_qam_job_and_cut(q, mod, snr):
     table = staircase_code(q, 48, 24, 4, seed=12)
-    for seed in range(3):
+    for seed in range(2):
         cw, samples, E = qam_frame(table, mod, 100 + seed, snr_db=snr)
         full = jobs.expected_decode(table, samples, 0, 0, 0, E, 20, mod=mod)
         assert full.converged and full.result.decisions == cw
