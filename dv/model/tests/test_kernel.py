@@ -168,3 +168,43 @@ def test_capped_check_node_offset_changes_the_messages():
     assert plain.hard_decisions == lowered.hard_decisions
     assert (plain.messages[:, 0] == lowered.messages[:, 0]).all()
     assert (plain.messages != lowered.messages).any()
+
+
+@pytest.mark.parametrize("code,mod,ebn0", [("c64_142_small", 2, 5.0), ("c256_106_large", 1, 3.5)])
+def test_qam_frames_match(code, mod, ebn0):
+    # The kernel decodes from the model's QAM channel lists, so the rest of the decoder must agree
+    table = load_table(ROOT / "dv" / "codes" / f"{code}.json")
+    kern = Kernel(table)
+    options = product_options(table)
+    rng = np.random.default_rng(77 + mod)
+    for frame in range(4):
+        S = 3 * frame
+        Pn = frame
+        E = len(circular_buffer(table, S, Pn)) + 5 * frame
+        cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k - S)] + [0] * S)
+        samples = received_symbols(table, cw, rng, ebn0_db=ebn0 - 0.5 * frame, S=S, Pn=Pn, rv=frame, E=E, mod=mod)
+        expect = decode(table, samples, 8, mod=mod)
+        got = kern.decode_mod(samples, 8, options, mod)
+        assert got.decisions == expect.decisions
+        assert got.hard_decisions == expect.hard_decisions
+        assert (got.iterations, got.converged, got.syndrome_weight) == \
+            (expect.iterations, expect.converged, expect.syndrome_weight)
+
+
+def test_runner_qam_frames_follow_the_model_channel():
+    """The QAM mode's frames are what ratematch.received_symbols draws for the code's modulation."""
+    import run
+
+    run.set_modulation({"c64_142_small": 2}, {"c64_142_small": 32})
+    try:
+        table = run.table_of("c64_142_small")
+        assert (table.dmax16, table.dmax64) == (32, 32)
+        codewords, samples = run.frames("c64_142_small", 7.0, 0)
+        rng = np.random.default_rng([run.SEED, run.CODES.index("c64_142_small"), 7000, 0, 2])
+        for cw, sums in zip(codewords[:3], samples[:3]):
+            expect_cw = encode(table, [int(x) for x in rng.integers(0, table.q, table.k)])
+            expect = received_symbols(table, expect_cw, rng, ebn0_db=7.0, mod=2)
+            assert list(cw) == expect_cw
+            assert [list(map(int, row)) for row in sums] == [list(s) for s, _, _ in expect]
+    finally:
+        run.set_modulation({}, {})
