@@ -1,8 +1,10 @@
-// Channel list generator of one lane, Algorithm 1 in integers.
-// We rank the bits of the hard decision by flip cost and enumerate flip patterns in increasing
-// cost with a chain of streaming merge stages, one per bit, so the n_m + 1 best patterns leave
-// the chain one per cycle. Each pattern then gets its distance, possibility and normalized value
-// and is written into the output list. Punctured and shortened symbols replace the list at the end.
+// Channel list generator of one lane, Algorithm 1 in integers, for BPSK and symbol-level QAM.
+// For BPSK we rank the bits of the hard decision by flip cost and enumerate flip patterns in
+// increasing cost with a chain of streaming merge stages, one per bit, so the n_m + 1 best patterns
+// leave the chain one per cycle. A QAM symbol uses the last D stages of the chain as 2^b-way merges,
+// one per dimension, fed by irb_chan_qam, and the stages ahead of them pass its stream through.
+// Each candidate then gets its distance, possibility and normalized value and is written into the
+// output list. Punctured and shortened symbols replace the list at the end.
 module irb_chan
   import irb_pkg::*;
 (
@@ -11,6 +13,7 @@ module irb_chan
     input  logic         i_flush,
     input  logic         i_valid,
     input  field_e       i_field,
+    input  mod_e         i_mod,
     input  sym_samples_t i_samples,
     input  chan_par_t    i_par,
     output logic         o_valid,
@@ -20,15 +23,21 @@ module irb_chan
 
   // Widths and timing
   localparam int unsigned BITS = SYM_W;
+  localparam int unsigned DIMS = GF256_EN ? 4 : 3;
+  localparam int unsigned WAYS_MAX = 8;
   localparam int unsigned MAG_W = SUM_W;
-  localparam int unsigned DIFF_W = SUM_W + 1;
-  localparam int unsigned SQ_W = 2 * SUM_W - 1;
-  localparam int unsigned DHD_W = SQ_W + $clog2(MBITS_GF256);
-  localparam int unsigned PSUM_W = MAG_W + $clog2(MBITS_GF256);
-  localparam int unsigned FLIP_W = COUNT_W + PSUM_W;
+  localparam int unsigned DIFF_W = QSUM_W + 2;
+  localparam int unsigned SQ_W = 2 * DIFF_W - 2;
+  localparam int unsigned DHD_W = DIST_W + 2;
+  localparam int unsigned PSUM_W = 16;
+  localparam int unsigned COUNT_SCALE_W = COUNT_W + 2;
+  localparam int unsigned FLIP_W = COUNT_SCALE_W + PSUM_W;
+  localparam int unsigned WIDE_W = DIST_W + 2;
   localparam int unsigned RANK_W = $clog2(BITS);
   localparam int unsigned BIT_INDEX_W = $clog2(BITS);
   localparam int unsigned COST_SHIFT = $clog2(4 * CHAN_AMP);
+  localparam int unsigned COST_SHIFT16 = $clog2(4 * QAM_AMP16 / 3);
+  localparam int unsigned COST_SHIFT64 = $clog2(4 * QAM_AMP64 / 3);
   localparam int unsigned AMP_SHIFT = $clog2(CHAN_AMP);
   localparam int unsigned RECIP_LO_W = RECIP_W / 2;
   localparam int unsigned RECIP_HI_W = RECIP_W - RECIP_LO_W;
@@ -47,6 +56,8 @@ module irb_chan
   typedef logic [DHD_W-1:0] dhd_t;
   typedef logic [PSUM_W-1:0] psum_t;
   typedef logic [FLIP_W-1:0] flip_t;
+  typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [COUNT_SCALE_W-1:0] scale_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [POSS_W-1:0] poss_t;
   typedef logic [LEN_W-1:0] index_t;
@@ -54,6 +65,7 @@ module irb_chan
   // Per-symbol values that stay put for a whole T_row
   typedef struct packed {
     field_e field;
+    mod_e   mod;
     logic   shortened;
     logic   punctured;
     count_t count;
@@ -65,6 +77,7 @@ module irb_chan
   // What the back end needs of a symbol after the distance
   typedef struct packed {
     field_e field;
+    mod_e   mod;
     logic   shortened;
     logic   punctured;
     sym_t   hd;
@@ -72,6 +85,15 @@ module irb_chan
 
   function automatic logic bit_used(field_e field, int unsigned bit_index);
     return bit_index < mbits_of(field);
+  endfunction
+
+  // Copies a merge stage needs: a QAM symbol of D dimensions takes the last D stages
+  function automatic int unsigned ways_at(int unsigned stage);
+    int unsigned ways = 2;
+    if (stage + dims_of(FIELD_GF64, MOD_QAM16) >= BITS) ways = 4;
+    if (GF256_EN && stage + dims_of(FIELD_GF256, MOD_QAM16) >= BITS) ways = 4;
+    if (stage + dims_of(FIELD_GF64, MOD_QAM64) >= BITS) ways = 8;
+    return ways;
   endfunction
 
   //--------------------------------------------------------------------------
@@ -107,6 +129,7 @@ module irb_chan
   // Hard decision, magnitudes and distance terms
   always_comb begin
     symbol_nxt.field = i_field;
+    symbol_nxt.mod = i_mod;
     symbol_nxt.shortened = i_samples.shortened;
     symbol_nxt.punctured = !i_samples.shortened && i_samples.count == '0;
     symbol_nxt.count = i_samples.count;
@@ -179,11 +202,52 @@ module irb_chan
     end
   end
 
-  // Hard-decision distance, one bit per cycle through a single squarer.
-  // The back end takes the sum 13 cycles after i_valid and the next symbol comes a T_row later,
-  // so the BITS + 2 cycles of the serial sum fit and the stream timing is unchanged.
+  // Level ranking of a QAM symbol. Its steps are ready 8 cycles after i_valid, in time for the
+  // first QAM stage, which takes its step 12 - D cycles after i_valid.
+  logic qam_term_valid;
+  logic signed [DIMS-1:0][DIFF_W-1:0] qam_term;
+  sym_t qam_hd;
+  logic [BITS-1:0][WAYS_MAX-1:1] qam_step_skip;
+  logic [BITS-1:0][WAYS_MAX-1:1][PSUM_W-1:0] qam_step_cost;
+  sym_t [BITS-1:0][WAYS_MAX-1:1] qam_step_bit;
+  logic [DIMS*QSUM_W-1:0] qam_sums;
+  diff_t qam_term_at[BITS];
+
+  // Dimension d sits at bits QSUM_W d and up of the flat sum vector
+  assign qam_sums = (DIMS * QSUM_W)'(i_samples.sum);
+
+  irb_chan_qam #(
+      .PSUM_W(PSUM_W),
+      .DIFF_W(DIFF_W),
+      .STAGES(BITS),
+      .WAYS  (WAYS_MAX),
+      .DIMS  (DIMS)
+  ) u_qam (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_valid     (i_valid),
+      .i_field     (i_field),
+      .i_mod       (i_mod),
+      .i_count     (i_samples.count),
+      .i_sums      (qam_sums),
+      .o_term_valid(qam_term_valid),
+      .o_term      (qam_term),
+      .o_hd        (qam_hd),
+      .o_step_skip (qam_step_skip),
+      .o_step_cost (qam_step_cost),
+      .o_step_bit  (qam_step_bit)
+  );
+
+  // Distance of the hard decision, one bit or dimension per cycle through a single squarer.
+  // The back end takes the sum 12 cycles after i_valid and the next symbol comes a T_row later.
+  // A BPSK symbol starts a cycle after i_valid and a QAM symbol 5 cycles after, when its
+  // nearest-level terms are ready, so both sums are complete in time.
   logic square_run_r;
+  logic square_start;
   logic square_run;
+  logic bpsk;
+  diff_t square_in;
   logic square_more;
   logic [BIT_INDEX_W-1:0] square_bit_r;
   logic [BIT_INDEX_W-1:0] square_bit;
@@ -192,8 +256,10 @@ module irb_chan
   logic square_first_r;
   dhd_t dhd_r;
 
-  assign square_run  = s1_valid_r || square_run_r;
-  assign square_bit  = s1_valid_r ? '0 : square_bit_r;
+  assign bpsk = s1_symbol_r.mod == MOD_BPSK;
+  assign square_start = bpsk ? s1_valid_r : qam_term_valid;
+  assign square_run = square_start || square_run_r;
+  assign square_bit = square_start ? '0 : square_bit_r;
   assign square_more = square_run && square_bit != BIT_INDEX_W'(BITS - 1);
 
   always_ff @(posedge i_clk) begin
@@ -203,15 +269,22 @@ module irb_chan
       square_keep_r  <= 1'b0;
       square_first_r <= 1'b0;
     end else begin
-      square_run_r   <= square_more;
-      square_bit_r   <= square_more ? square_bit + 1'b1 : '0;
-      square_keep_r  <= square_run && bit_used(s1_symbol_r.field, int'(square_bit));
-      square_first_r <= s1_valid_r;
+      square_run_r <= square_more;
+      square_bit_r <= square_more ? square_bit + 1'b1 : '0;
+      square_keep_r <= square_run && (bpsk ? bit_used(
+          s1_symbol_r.field, int'(square_bit)
+      ) : int'(square_bit) < DIMS);
+      square_first_r <= square_start;
     end
   end
 
+  always_comb begin
+    for (int d = 0; d < BITS; d++) qam_term_at[d] = (d < DIMS) ? qam_term[d%DIMS] : '0;
+    square_in = bpsk ? s1_diff_r[square_bit] : qam_term_at[square_bit];
+  end
+
   always_ff @(posedge i_clk) begin
-    if (square_run) square_r <= sq_t'(s1_diff_r[square_bit] * s1_diff_r[square_bit]);
+    if (square_run) square_r <= sq_t'(square_in * square_in);
   end
 
   // Reset although every symbol's sum starts from zero, because the clear leaves a netlist that
@@ -287,13 +360,34 @@ module irb_chan
   assign stream_sum[0]   = '0;
   assign stream_mask[0]  = '0;
 
-  // Stage r sees at most 2^r patterns before the rest are empty
+  // Stage r sees at most 2^r patterns before the rest are empty. A QAM stage at r sees at most
+  // (2^b)^(r + D - BITS), which is fewer.
   for (genvar r = 0; r < BITS; r++) begin : g_merge
     localparam int unsigned DEPTH = ((1 << r) < KMAX) ? (1 << r) : KMAX;
+    localparam int unsigned WAYS = ways_at(r);
+
+    logic [WAYS-1:1] step_skip;
+    logic [WAYS-1:1][PSUM_W-1:0] step_cost;
+    sym_t [WAYS-1:1] step_bit;
+
+    // Copy 1 of a BPSK stage flips the bit of rank r, and its other copies stay empty
+    always_comb begin
+      for (int way = 1; way < WAYS; way++) begin
+        step_skip[way] = qam_step_skip[r][way];
+        step_cost[way] = qam_step_cost[r][way];
+        step_bit[way]  = qam_step_bit[r][way];
+        if (bpsk) begin
+          step_skip[way] = way != 1 || s3_step_skip_r[r];
+          step_cost[way] = s3_step_cost_r[r];
+          step_bit[way]  = s3_step_bit_r[r];
+        end
+      end
+    end
 
     irb_chan_merge #(
         .PSUM_W(PSUM_W),
-        .DEPTH (DEPTH)
+        .DEPTH (DEPTH),
+        .WAYS  (WAYS)
     ) u_merge (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -303,9 +397,9 @@ module irb_chan
         .i_empty    (stream_empty[r]),
         .i_sum      (stream_sum[r]),
         .i_mask     (stream_mask[r]),
-        .i_step_skip(s3_step_skip_r[r]),
-        .i_step_cost(s3_step_cost_r[r]),
-        .i_step_bit (s3_step_bit_r[r]),
+        .i_step_skip(step_skip),
+        .i_step_cost(step_cost),
+        .i_step_bit (step_bit),
         .o_valid    (stream_valid[r+1]),
         .o_first    (stream_first[r+1]),
         .o_empty    (stream_empty[r+1]),
@@ -321,7 +415,7 @@ module irb_chan
   // The front keeps a symbol's registers for a whole T_row, and the back end copies them as
   // the stream enters the last merge stage, before the next symbol arrives.
   tag_t   back_tag_r;
-  count_t back_count_r;
+  scale_t back_scale_r;
   dist_t  back_dmax_r;
   recip_t back_recip_r;
   dhd_t   back_dhd_r;
@@ -331,13 +425,18 @@ module irb_chan
   always_ff @(posedge i_clk) begin
     if (stream_valid[BITS-1] && stream_first[BITS-1]) begin
       back_tag_r.field     <= s1_symbol_r.field;
+      back_tag_r.mod       <= s1_symbol_r.mod;
       back_tag_r.shortened <= s1_symbol_r.shortened;
       back_tag_r.punctured <= s1_symbol_r.punctured;
       back_tag_r.hd        <= s1_symbol_r.hd;
-      back_count_r         <= s1_symbol_r.count;
-      back_dmax_r          <= s1_symbol_r.dmax;
-      back_recip_r         <= s1_symbol_r.recip;
-      back_dhd_r           <= dhd_r;
+      back_scale_r         <= scale_t'(s1_symbol_r.count);
+      if (!bpsk) begin
+        if (!s1_symbol_r.shortened && !s1_symbol_r.punctured) back_tag_r.hd <= qam_hd;
+        back_scale_r <= scale_t'(s1_symbol_r.count) * scale_t'(3);
+      end
+      back_dmax_r  <= s1_symbol_r.dmax;
+      back_recip_r <= s1_symbol_r.recip;
+      back_dhd_r   <= dhd_r;
     end
   end
 
@@ -348,7 +447,8 @@ module irb_chan
     else if (stream_valid[BITS]) pattern_index_r <= pattern_index;
   end
 
-  // Flip cost of the pattern
+  // Excess cost of the candidate. The stream carries e / (4 k A_b), so we multiply by k, or by 3 k
+  // for QAM, and shift by the rest of 4 A_b, which is 128, 96 = 3 x 32 or 48 = 3 x 16.
   logic   flip_valid_r;
   logic   flip_first_r;
   index_t flip_index_r;
@@ -359,7 +459,7 @@ module irb_chan
     if (stream_valid[BITS]) begin
       flip_index_r <= pattern_index;
       flip_mask_r  <= stream_mask[BITS];
-      flip_cost_r  <= flip_t'(back_count_r) * flip_t'(stream_sum[BITS]);
+      flip_cost_r  <= flip_t'(back_scale_r) * flip_t'(stream_sum[BITS]);
     end
   end
 
@@ -371,7 +471,16 @@ module irb_chan
   dist_t  e0_dmax_r;
   recip_t e0_recip_r;
   sym_t   e0_mask_r;
-  dist_t  e0_dist_r;
+  wide_t  e0_dist_r;
+  wide_t  excess;
+
+  always_comb begin
+    case (back_tag_r.mod)
+      MOD_QAM16: excess = wide_t'(flip_cost_r) << COST_SHIFT16;
+      MOD_QAM64: excess = wide_t'(flip_cost_r) << COST_SHIFT64;
+      default:   excess = wide_t'(flip_cost_r) << COST_SHIFT;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (flip_valid_r) begin
@@ -380,7 +489,7 @@ module irb_chan
       e0_dmax_r  <= back_dmax_r;
       e0_recip_r <= back_recip_r;
       e0_mask_r  <= flip_mask_r;
-      e0_dist_r  <= dist_t'(back_dhd_r) + (dist_t'(flip_cost_r) << COST_SHIFT);
+      e0_dist_r  <= wide_t'(back_dhd_r) + excess;
     end
   end
 
@@ -399,7 +508,7 @@ module irb_chan
       e1_tag_r    <= e0_tag_r;
       e1_recip_r  <= e0_recip_r;
       e1_mask_r   <= e0_mask_r;
-      e1_margin_r <= (e0_dist_r < e0_dmax_r) ? e0_dmax_r - e0_dist_r : '0;
+      e1_margin_r <= (e0_dist_r < wide_t'(e0_dmax_r)) ? e0_dmax_r - dist_t'(e0_dist_r) : '0;
     end
   end
 
@@ -607,6 +716,28 @@ module irb_chan
   a_field_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> GF256_EN || i_field == FIELD_GF64);
+
+  a_mod_supported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> mod_supported(
+      i_field, i_mod
+  ));
+
+  // Entry 0 is the hard decision, also of the fixed lists
+  a_hd_first_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_hd == o_list.entry[0].sym);
+
+  // A computed list of every modulation
+  for (genvar mod = 0; mod < MODS; mod++) begin : g_mod_covers
+    c_list :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        e4_valid_r && last && !e4_tag_r.punctured && !e4_tag_r.shortened &&
+        e4_tag_r.mod == mod_e'(mod));
+
+    c_list_clipped :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        e4_valid_r && last && !e4_tag_r.punctured && !e4_tag_r.shortened &&
+        e4_tag_r.mod == mod_e'(mod) && e4_val_r == '0);
+  end
 
   // Every entry of the finished list and its floor at one value
   logic list_all_equal;

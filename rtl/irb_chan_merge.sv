@@ -1,35 +1,36 @@
-// One stage of the channel list's flip-pattern enumeration.
-// The input is a stream of patterns in (cost sum, rank mask) order, one per cycle. The stage
-// merges it with a copy of itself that also flips one more bit, ties going to the pattern
-// without that bit, and streams out as many patterns as came in, one cycle later. A flipped
-// pattern never passes its own source, so both heads are always at or behind the input.
+// One stage of the channel list's candidate enumeration.
+// The input is a stream of candidates in key order, one per cycle. The stage merges WAYS copies of
+// it, copy r adding the step of rank r (copy 0 adds nothing), ties going to the lower copy, and
+// streams out as many candidates as came in, one cycle later. A copy never passes copy 0, so
+// every head is always at or behind the input.
 module irb_chan_merge
   import irb_pkg::*;
 #(
     parameter int unsigned PSUM_W = 17,
-    parameter int unsigned DEPTH  = 1
+    parameter int unsigned DEPTH  = 1,
+    parameter int unsigned WAYS   = 2
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_flush,
-    input  logic              i_valid,
-    input  logic              i_first,
-    input  logic              i_empty,
-    input  logic [PSUM_W-1:0] i_sum,
-    input  sym_t              i_mask,
-    input  logic              i_step_skip,
-    input  logic [PSUM_W-1:0] i_step_cost,
-    input  sym_t              i_step_bit,
-    output logic              o_valid,
-    output logic              o_first,
-    output logic              o_empty,
-    output logic [PSUM_W-1:0] o_sum,
-    output sym_t              o_mask
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic                          i_valid,
+    input  logic                          i_first,
+    input  logic                          i_empty,
+    input  logic [PSUM_W-1:0]             i_sum,
+    input  sym_t                          i_mask,
+    input  logic [  WAYS-1:1]             i_step_skip,
+    input  logic [  WAYS-1:1][PSUM_W-1:0] i_step_cost,
+    input  sym_t [  WAYS-1:1]             i_step_bit,
+    output logic                          o_valid,
+    output logic                          o_first,
+    output logic                          o_empty,
+    output logic [PSUM_W-1:0]             o_sum,
+    output sym_t                          o_mask
 );
 
   localparam int unsigned CELL_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  // The flipped head trails the input by at least half, so it reads fewer cells.
+  // The other heads trail the input by at least half, so they read fewer cells.
   localparam int unsigned SPAN_B_MAX = (NM_MAX + 1) / 2 + 1;
   localparam int unsigned SPAN_B = (DEPTH < SPAN_B_MAX) ? DEPTH : SPAN_B_MAX;
 
@@ -46,31 +47,30 @@ module irb_chan_merge
   // Stored input patterns
   pattern_t buffer_r[DEPTH];
 
-  // Stream positions: input, unflipped head, flipped head
+  // Stream positions: input, head of copy 0, heads of the other copies
   index_t in_index_r;
   index_t head_a_r;
-  index_t head_b_r;
-  index_t head_b_next_r;
+  index_t head_b_r[WAYS];
+  index_t head_b_next_r[WAYS];
   logic head_a_at_input_r;
 
-  // Step of this stage
-  logic step_skip_r;
-  logic [PSUM_W-1:0] step_cost_r;
-  sym_t step_bit_r;
+  // Steps of this stage
+  logic step_skip_r[WAYS];
+  logic [PSUM_W-1:0] step_cost_r[WAYS];
+  sym_t step_bit_r[WAYS];
 
   pattern_t in_pattern;
   pattern_t next_a_r;
-  pattern_t next_b_r;
-  pattern_t cand_a;
-  pattern_t cand_b;
+  pattern_t next_b_r[WAYS];
+  pattern_t cand[WAYS];
   pattern_t source_a;
-  pattern_t source_b;
-  pattern_t flipped_b;
+  pattern_t flipped_b[WAYS];
   pattern_t out_pattern;
-  logic take_b;
+  logic [WAYS-1:0] take;
+  logic ahead[WAYS][WAYS];
 
   pattern_t next_a_nxt;
-  pattern_t next_b_nxt;
+  pattern_t next_b_nxt[WAYS];
 
   logic out_valid_r;
   logic out_first_r;
@@ -95,23 +95,59 @@ module irb_chan_merge
     return result;
   endfunction
 
-  // Heads and the pick. Between streams the positions return to zero and the flipped head
-  // empties, so a first pattern needs no special case here.
-  assign cand_a = head_a_at_input_r ? in_pattern : next_a_r;
-  assign cand_b = next_b_r;
-  assign take_b = !cand_b.empty && (cand_a.empty || cand_b.sum < cand_a.sum);
-  assign out_pattern = take_b ? cand_b : cand_a;
+  // Heads and the pick. Between streams the positions return to zero and the other heads
+  // empty, so a first pattern needs no special case here.
+  assign cand[0] = head_a_at_input_r ? in_pattern : next_a_r;
+
+  for (genvar r = 1; r < WAYS; r++) begin : g_cand
+    assign cand[r] = next_b_r[r];
+  end
+
+  // Every pair is compared at once, so the pick is one comparator deep whatever WAYS is.
+  // An empty candidate goes last and equal sums go to the lower copy.
+  always_comb begin
+    for (int i = 0; i < WAYS; i++) begin
+      for (int j = 0; j < WAYS; j++) ahead[i][j] = 1'b0;
+    end
+    for (int i = 0; i < WAYS; i++) begin
+      for (int j = i + 1; j < WAYS; j++) begin
+        ahead[i][j] = cand[i].empty ? cand[j].empty : cand[j].empty || cand[i].sum <= cand[j].sum;
+        ahead[j][i] = !ahead[i][j];
+      end
+    end
+    for (int r = 0; r < WAYS; r++) begin
+      take[r] = 1'b1;
+      for (int i = 0; i < WAYS; i++) begin
+        if (i != r && !ahead[r][i]) take[r] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    out_pattern = '0;
+    for (int r = 0; r < WAYS; r++) begin
+      if (take[r]) out_pattern = out_pattern | cand[r];
+    end
+  end
 
   // Prefetch of the heads for the next cycle
   assign source_a = pattern_at(head_a_r + 1'b1, in_index_r, in_pattern, buffer_r, DEPTH);
-  assign source_b = pattern_at(head_b_next_r, in_index_r, in_pattern, buffer_r, SPAN_B);
-  assign flipped_b = flip(source_b, step_skip_r, step_cost_r, step_bit_r);
 
   always_comb begin
-    next_a_nxt = take_b ? cand_a : source_a;
-    if (i_first) next_b_nxt = flip(in_pattern, step_skip_r, step_cost_r, step_bit_r);
-    else if (take_b) next_b_nxt = flipped_b;
-    else next_b_nxt = next_b_r;
+    next_a_nxt = take[0] ? source_a : cand[0];
+    for (int r = 0; r < WAYS; r++) begin
+      flipped_b[r] = flip(
+        pattern_at(
+          head_b_next_r[r], in_index_r, in_pattern, buffer_r, SPAN_B
+        ),
+        step_skip_r[r],
+        step_cost_r[r],
+        step_bit_r[r]
+      );
+      if (i_first) next_b_nxt[r] = flip(in_pattern, step_skip_r[r], step_cost_r[r], step_bit_r[r]);
+      else if (take[r]) next_b_nxt[r] = flipped_b[r];
+      else next_b_nxt[r] = next_b_r[r];
+    end
   end
 
   // Control
@@ -119,8 +155,8 @@ module irb_chan_merge
     if (!i_rst_n || i_flush) begin
       in_index_r        <= '0;
       head_a_r          <= '0;
-      head_b_r          <= '0;
-      head_b_next_r     <= index_t'(1);
+      head_b_r          <= '{default: '0};
+      head_b_next_r     <= '{default: index_t'(1)};
       head_a_at_input_r <= 1'b1;
       out_valid_r       <= 1'b0;
       out_first_r       <= 1'b0;
@@ -129,22 +165,24 @@ module irb_chan_merge
       out_first_r <= i_valid && i_first;
       if (i_valid) begin
         in_index_r <= in_index_r + 1'b1;
-        head_a_r <= head_a_r + index_t'(!take_b);
-        head_b_r <= head_b_r + index_t'(take_b);
-        head_b_next_r <= head_b_next_r + index_t'(take_b);
-        head_a_at_input_r <= head_a_at_input_r && !take_b;
+        head_a_r   <= head_a_r + index_t'(take[0]);
+        for (int r = 0; r < WAYS; r++) begin
+          head_b_r[r] <= head_b_r[r] + index_t'(take[r] && r != 0);
+          head_b_next_r[r] <= head_b_next_r[r] + index_t'(take[r] && r != 0);
+        end
+        head_a_at_input_r <= head_a_at_input_r && take[0];
       end else begin
         in_index_r <= '0;
         head_a_r <= '0;
-        head_b_r <= '0;
-        head_b_next_r <= index_t'(1);
+        head_b_r <= '{default: '0};
+        head_b_next_r <= '{default: index_t'(1)};
         head_a_at_input_r <= 1'b1;
       end
     end
   end
 
-  // Datapath. The step is taken in the idle cycle ahead of each stream, which the T_row
-  // spacing guarantees.
+  // Datapath. The steps are taken in the idle cycle ahead of each stream, which the T_row
+  // spacing guarantees. Copy 0 has no step, and its slots only keep the arrays whole.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       if (32'(in_index_r) < DEPTH) buffer_r[CELL_W'(in_index_r)] <= in_pattern;
@@ -152,10 +190,15 @@ module irb_chan_merge
       next_b_r      <= next_b_nxt;
       out_pattern_r <= out_pattern;
     end else begin
-      next_b_r    <= PATTERN_EMPTY;
-      step_skip_r <= i_step_skip;
-      step_cost_r <= i_step_cost;
-      step_bit_r  <= i_step_bit;
+      next_b_r <= '{default: PATTERN_EMPTY};
+      step_skip_r[0] <= 1'b1;
+      step_cost_r[0] <= '0;
+      step_bit_r[0] <= '0;
+      for (int r = 1; r < WAYS; r++) begin
+        step_skip_r[r] <= i_step_skip[r];
+        step_cost_r[r] <= i_step_cost[r];
+        step_bit_r[r]  <= i_step_bit[r];
+      end
     end
   end
 
@@ -166,25 +209,31 @@ module irb_chan_merge
   assign o_mask  = out_pattern_r.mask;
 
 `ifndef SYNTHESIS
-  // A flipped pattern never overtakes its source, so both heads trail the input.
-  a_heads_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> head_b_r <= head_a_r && head_a_r <= in_index_r);
-
   a_input_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_a_at_input_r == (head_a_r == in_index_r));
 
-  a_flipped_span :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && take_b |-> 32'(head_b_next_r) < SPAN_B_MAX || head_b_next_r == in_index_r);
+  a_take_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(take));
 
-  a_flipped_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_b_next_r == head_b_r + 1'b1);
+  // A copy never overtakes copy 0, so every head trails the input.
+  for (genvar r = 1; r < WAYS; r++) begin : g_head_checks
+    a_heads_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid |-> head_b_r[r] <= head_a_r && head_a_r <= in_index_r);
 
-  a_flipped_buffered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_first |-> head_b_r < in_index_r);
+    a_flipped_span :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && take[r] |-> 32'(head_b_next_r[r]) < SPAN_B_MAX || head_b_next_r[r] == in_index_r);
+
+    a_flipped_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_b_next_r[r] == head_b_r[r] + 1'b1);
+
+    a_flipped_buffered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && !i_first |-> head_b_r[r] < in_index_r);
+  end
 
   // A stream is contiguous and follows an idle cycle.
   a_stream_contiguous :
@@ -195,6 +244,25 @@ module irb_chan_merge
 
   a_first_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !$past(i_valid) |-> i_first);
+
+  // Two listed copies at one sum, one of them above copy 1, which only a QAM step makes
+  if (WAYS > 2) begin : g_tie_cover
+    logic high_tie;
+
+    always_comb begin
+      high_tie = 1'b0;
+      for (int i = 0; i < WAYS; i++) begin
+        for (int j = i + 1; j < WAYS; j++) begin
+          if (j >= 2 && !cand[i].empty && !cand[j].empty && cand[i].sum == cand[j].sum) begin
+            high_tie = 1'b1;
+          end
+        end
+      end
+    end
+
+    c_copy_tie :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && high_tie);
+  end
 `endif
 
 endmodule

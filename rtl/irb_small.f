@@ -18,6 +18,7 @@ rtl/irb_ram_1r1w.sv
 rtl/irb_trow_check.sv
 rtl/irb_flush_check.sv
 rtl/irb_chan_merge.sv
+rtl/irb_chan_qam.sv
 rtl/irb_chan.sv
 rtl/irb_list_sorter.sv
 rtl/irb_vnu_front.sv
