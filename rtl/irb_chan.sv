@@ -370,12 +370,15 @@ module irb_chan
     logic [WAYS-1:1][PSUM_W-1:0] step_cost;
     sym_t [WAYS-1:1] step_bit;
 
-    // Copy 1 of a BPSK stage flips the bit of rank r, and its other copies stay empty
+    // Copy 1 of a BPSK stage flips the bit of rank r, and its other copies stay empty. A stage
+    // ahead of a QAM symbol's D stages takes its step before irb_chan_qam has the symbol's steps,
+    // so we empty its copies here.
     always_comb begin
       for (int way = 1; way < WAYS; way++) begin
-        step_skip[way] = qam_step_skip[r][way];
+        step_skip[way] = qam_step_skip[r][way] ||
+            r + dims_of(s1_symbol_r.field, s1_symbol_r.mod) < BITS;
         step_cost[way] = qam_step_cost[r][way];
-        step_bit[way]  = qam_step_bit[r][way];
+        step_bit[way] = qam_step_bit[r][way];
         if (bpsk) begin
           step_skip[way] = way != 1 || s3_step_skip_r[r];
           step_cost[way] = s3_step_cost_r[r];

@@ -171,9 +171,18 @@ module irb_chan_qam
   diff_t term_r[DIMS];
   sym_t hd_r;
 
+  sym_t hd_nxt;
+
+  always_comb begin
+    hd_nxt = '0;
+    for (int d = 0; d < DIMS; d++) begin
+      if (d < dims) hd_nxt = hd_nxt | (sym_t'(gray(nearest_r[d])) << (d * int'(bits)));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (q3_valid_r) begin
-      hd_r <= '0;
+      hd_r <= hd_nxt;
       for (int d = 0; d < DIMS; d++) begin
         for (int level = 0; level < LEVELS_MAX; level++) begin
           automatic int signed step = int'(nearest_r[d]) - level;
@@ -186,7 +195,6 @@ module irb_chan_qam
           end
         end
         term_r[d] <= (d < dims) ? offset_r[d][MID+2*int'(nearest_r[d])+1-int'(levels)] : '0;
-        if (d < dims) hd_r <= hd_r | (sym_t'(gray(nearest_r[d])) << (d * int'(bits)));
       end
     end
   end
