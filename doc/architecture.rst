@@ -643,6 +643,29 @@ o_hd         out    sym_t            hard decision
 irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
 A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
 
+The generator is a chain of SYM_W merge stages (``irb_chan_merge``) between a front that ranks the steps and a back end that gives each candidate its distance, possibility and value.
+For BPSK stage r merges its input with a copy that flips the bit of rank r.
+A QAM symbol uses the last D stages, dimension rank s in stage SYM_W - D + s, and the stages ahead of them pass its stream through with every copy empty.
+So a stage has two copies, or four or eight where a QAM symbol can reach it.
+
+=======  ===========  ===========  ===========
+Build    Two copies   Four copies  Eight copies
+=======  ===========  ===========  ===========
+Small    stages 0-2   stage 3      stages 4-5
+Large    stages 0-3   stages 4-5   stages 6-7
+=======  ===========  ===========  ===========
+
+A stage keeps its input in a buffer and one head per copy into it.
+Every pair of head candidates is compared at once and the pick is one-hot, so at eight copies the pick is still one comparator deep and the stage still passes one candidate a cycle.
+A copy never passes copy 0, because its step costs at least 0 and a tie goes to the lower copy, so every head is at or behind the input as in the two-way stage.
+
+``irb_chan_qam`` ranks the levels and the dimensions of a QAM symbol from its registered sums, one pipeline step a cycle.
+It forms ``k A_b t`` for t = 1 to 7 and the offsets ``Y[d] - k A_b t`` for t = -7 to 7, whose signs give the nearest level and the rank of every level (a level below L comes first when Y is at or below their midpoint).
+The merge stages carry the excess cost divided by ``4 k A_b``, which is ``|L* - L| |Y[d] - k A_b (L* + L - 2^b + 1)|``, an integer of at most 7 x 2,048, so a sum over the dimensions fits in 16 bits.
+The back end multiplies the sum by k for BPSK and by 3 k for QAM and shifts it left by 7, 5 (16-QAM) or 4 (64-QAM), adds the nearest-level distance and clips the exact 27-bit result at ``dmax_k,b``.
+The nearest-level terms ``Y[d] - k A_b a*`` go through the serial squarer of the BPSK distance from cycle 5 after ``i_valid``.
+The steps are ready 8 cycles after ``i_valid`` and the first QAM stage takes its step 12 - D cycles after it, so the stream and the back end keep the BPSK timing and ``CHAN_LAT`` for every modulation.
+
 irb_vnu_front
 ~~~~~~~~~~~~~
 
