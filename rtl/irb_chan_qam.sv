@@ -140,13 +140,8 @@ module irb_chan_qam
   for (genvar d = 0; d < DIMS; d++) begin : g_rank
     always_ff @(posedge i_clk) begin
       if (q2_valid_r) begin
-        nearest_r[d] <= (lane_levels(
-            d
-        ) == 8 && mod_r == MOD_QAM64) ? nearest_of(
-            above[d], 3
-        ) : nearest_of(
-            above[d], 2
-        );
+        if (lane_levels(d) == 8 && mod_r == MOD_QAM64) nearest_r[d] <= nearest_of(above[d], 3);
+        else nearest_r[d] <= nearest_of(above[d], 2);
         for (int level = 0; level < LEVELS_MAX; level++) begin
           if (lane_levels(d) == 8 && mod_r == MOD_QAM64) begin
             rank_r[d][level] <= rank_of(above[d], 3, level);
