@@ -30,9 +30,15 @@ module irb_chan_merge
 
   localparam int unsigned CELL_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  // The other heads trail the input by at least half, so they read fewer cells.
-  localparam int unsigned SPAN_B_MAX = (NM_MAX + 1) / 2 + 1;
-  localparam int unsigned SPAN_B = (DEPTH < SPAN_B_MAX) ? DEPTH : SPAN_B_MAX;
+  // Copy r takes an entry only after copies 0 to r - 1 have taken it, so its head trails the
+  // input by at least r / (r + 1) and reads fewer cells.
+  function automatic int unsigned span_max(int unsigned copy);
+    return (NM_MAX + 1) / (copy + 1) + 1;
+  endfunction
+
+  function automatic int unsigned span_of(int unsigned copy);
+    return (DEPTH < span_max(copy)) ? DEPTH : span_max(copy);
+  endfunction
 
   typedef logic [LEN_W-1:0] index_t;
 
@@ -64,6 +70,7 @@ module irb_chan_merge
   pattern_t next_b_r[WAYS];
   pattern_t cand[WAYS];
   pattern_t source_a;
+  pattern_t source_b[WAYS];
   pattern_t flipped_b[WAYS];
   pattern_t out_pattern;
   logic [WAYS-1:0] take;
@@ -133,17 +140,14 @@ module irb_chan_merge
   // Prefetch of the heads for the next cycle
   assign source_a = pattern_at(head_a_r + 1'b1, in_index_r, in_pattern, buffer_r, DEPTH);
 
+  for (genvar r = 0; r < WAYS; r++) begin : g_source
+    assign source_b[r] = pattern_at(head_b_next_r[r], in_index_r, in_pattern, buffer_r, span_of(r));
+  end
+
   always_comb begin
     next_a_nxt = take[0] ? source_a : cand[0];
     for (int r = 0; r < WAYS; r++) begin
-      flipped_b[r] = flip(
-        pattern_at(
-          head_b_next_r[r], in_index_r, in_pattern, buffer_r, SPAN_B
-        ),
-        step_skip_r[r],
-        step_cost_r[r],
-        step_bit_r[r]
-      );
+      flipped_b[r] = flip(source_b[r], step_skip_r[r], step_cost_r[r], step_bit_r[r]);
       if (i_first) next_b_nxt[r] = flip(in_pattern, step_skip_r[r], step_cost_r[r], step_bit_r[r]);
       else if (take[r]) next_b_nxt[r] = flipped_b[r];
       else next_b_nxt[r] = next_b_r[r];
@@ -218,13 +222,21 @@ module irb_chan_merge
 
   // A copy never overtakes copy 0, so every head trails the input.
   for (genvar r = 1; r < WAYS; r++) begin : g_head_checks
+    localparam int unsigned SPAN_MAX = span_max(r);
+
     a_heads_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_valid |-> head_b_r[r] <= head_a_r && head_a_r <= in_index_r);
 
+    if (r > 1) begin : g_copy_order
+      a_copies_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_valid |-> head_b_r[r] <= head_b_r[r-1]);
+    end
+
     a_flipped_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid && take[r] |-> 32'(head_b_next_r[r]) < SPAN_B_MAX || head_b_next_r[r] == in_index_r);
+        i_valid && take[r] |-> 32'(head_b_next_r[r]) < SPAN_MAX || head_b_next_r[r] == in_index_r);
 
     a_flipped_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -258,19 +258,20 @@ module irb_chan_qam
   //--------------------------------------------------------------------------
 
   // Dimension rank s goes to stage STAGES - D + s, and the stages ahead of it pass through.
-  always_ff @(posedge i_clk) begin
-    if (q6_valid_r) begin
-      for (int p = 0; p < STAGES; p++) begin
-        for (int r = 1; r < WAYS; r++) begin
-          o_step_skip[p][r] <= 1'b1;
-          o_step_cost[p][r] <= '0;
-          o_step_bit[p][r]  <= '0;
-          for (int d = 0; d < DIMS; d++) begin
-            if (p + dims >= STAGES && d < dims && 32'(dim_rank_r[d]) == p + dims - STAGES) begin
-              o_step_skip[p][r] <= r >= int'(levels);
-              o_step_cost[p][r] <= rank_cost_r[d][r%LEVELS_MAX];
-              o_step_bit[p][r]  <= rank_bit_r[d][r%LEVELS_MAX];
-            end
+  // The steps are ready 7 cycles after i_valid and the first QAM stage takes its own 12 - D
+  // cycles after, so they need no register of their own.
+  always_comb begin
+    for (int p = 0; p < STAGES; p++) begin
+      for (int r = 1; r < WAYS; r++) begin
+        o_step_skip[p][r] = 1'b1;
+        o_step_cost[p][r] = '0;
+        o_step_bit[p][r]  = '0;
+        for (int d = 0; d < DIMS; d++) begin
+          if (p + DIMS >= STAGES && p + dims >= STAGES && d < dims &&
+              32'(dim_rank_r[d]) == p + dims - STAGES) begin
+            o_step_skip[p][r] = r >= int'(levels);
+            o_step_cost[p][r] = rank_cost_r[d][r%LEVELS_MAX];
+            o_step_bit[p][r]  = rank_bit_r[d][r%LEVELS_MAX];
           end
         end
       end
