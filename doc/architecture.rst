@@ -657,14 +657,15 @@ Large    stages 0-3   stages 4-5   stages 6-7
 
 A stage keeps its input in a buffer and one head per copy into it.
 Every pair of head candidates is compared at once and the pick is one-hot, so at eight copies the pick is still one comparator deep and the stage still passes one candidate a cycle.
-A copy never passes copy 0, because its step costs at least 0 and a tie goes to the lower copy, so every head is at or behind the input as in the two-way stage.
+Copy r takes an entry only after every lower copy has taken it, because the step costs grow with the rank and a tie goes to the lower copy.
+So every head is at or behind the input as in the two-way stage, and the head of copy r reads only the first ``(NM_MAX + 1) / (r + 1) + 1`` cells of the buffer.
 
 ``irb_chan_qam`` ranks the levels and the dimensions of a QAM symbol from its registered sums, one pipeline step a cycle.
 It forms ``k A_b t`` for t = 1 to 7 and the offsets ``Y[d] - k A_b t`` for t = -7 to 7, whose signs give the nearest level and the rank of every level (a level below L comes first when Y is at or below their midpoint).
 The merge stages carry the excess cost divided by ``4 k A_b``, which is ``|L* - L| |Y[d] - k A_b (L* + L - 2^b + 1)|``, an integer of at most 7 x 2,048, so a sum over the dimensions fits in 16 bits.
 The back end multiplies the sum by k for BPSK and by 3 k for QAM and shifts it left by 7, 5 (16-QAM) or 4 (64-QAM), adds the nearest-level distance and clips the exact 27-bit result at ``dmax_k,b``.
 The nearest-level terms ``Y[d] - k A_b a*`` go through the serial squarer of the BPSK distance from cycle 5 after ``i_valid``.
-The steps are ready 8 cycles after ``i_valid`` and the first QAM stage takes its step 12 - D cycles after it, so the stream and the back end keep the BPSK timing and ``CHAN_LAT`` for every modulation.
+The steps are ready 7 cycles after ``i_valid`` and the first QAM stage takes its step 12 - D cycles after it, so the stream and the back end keep the BPSK timing and ``CHAN_LAT`` for every modulation.
 
 irb_vnu_front
 ~~~~~~~~~~~~~
