@@ -1,10 +1,13 @@
 // De-rate-matching and HARQ combining with one engine per decoding context
 // Bulk and urgent jobs run in their own engines, so an urgent job never waits behind a bulk job's
 // sample read or write-back. The engines share the column map, the core's sample and hard-decision
-// ports and the go and result outputs, and the urgent engine wins each of them.
+// ports and the go and result outputs, and the urgent engine wins each of them. The modulation state
+// of every HARQ process is kept here, because jobs of both engines combine with the same processes.
 module irb_harq
   import irb_pkg::*;
   import irb_dma_pkg::*;
+  import irb_host_pkg::HARQ_PROCS;
+  import irb_host_pkg::proc_t;
 #(
     localparam int unsigned CTX_N  = 2,
     localparam int unsigned STRM_W = 64
@@ -29,6 +32,11 @@ module irb_harq
     input  logic             i_job_harq_en,
     input  logic             i_job_harq_combine,
     input  logic      [31:0] i_job_harq_base,
+    input  proc_t            i_job_proc,
+    input  mod_e             i_job_mod,
+
+    // Accepted writes of each process's HARQ_BASE
+    input logic [HARQ_PROCS-1:0] i_harq_base_wr,
 
     // Deadline of a stream job passed
     input logic [CTX_N-1:0] i_expire,
@@ -119,6 +127,14 @@ module irb_harq
   sym_t [CTX_N-1:0][SMP_LANES-1:0] smp_hd;
   logic [CTX_N-1:0] strm_ready;
   logic [CTX_N-1:0] busy;
+  proc_t [CTX_N-1:0] eng_proc;
+  mod_e [CTX_N-1:0] eng_mod;
+  logic [CTX_N-1:0] wb_end;
+  logic [CTX_N-1:0] wb_ok;
+
+  // Modulation of each process's last good write-back, unknown after reset and a HARQ_BASE write
+  logic [HARQ_PROCS-1:0] known_r;
+  mod_e [HARQ_PROCS-1:0] proc_mod_r;
 
   ctx_t smp_pick;
   ctx_t smp_owner_r;
@@ -155,6 +171,14 @@ module irb_harq
         .i_job_harq_en     (i_job_harq_en),
         .i_job_harq_combine(i_job_harq_combine),
         .i_job_harq_base   (i_job_harq_base),
+        .i_job_proc        (i_job_proc),
+        .i_job_mod         (i_job_mod),
+        .i_proc_known      (known_r[eng_proc[c]]),
+        .i_proc_mod        (proc_mod_r[eng_proc[c]]),
+        .o_proc            (eng_proc[c]),
+        .o_mod             (eng_mod[c]),
+        .o_wb_end          (wb_end[c]),
+        .o_wb_ok           (wb_ok[c]),
         .i_expire          (i_expire[c]),
         .o_go_valid        (go_valid[c]),
         .i_go_ready        (go_ready[c]),
@@ -203,6 +227,26 @@ module irb_harq
     assign smp_ready[c] = smp_fire && smp_pick == ctx_t'(c);
     assign go_ready[c] = c == URG || !go_valid[URG];
     assign done_ready[c] = i_done_ready && done_pick == ctx_t'(c);
+  end
+
+  // Modulation state. A HARQ_BASE write wins over a write-back that ends in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r <= '0;
+    end else begin
+      for (int p = 0; p < HARQ_PROCS; p++) begin
+        for (int c = 0; c < CTX_N; c++) begin
+          if (wb_end[c] && eng_proc[c] == proc_t'(p)) known_r[p] <= wb_ok[c];
+        end
+        if (i_harq_base_wr[p]) known_r[p] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (wb_end[c]) proc_mod_r[eng_proc[c]] <= eng_mod[c];
+    end
   end
 
   // Column map, granted again every cycle
@@ -295,6 +339,32 @@ module irb_harq
 
   a_urgent_first_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) smp_valid[URG] == smp_lanes[URG][0]);
+
+  // The process lock keeps two write-backs of one process apart
+  a_one_write_back_per_process :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_end[0] && wb_end[1] |-> eng_proc[0] != eng_proc[1]);
+
+  // The state changes only at a write-back end or a HARQ_BASE write
+  for (genvar p = 0; p < HARQ_PROCS; p++) begin : g_state_check
+    logic wb_here;
+    assign wb_here = (wb_end[0] && eng_proc[0] == proc_t'(p)) || (wb_end[1] && eng_proc[1] == proc_t'(p));
+
+    a_state_from_write_back :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !wb_here && !i_harq_base_wr[p] |=> $stable(
+        known_r[p]
+    ) && (!known_r[p] || $stable(
+        proc_mod_r[p]
+    )));
+
+    a_state_unknown_after_base_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_harq_base_wr[p] |=> !known_r[p]);
+  end
+
+  c_state_base_write_meets_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_end[0] && wb_ok[0] && i_harq_base_wr[eng_proc[0]]);
 
   a_bulk_no_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !strm_ready[0]);

@@ -9,9 +9,11 @@ module irb_harq_acc
     parameter  int unsigned ACC_BANK_W = 2,
     localparam int unsigned REC_W      = SYM_W * SUM_W + COUNT_W
 ) (
-    input logic   i_clk,
-    input logic   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     input field_e i_field,
+    input mod_e i_mod,
+    input logic [DIM_W-1:0] i_dims,
 
     // Operation: add samples, write a starting record (lane 0) or read (lane 0)
     input logic                                           i_op_valid,
@@ -54,6 +56,8 @@ module irb_harq_acc
   } acc_entry_t;
 
   typedef logic signed [SUM_W:0] wide_sum_t;
+  typedef logic signed [QSUM_W:0] wide_qsum_t;
+  typedef logic signed [QSUM_W-1:0] qsum_t;
   typedef logic [ACC_BANK_W-1:0] acc_bank_t;
   typedef logic [ACC_AW-1:0] acc_addr_t;
   typedef logic [SYM_W-1:0][SAMPLE_W-1:0] samples_t;
@@ -201,11 +205,49 @@ module irb_harq_acc
     end
   end
 
+  // QAM sums: D sums of QSUM_W bits at QSUM_W d of the flat sum vector
+  localparam int unsigned FLAT_W = SYM_W * SUM_W;
+  localparam int unsigned QDIMS = FLAT_W / QSUM_W;
+  localparam int signed QSUM_MIN = -(2 ** (QSUM_W - 1));
+  localparam int signed QSUM_MAX = 2 ** (QSUM_W - 1) - 1;
+
+  logic qam;
+  logic [ACC_BANKS-1:0] qam_full;
+  logic [ACC_BANKS-1:0][FLAT_W-1:0] qam_sums;
+
+  assign qam = i_mod != MOD_BPSK;
+
+  always_comb begin
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      logic [FLAT_W-1:0] flat;
+      flat = old_entry[b].rec.sums;
+      qam_full[b] = old_entry[b].rec.count == count_t'(COUNT_MAX);
+      qam_sums[b] = flat;
+      for (int d = 0; d < QDIMS; d++) begin
+        wide_qsum_t qtotal;
+        qtotal = wide_qsum_t'($signed(flat[QSUM_W*d+:QSUM_W])) +
+            wide_qsum_t'($signed(s2_r.samples[b][d]));
+        if (DIM_W'(d) < i_dims) begin
+          if (qtotal > wide_qsum_t'(QSUM_MAX)) qam_sums[b][QSUM_W*d+:QSUM_W] = qsum_t'(QSUM_MAX);
+          else if (qtotal < wide_qsum_t'(QSUM_MIN))
+            qam_sums[b][QSUM_W*d+:QSUM_W] = qsum_t'(QSUM_MIN);
+          else qam_sums[b][QSUM_W*d+:QSUM_W] = qsum_t'(qtotal);
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < ACC_BANKS; b++) begin
       wr_data[b] = old_entry[b];
       if (s2_r.write) begin
         wr_data[b] = s2_r.start;
+      end else if (s2_r.add && qam) begin
+        // A QAM symbol received 15 times takes no more, so its sums stay those of its count
+        if (!qam_full[b]) begin
+          wr_data[b].rec.sums  = qam_sums[b];
+          wr_data[b].rec.count = old_entry[b].rec.count + 1'b1;
+        end
       end else if (s2_r.add) begin
         for (int i = 0; i < SYM_W; i++) begin
           if (i < mbits) begin
@@ -275,6 +317,25 @@ module irb_harq_acc
   c_repeat_second_gf64 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_r.add && i_field == FIELD_GF64 && |(far_hit & ~near_hit & s2_r.used));
+
+  // QAM records past count 15 keep their sums and count, and sums outside the used dimensions stay put
+  for (genvar b = 0; b < ACC_BANKS; b++) begin : g_qam_check
+    a_qam_full_unchanged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_en[b] && s2_r.add && qam && qam_full[b] |-> wr_data[b] == old_entry[b]);
+
+    a_qam_count_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_en[b] && s2_r.add && qam && !qam_full[b] |->
+        wr_data[b].rec.count == old_entry[b].rec.count + 1'b1);
+
+    c_qam_full :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) wr_en[b] && s2_r.add && qam && qam_full[b]);
+  end
+
+  a_qam_dims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.add && qam |-> i_dims != '0 && 32'(i_dims) * QSUM_W <= FLAT_W);
 
   if (GF256_EN) begin : g_gf256_covers
     c_repeat_next_gf256 :

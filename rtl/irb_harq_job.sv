@@ -1,6 +1,6 @@
 // De-rate-matching engine of one decoding context, with HARQ combining and write-back
 // Every column is first written to the core with its starting record (the stored HARQ record or
-// zero) and its place in the core's sample buffer. Samples then arrive as bytes, m of them make a
+// zero) and its place in the core's sample buffer. Samples then arrive as bytes, D of them make a
 // transmitted symbol, and up to SMP_LANES symbols per cycle are added into their columns' running
 // records and written to the core again, so the core keeps the last write of a column. The write-back
 // reads the running records out in column order.
@@ -14,6 +14,7 @@ module irb_harq_job
   import irb_host_pkg::ERR_STREAM_LENGTH;
   import irb_host_pkg::ERR_MISSING_PACKET;
   import irb_host_pkg::DETAIL_MISSING_DEADLINE;
+  import irb_host_pkg::proc_t;
   import irb_dma_pkg::*;
   import irb_rm_pkg::*;
 #(
@@ -39,7 +40,17 @@ module irb_harq_job
     input  logic             i_job_harq_en,
     input  logic             i_job_harq_combine,
     input  logic      [31:0] i_job_harq_base,
+    input  proc_t            i_job_proc,
+    input  mod_e             i_job_mod,
     input  logic             i_expire,
+
+    // Modulation state of the job's process, and the end of the job's write-back
+    input  logic  i_proc_known,
+    input  mod_e  i_proc_mod,
+    output proc_t o_proc,
+    output mod_e  o_mod,
+    output logic  o_wb_end,
+    output logic  o_wb_ok,
 
     // Samples complete
     output logic o_go_valid,
@@ -148,10 +159,15 @@ module irb_harq_job
   logic harq_en_r;
   logic combine_r;
   logic [31:0] base_r;
+  proc_t proc_r;
+  mod_e mod_r;
+  logic [DIM_W-1:0] dims_r;
   pos_t info_r;
 
   logic [7:0] error_r;
   logic [7:0] detail_r;
+  logic passed_r;
+  logic passed;
   logic [7:0] check_error;
   logic [7:0] check_detail;
   rm_fault_t rm_fault;
@@ -203,6 +219,7 @@ module irb_harq_job
 
   // Sample source
   logic mem_ready;
+  logic [5:0] smp_held;
   logic [SMP_LANE_W-1:0] smp_avail;
   logic strm_done;
   logic strm_last_seen;
@@ -249,12 +266,22 @@ module irb_harq_job
       harq_en_r  <= i_job_harq_en;
       combine_r  <= i_job_harq_combine;
       base_r     <= i_job_harq_base;
+      proc_r     <= i_job_proc;
+      mod_r      <= i_job_mod;
+      dims_r     <= DIM_W'(dims_of(i_job_par.field, i_job_mod));
     end
   end
 
-  // Sizes: E m sample bytes, stream beats and record bytes
-  assign smp_bytes = (field_r == FIELD_GF256) ? {1'b0, e_r, 3'b000} :
-      SMP_BITS_W'({e_r, 2'b00}) + SMP_BITS_W'({e_r, 1'b0});
+  // Sizes: E D sample bytes, stream beats and record bytes
+  always_comb begin
+    unique case (dims_r)
+      DIM_W'(8): smp_bytes = {1'b0, e_r, 3'b000};
+      DIM_W'(6): smp_bytes = SMP_BITS_W'({e_r, 2'b00}) + SMP_BITS_W'({e_r, 1'b0});
+      DIM_W'(4): smp_bytes = SMP_BITS_W'({e_r, 2'b00});
+      DIM_W'(3): smp_bytes = SMP_BITS_W'({e_r, 1'b0}) + SMP_BITS_W'(e_r);
+      default:   smp_bytes = SMP_BITS_W'({e_r, 1'b0});
+    endcase
+  end
   assign strm_beats = STRM_BEATS_W'((smp_bytes + SMP_BITS_W'(STRM_BYTES - 1)) >> 3);
   assign rec_bytes = (field_r == FIELD_GF256) ? SMP_BITS_W'({n_r, 4'b0000}) :
       SMP_BITS_W'({n_r, 3'b000});
@@ -277,6 +304,12 @@ module irb_harq_job
     end else if (stream_r && !URGENT) begin
       check_error  = ERR_FIELD;
       check_detail = 8'd6;
+    end else if (!mod_supported(field_r, mod_r)) begin
+      check_error  = ERR_FIELD;
+      check_detail = 8'd8;
+    end else if (combine_r && i_proc_known && i_proc_mod != mod_r) begin
+      check_error  = ERR_FIELD;
+      check_detail = 8'd9;
     end else if (!stream_r && src_len_r != 32'(smp_bytes)) begin
       check_error  = ERR_LENGTH;
       check_detail = 8'd1;
@@ -300,6 +333,9 @@ module irb_harq_job
       .i_rec_bytes    (rec_bytes),
       .i_src_addr     (src_addr_r),
       .i_smp_bytes    (smp_bytes),
+      .i_pace         (mod_r != MOD_BPSK),
+      .i_stop         (passed),
+      .i_held         (smp_held),
       .i_read_records (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r),
       .i_read_samples (state_r == HQ_INIT && state_nxt == HQ_SAMPLES && !stream_r),
       .i_pass         (state_r == HQ_INIT),
@@ -392,6 +428,8 @@ module irb_harq_job
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_field     (field_r),
+      .i_mod       (mod_r),
+      .i_dims      (dims_r),
       .i_op_valid  (op_valid),
       .i_op_add    (add_op),
       .i_op_write  (init_op),
@@ -418,7 +456,7 @@ module irb_harq_job
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (state_r == HQ_CHECK),
-      .i_field         (field_r),
+      .i_dims          (dims_r),
       .i_run           (state_r == HQ_SAMPLES),
       .i_skip          (state_r == HQ_SKIP_STREAM),
       .i_stream        (stream_r),
@@ -436,6 +474,7 @@ module irb_harq_job
       .o_mem_ready     (mem_ready),
       .i_mem_data      (mem_data),
       .i_mem_bytes     (mem_bytes),
+      .o_held          (smp_held),
       .o_avail         (smp_avail),
       .i_take          (step),
       .o_samples       (symbol_samples)
@@ -470,6 +509,8 @@ module irb_harq_job
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_field    (field_r),
+      .i_mod      (mod_r),
+      .i_dims     (dims_r),
       .i_info     (info_r),
       .i_k        (k_r),
       .i_valid    (out_push),
@@ -520,9 +561,6 @@ module irb_harq_job
   // The column pass and the stored record read of an engine in HQ_INIT still finish, because the column
   // queue and a request already made cannot be withdrawn. The engine then takes and drops every beat still
   // due, lets its pipeline empty and gives its result with no go and no write-back.
-  logic passed_r;
-  logic passed;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || job_take) begin
       passed_r <= 1'b0;
@@ -637,6 +675,12 @@ module irb_harq_job
   assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err &&
       !passed;
 
+  // Write-back end, which sets the process's modulation state
+  assign o_proc = proc_r;
+  assign o_mod = mod_r;
+  assign o_wb_end = i_rst_n && state_r == HQ_WB_DONE && i_wr_done;
+  assign o_wb_ok = !i_wr_done_err;
+
   assign o_done_valid = i_rst_n && state_r == HQ_RESULT;
   assign o_done_error = error_r;
   assign o_done_detail = detail_r;
@@ -672,6 +716,53 @@ module irb_harq_job
       o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done_error
   ));
+
+  // FIELD 8 and 9 end a job in its check, before it has asked for any read
+  logic read_asked_r;
+  logic mod_fault;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_take) read_asked_r <= 1'b0;
+    else if (o_rd_req_valid) read_asked_r <= 1'b1;
+  end
+
+  assign mod_fault = error_r == ERR_FIELD && (detail_r == 8'd8 || detail_r == 8'd9);
+
+  a_mod_fault_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_fault && state_r != HQ_IDLE |-> !read_asked_r && !o_rd_req_valid && state_r != HQ_SAMPLES);
+
+  a_mod_fault_from_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != HQ_CHECK && !mod_fault |=> !mod_fault);
+
+  a_wb_end_after_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_end |-> harq_en_r && error_r == ERR_NONE);
+
+  a_mod_supported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == HQ_SAMPLES |-> mod_supported(
+      field_r, mod_r
+  ) && 32'(dims_r) == dims_of(
+      field_r, mod_r
+  ));
+
+  c_intake_bpsk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) add_op && mod_r == MOD_BPSK);
+
+  c_intake_qam16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) add_op && mod_r == MOD_QAM16);
+
+  c_intake_qam64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) add_op && mod_r == MOD_QAM64);
+
+  c_intake_qam_stream :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) add_op && mod_r != MOD_BPSK && stream_r);
+
+  c_field_mod :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == HQ_CHECK && check_error == ERR_FIELD && check_detail == 8'd8);
+
+  c_field_mod_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == HQ_CHECK && check_error == ERR_FIELD && check_detail == 8'd9);
 
   a_expired_result_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,11 +11,13 @@ module irb_harq_load
     localparam int unsigned CNT_W = $clog2(DEPTH + 1),
     localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W
 ) (
-    input logic   i_clk,
-    input logic   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     input field_e i_field,
-    input pos_t   i_info,
-    input pos_t   i_k,
+    input mod_e i_mod,
+    input logic [DIM_W-1:0] i_dims,
+    input pos_t i_info,
+    input pos_t i_k,
 
     // Updated columns
     input logic                             i_valid,
@@ -94,9 +96,57 @@ module irb_harq_load
     return result;
   endfunction
 
+  localparam int unsigned FLAT_W = SYM_W * SUM_W;
+  localparam int unsigned QDIMS = FLAT_W / QSUM_W;
+  localparam int unsigned LEVEL_W = 3;
+  localparam int unsigned UNIT_W = 10;
+  localparam int unsigned THRESH_W = QSUM_W + 2;
+
+  typedef logic signed [THRESH_W-1:0] thresh_t;
+
   int unsigned mbits;
 
   assign mbits = mbits_of(i_field);
+
+  // Nearest level of a QAM dimension: the thresholds k A_b (2 j - 2^b) that the sum exceeds, so a tie
+  // goes to the lower level
+  function automatic logic [LEVEL_W-1:0] qam_level(mod_e modulation, count_t count,
+                                                   logic signed [QSUM_W-1:0] sum);
+    logic [UNIT_W-1:0] unit;
+    logic [LEVEL_W-1:0] level;
+    int levels;
+    unit = (modulation == MOD_QAM64) ? UNIT_W'(count) * UNIT_W'(QAM_AMP64) :
+        UNIT_W'(count) * UNIT_W'(QAM_AMP16);
+    levels = (modulation == MOD_QAM64) ? 8 : 4;
+    level = '0;
+    for (int j = 1; j < 8; j++) begin
+      thresh_t threshold;
+      threshold = thresh_t'($signed({1'b0, unit})) * thresh_t'(2 * j - levels);
+      if (j < levels && thresh_t'(sum) > threshold) level = level + 1'b1;
+    end
+    return level;
+  endfunction
+
+  // Gray labels of each dimension's nearest level, b bits at d b
+  function automatic sym_t qam_decision(mod_e modulation, logic [DIM_W-1:0] dims, count_t count,
+                                        logic [FLAT_W-1:0] sums);
+    sym_t decision;
+    decision = '0;
+    for (int d = 0; d < QDIMS; d++) begin
+      logic [LEVEL_W-1:0] level;
+      logic [LEVEL_W-1:0] label;
+      level = qam_level(modulation, count, sums[QSUM_W*d+:QSUM_W]);
+      label = level ^ (level >> 1);
+      if (DIM_W'(d) < dims) begin
+        if (modulation == MOD_QAM64) begin
+          for (int j = 0; j < 3; j++) if (3 * d + j < SYM_W) decision[3*d+j] = label[j];
+        end else begin
+          for (int j = 0; j < 2; j++) if (2 * d + j < SYM_W) decision[2*d+j] = label[j];
+        end
+      end
+    end
+    return decision;
+  endfunction
 
   // Hard decision from the sums, zero for shortened and unreceived columns
   word_t in_word;
@@ -116,6 +166,7 @@ module irb_harq_load
         sums[i] = rec.sums[i];
         in_word.entry[l].hd[i] = i < mbits && $signed(rec.sums[i]) > 0;
       end
+      if (i_mod != MOD_BPSK) in_word.entry[l].hd = qam_decision(i_mod, i_dims, rec.count, rec.sums);
       if (shortened || rec.count == '0) in_word.entry[l].hd = '0;
       in_word.entry[l].addr = i_addr[l];
       in_word.entry[l].col = i_col[l];

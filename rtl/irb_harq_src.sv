@@ -1,17 +1,20 @@
 // Sample bytes of one job from memory beats or from the input stream, cut into symbols
 // A byte buffer takes a whole memory or stream beat per cycle and hands out up to SMP_LANES symbols of
-// m bytes each, so a 128-bit beat of GF(64) samples (two and two thirds symbols) never waits.
+// D bytes each, so a 128-bit beat of GF(64) BPSK samples (two and two thirds symbols) never waits. A
+// beat of QAM samples carries more symbols than that, and the buffer then holds the next beat back.
 module irb_harq_src
   import irb_pkg::*;
   import irb_dma_pkg::*;
 #(
     parameter int unsigned PKT_BEATS_W = 18,
-    localparam int unsigned STRM_W = 64
+    localparam int unsigned STRM_W = 64,
+    localparam int unsigned BUF_UNITS = DMA_BYTES + SMP_LANES * MBITS_GF256,
+    localparam int unsigned CNT_W = $clog2(BUF_UNITS + 1)
 ) (
-    input logic   i_clk,
-    input logic   i_rst_n,
-    input logic   i_clear,
-    input field_e i_field,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic [DIM_W-1:0] i_dims,
 
     // Job phase
     input logic                   i_run,
@@ -39,16 +42,15 @@ module irb_harq_src
     input  logic [ DMA_CNT_W-1:0] i_mem_bytes,
 
     // Symbols, lane 0 first
+    output logic [     CNT_W-1:0]                          o_held,
     output logic [SMP_LANE_W-1:0]                          o_avail,
     input  logic [SMP_LANE_W-1:0]                          i_take,
     output logic [ SMP_LANES-1:0][SYM_W-1:0][SAMPLE_W-1:0] o_samples
 );
 
   localparam int unsigned STRM_BYTES = STRM_W / 8;
-  localparam int unsigned BUF_UNITS = DMA_BYTES + SMP_LANES * MBITS_GF256;
   localparam int unsigned BUF_W = BUF_UNITS * SAMPLE_W;
   localparam int unsigned FILL_MAX = BUF_UNITS - DMA_BYTES;
-  localparam int unsigned CNT_W = $clog2(BUF_UNITS + 1);
 
   typedef logic [BUF_W-1:0] buf_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -77,10 +79,10 @@ module irb_harq_src
   logic in_valid;
   logic [DMA_DATA_W-1:0] in_data;
   logic [DMA_CNT_W-1:0] in_bytes;
-  int unsigned mbits;
+  int unsigned dims;
 
-  assign mbits = mbits_of(i_field);
-  assign sym_bytes = cnt_t'(mbits);
+  assign dims = 32'(i_dims);
+  assign sym_bytes = cnt_t'(i_dims);
 
   // Stream beats, the last one held back while asked
   // The index of the packet's last beat is set at the job's clear, so the ready does not wait for the
@@ -109,6 +111,7 @@ module irb_harq_src
   end
 
   assign o_done = done_r;
+  assign o_held = count_r;
   assign o_last_seen = last_seen_r;
   assign o_early_last = take && i_strm_last && !at_end;
   assign o_missing_last = take && !i_strm_last && at_end;
@@ -164,11 +167,11 @@ module irb_harq_src
     buf_r <= buf_nxt;
   end
 
-  // Symbol j starts at byte j m
+  // Symbol j starts at byte j D
   always_comb begin
     for (int j = 0; j < SMP_LANES; j++) begin
       for (int i = 0; i < SYM_W; i++) begin
-        o_samples[j][i] = (i < mbits) ? buf_r[SAMPLE_W*(j*mbits+i)+:SAMPLE_W] : '0;
+        o_samples[j][i] = (i < dims) ? buf_r[SAMPLE_W*(j*dims+i)+:SAMPLE_W] : '0;
       end
     end
   end

@@ -55,6 +55,8 @@ module irb_host_dec
     output logic             o_harq_harq_en,
     output logic             o_harq_harq_combine,
     output logic      [31:0] o_harq_harq_base,
+    output proc_t            o_harq_proc,
+    output mod_e             o_harq_mod,
     input  logic             i_harq_go_valid,
     input  logic             i_harq_done_valid,
 
@@ -62,6 +64,7 @@ module irb_host_dec
     output logic                o_core_start_valid,
     input  logic                i_core_start_ready,
     output slot_t               o_core_start_slot,
+    output mod_e                o_core_start_mod,
     output code_par_t           o_core_start_par,
     output iter_t               o_core_start_max_iter,
     output ts_t                 o_core_start_deadline,
@@ -291,9 +294,12 @@ module irb_host_dec
   assign o_harq_harq_en = harq_desc_r.harq_en;
   assign o_harq_harq_combine = harq_desc_r.harq_combine;
   assign o_harq_harq_base = harq_base_r;
+  assign o_harq_proc = harq_desc_r.harq_proc;
+  assign o_harq_mod = harq_desc_r.modulation;
 
   assign o_core_start_valid = start_valid_r && !job_passed;
   assign o_core_start_slot = harq_desc_r.slot;
+  assign o_core_start_mod = harq_desc_r.modulation;
   assign o_core_start_par = harq_par_r;
   assign o_core_start_max_iter = harq_desc_r.max_iter;
   assign o_core_start_deadline = harq_desc_r.deadline;

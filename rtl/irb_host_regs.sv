@@ -48,6 +48,7 @@ module irb_host_regs
     output logic       [          15:0]       o_irq_thresh,
     output logic       [          31:0]       o_irq_timer,
     output logic       [HARQ_PROCS-1:0][31:0] o_harq_base,
+    output logic       [HARQ_PROCS-1:0]       o_harq_base_wr,
 
     // Events to the ring, the retirement and the interrupt
     output logic             o_bulk_cfg,
@@ -507,6 +508,12 @@ module irb_host_regs
   assign o_irq_thresh = irq_thresh_r;
   assign o_irq_timer = irq_timer_r;
   assign o_harq_base = harq_base_r;
+
+  // Accepted HARQ_BASE writes, in the cycle their register takes the new value
+  always_comb begin
+    o_harq_base_wr = '0;
+    if (i_rst_n && wr_pend_r && strb_ok && at_harq) o_harq_base_wr[wr_addr_r[PROC_W+1:2]] = 1'b1;
+  end
 
   assign o_bulk_cfg = bulk_cfg_write;
   assign o_urg_cfg = urg_cfg_write;

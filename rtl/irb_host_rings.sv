@@ -138,6 +138,8 @@ module irb_host_rings
     output logic                  o_harq_harq_en,
     output logic                  o_harq_harq_combine,
     output logic      [     31:0] o_harq_harq_base,
+    output proc_t                 o_harq_proc,
+    output mod_e                  o_harq_mod,
     input  logic                  i_harq_go_valid,
     input  ctx_t                  i_harq_go_ctx,
     input  logic                  i_harq_done_valid,
@@ -152,6 +154,7 @@ module irb_host_rings
     input  logic      [   CTX_N-1:0] i_core_start_ready,
     output ctx_t                     o_core_start_ctx,
     output slot_t                    o_core_start_slot,
+    output mod_e                     o_core_start_mod,
     output code_par_t                o_core_start_par,
     output iter_t                    o_core_start_max_iter,
     output ts_t                      o_core_start_deadline,
@@ -214,10 +217,13 @@ module irb_host_rings
   logic [1:0] harq_harq_en;
   logic [1:0] harq_harq_combine;
   logic [1:0][31:0] harq_harq_base;
+  proc_t [1:0] harq_proc;
+  mod_e [1:0] harq_mod;
 
   logic [1:0] start_valid;
   logic [1:0] start_ready;
   slot_t [1:0] start_slot;
+  mod_e [1:0] start_mod;
   code_par_t [1:0] start_par;
   iter_t [1:0] start_max_iter;
   ts_t [1:0] start_deadline;
@@ -451,6 +457,8 @@ module irb_host_rings
         .o_harq_harq_en          (harq_harq_en[r]),
         .o_harq_harq_combine     (harq_harq_combine[r]),
         .o_harq_harq_base        (harq_harq_base[r]),
+        .o_harq_proc             (harq_proc[r]),
+        .o_harq_mod              (harq_mod[r]),
         .i_harq_go_valid         (harq_go[r]),
         .i_harq_done_valid       (harq_done[r]),
         .i_harq_done_error       (i_harq_done_error),
@@ -458,6 +466,7 @@ module irb_host_rings
         .o_core_start_valid      (start_valid[r]),
         .i_core_start_ready      (start_ready[r]),
         .o_core_start_slot       (start_slot[r]),
+        .o_core_start_mod        (start_mod[r]),
         .o_core_start_par        (start_par[r]),
         .o_core_start_max_iter   (start_max_iter[r]),
         .o_core_start_deadline   (start_deadline[r]),
@@ -547,6 +556,8 @@ module irb_host_rings
   assign o_harq_harq_en = harq_harq_en[harq_sel];
   assign o_harq_harq_combine = harq_harq_combine[harq_sel];
   assign o_harq_harq_base = harq_harq_base[harq_sel];
+  assign o_harq_proc = harq_proc[harq_sel];
+  assign o_harq_mod = harq_mod[harq_sel];
 
   // Core start: a ring that offers a start keeps it until taken, and the urgent one is served first
   logic start_sel;
@@ -557,6 +568,7 @@ module irb_host_rings
   assign o_core_start_valid = |start_valid;
   assign o_core_start_ctx = start_sel ? CTX_URGENT : CTX_BULK;
   assign o_core_start_slot = start_slot[start_sel];
+  assign o_core_start_mod = start_mod[start_sel];
   assign o_core_start_par = start_par[start_sel];
   assign o_core_start_max_iter = start_max_iter[start_sel];
   assign o_core_start_deadline = start_deadline[start_sel];

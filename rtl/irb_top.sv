@@ -181,6 +181,7 @@ module irb_top
   logic         [    CTX_N-1:0] core_start_ready;
   ctx_t                         core_start_ctx;
   slot_t                        core_start_slot;
+  mod_e                         core_start_mod;
   code_par_t                    core_start_par;
   iter_t                        core_start_max_iter;
   ts_t                          core_start_deadline;
@@ -340,6 +341,7 @@ module irb_top
       .i_core_start_ready      (core_start_ready),
       .o_core_start_ctx        (core_start_ctx),
       .o_core_start_slot       (core_start_slot),
+      .o_core_start_mod        (core_start_mod),
       .o_core_start_par        (core_start_par),
       .o_core_start_max_iter   (core_start_max_iter),
       .o_core_start_deadline   (core_start_deadline),
@@ -418,6 +420,7 @@ module irb_top
       .o_core_start_ready      (core_start_ready),
       .i_core_start_ctx        (core_start_ctx),
       .i_core_start_slot       (core_start_slot),
+      .i_core_start_mod        (core_start_mod),
       .i_core_start_par        (core_start_par),
       .i_core_start_max_iter   (core_start_max_iter),
       .i_core_start_deadline   (core_start_deadline),

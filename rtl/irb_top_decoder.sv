@@ -53,6 +53,7 @@ module irb_top_decoder
     output logic      [   CTX_N-1:0] o_core_start_ready,
     input  ctx_t                     i_core_start_ctx,
     input  slot_t                    i_core_start_slot,
+    input  mod_e                     i_core_start_mod,
     input  code_par_t                i_core_start_par,
     input  iter_t                    i_core_start_max_iter,
     input  ts_t                      i_core_start_deadline,
@@ -297,7 +298,8 @@ module irb_top_decoder
     iss_pipe,
     iss_pos,
     iss_iter,
-    core_flush
+    core_flush,
+    i_core_start_mod
   };
 
 endmodule

@@ -153,6 +153,7 @@ module irb_top_host
     input  logic      [   CTX_N-1:0] i_core_start_ready,
     output ctx_t                     o_core_start_ctx,
     output slot_t                    o_core_start_slot,
+    output mod_e                     o_core_start_mod,
     output code_par_t                o_core_start_par,
     output iter_t                    o_core_start_max_iter,
     output ts_t                      o_core_start_deadline,
@@ -198,75 +199,78 @@ module irb_top_host
   localparam int unsigned COL_ENC = 1;
 
   // Encode jobs
-  logic                   enc_valid;
-  logic                   enc_ready;
-  slot_t                  enc_slot;
-  code_par_t              enc_par;
-  logic      [      15:0] enc_s;
-  logic      [      15:0] enc_pn;
-  logic      [       1:0] enc_rv;
-  logic      [      15:0] enc_e;
-  logic                   enc_dst_stream;
-  logic      [      31:0] enc_src_addr;
-  logic      [      31:0] enc_src_len;
-  logic      [      31:0] enc_dst_addr;
-  logic                   enc_done_valid;
-  logic                   enc_done_ready;
-  logic      [       7:0] enc_done_error;
-  logic      [       7:0] enc_done_detail;
-  ts_t                    enc_done_start_ts;
-  ts_t                    enc_done_stop_ts;
-  ts_t                    enc_done_end_ts;
-  logic                   enc_busy;
+  logic                       enc_valid;
+  logic                       enc_ready;
+  slot_t                      enc_slot;
+  code_par_t                  enc_par;
+  logic      [          15:0] enc_s;
+  logic      [          15:0] enc_pn;
+  logic      [           1:0] enc_rv;
+  logic      [          15:0] enc_e;
+  logic                       enc_dst_stream;
+  logic      [          31:0] enc_src_addr;
+  logic      [          31:0] enc_src_len;
+  logic      [          31:0] enc_dst_addr;
+  logic                       enc_done_valid;
+  logic                       enc_done_ready;
+  logic      [           7:0] enc_done_error;
+  logic      [           7:0] enc_done_detail;
+  ts_t                        enc_done_start_ts;
+  ts_t                        enc_done_stop_ts;
+  ts_t                        enc_done_end_ts;
+  logic                       enc_busy;
 
   // Decode jobs, sample side
-  logic                   harq_valid;
-  logic                   harq_ready;
-  ctx_t                   harq_ctx;
-  slot_t                  harq_slot;
-  code_par_t              harq_par;
-  logic      [      15:0] harq_s;
-  logic      [      15:0] harq_pn;
-  logic      [       1:0] harq_rv;
-  logic      [      15:0] harq_e;
-  iter_t                  harq_max_iter;
-  logic                   harq_src_stream;
-  logic      [      31:0] harq_src_addr;
-  logic      [      31:0] harq_src_len;
-  logic                   harq_harq_en;
-  logic                   harq_harq_combine;
-  logic      [      31:0] harq_harq_base;
-  logic                   harq_go_valid;
-  ctx_t                   harq_go_ctx;
-  logic                   harq_done_valid;
-  logic                   harq_done_ready;
-  ctx_t                   harq_done_ctx;
-  logic      [       7:0] harq_done_error;
-  logic      [       7:0] harq_done_detail;
-  logic      [ CTX_N-1:0] harq_expire;
-  logic                   harq_busy;
+  logic                       harq_valid;
+  logic                       harq_ready;
+  ctx_t                       harq_ctx;
+  slot_t                      harq_slot;
+  code_par_t                  harq_par;
+  logic      [          15:0] harq_s;
+  logic      [          15:0] harq_pn;
+  logic      [           1:0] harq_rv;
+  logic      [          15:0] harq_e;
+  iter_t                      harq_max_iter;
+  logic                       harq_src_stream;
+  logic      [          31:0] harq_src_addr;
+  logic      [          31:0] harq_src_len;
+  logic                       harq_harq_en;
+  logic                       harq_harq_combine;
+  logic      [          31:0] harq_harq_base;
+  proc_t                      harq_proc;
+  mod_e                       harq_mod;
+  logic      [HARQ_PROCS-1:0] harq_base_wr;
+  logic                       harq_go_valid;
+  ctx_t                       harq_go_ctx;
+  logic                       harq_done_valid;
+  logic                       harq_done_ready;
+  ctx_t                       harq_done_ctx;
+  logic      [           7:0] harq_done_error;
+  logic      [           7:0] harq_done_detail;
+  logic      [     CTX_N-1:0] harq_expire;
+  logic                       harq_busy;
 
   // Input stream hand-off
-  logic                   strm_valid;
-  logic                   strm_ready;
-  logic      [STRM_W-1:0] strm_data;
-  logic                   strm_last;
-  logic                   strm_hold_last;
+  logic                       strm_valid;
+  logic                       strm_ready;
+  logic      [    STRM_W-1:0] strm_data;
+  logic                       strm_last;
+  logic                       strm_hold_last;
 
   // Output jobs
-  logic                   out_valid;
-  logic                   out_ready;
-  ctx_t                   out_ctx;
-  logic                   out_dst_stream;
-  logic      [      31:0] out_dst_addr;
-  dma_len_t               out_len;
-  logic      [       7:0] out_tag;
-  logic                   out_done_valid;
-  logic                   out_done_ready;
-  ctx_t                   out_done_ctx;
-  logic                   out_done_err;
-  ts_t                    out_done_end_ts;
-  logic                   out_busy;
+  logic                       out_valid;
+  logic                       out_ready;
+  ctx_t                       out_ctx;
+  logic                       out_dst_stream;
+  logic      [          31:0] out_dst_addr;
+  dma_len_t                   out_len;
+  logic      [           7:0] out_tag;
+  logic                       out_done_valid;
+  logic                       out_done_ready;
+  ctx_t                       out_done_ctx;
+  logic                       out_done_err;
+  ts_t                        out_done_end_ts;
+  logic                       out_busy;
 
   // Host
   irb_host u_host (
@@ -375,6 +379,9 @@ module irb_top_host
       .o_harq_harq_en          (harq_harq_en),
       .o_harq_harq_combine     (harq_harq_combine),
       .o_harq_harq_base        (harq_harq_base),
+      .o_harq_proc             (harq_proc),
+      .o_harq_mod              (harq_mod),
+      .o_harq_base_wr          (harq_base_wr),
       .i_harq_go_valid         (harq_go_valid),
       .i_harq_go_ctx           (harq_go_ctx),
       .i_harq_done_valid       (harq_done_valid),
@@ -387,6 +394,7 @@ module irb_top_host
       .i_core_start_ready      (i_core_start_ready),
       .o_core_start_ctx        (o_core_start_ctx),
       .o_core_start_slot       (o_core_start_slot),
+      .o_core_start_mod        (o_core_start_mod),
       .o_core_start_par        (o_core_start_par),
       .o_core_start_max_iter   (o_core_start_max_iter),
       .o_core_start_deadline   (o_core_start_deadline),
@@ -494,6 +502,9 @@ module irb_top_host
       .i_job_harq_en     (harq_harq_en),
       .i_job_harq_combine(harq_harq_combine),
       .i_job_harq_base   (harq_harq_base),
+      .i_job_proc        (harq_proc),
+      .i_job_mod         (harq_mod),
+      .i_harq_base_wr    (harq_base_wr),
       .i_expire          (harq_expire),
       .o_go_valid        (harq_go_valid),
       .o_go_ctx          (harq_go_ctx),
