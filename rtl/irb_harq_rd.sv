@@ -134,6 +134,10 @@ module irb_harq_rd
       samples_r   <= 1'b0;
       last_seen_r <= 1'b0;
       err_r       <= 1'b0;
+      paced_r     <= 1'b0;
+      left_r      <= '0;
+      due_r       <= '0;
+      open_r      <= '0;
     end else begin
       if (i_clear) begin
         last_seen_r <= 1'b1;

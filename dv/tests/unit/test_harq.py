@@ -285,6 +285,9 @@ class JobPort:
             bus.set("i_job_harq_en", int(job.harq_en))
             bus.set("i_job_harq_combine", int(job.combine))
             bus.set("i_job_harq_base", job.base)
+            bus.set("i_job_proc", getattr(job, "proc", 0))
+            bus.set("i_job_mod", getattr(job, "mod", 0))
+        bus.set("i_harq_base_wr", 0)
         self.done_ready = int(self.rng.random() < 0.6)
         bus.set("i_done_ready", self.done_ready)
 
