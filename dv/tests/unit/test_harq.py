@@ -266,6 +266,7 @@ class JobPort:
         self.job = None
         self.active = {}
         self.done_ready = 0
+        self.base_wr = 0
 
     def drive(self, bench):
         bus, job = bench.bus, self.job
@@ -287,7 +288,8 @@ class JobPort:
             bus.set("i_job_harq_base", job.base)
             bus.set("i_job_proc", getattr(job, "proc", 0))
             bus.set("i_job_mod", getattr(job, "mod", 0))
-        bus.set("i_harq_base_wr", 0)
+        bus.set("i_harq_base_wr", self.base_wr)
+        self.base_wr = 0
         self.done_ready = int(self.rng.random() < 0.6)
         bus.set("i_done_ready", self.done_ready)
 
