@@ -870,6 +870,29 @@ Sample rate
   From memory the engine paces its sample read requests by the room in its own buffer, so that the beats of the last burst do not arrive much faster than the engine takes them, and its first row still comes within 64 cycles of the last sample read beat.
   Sample pacing below gives the rule and the backlog it leaves at the last beat.
 
+Sample pacing
+  A BPSK job reads its samples with one request, because the engine takes a 128-bit beat faster than irb_dma delivers it.
+  A QAM job reads them in requests of at most 32 bytes (``PACE_CHUNK`` of irb_harq_rd), each ending on a 32-byte boundary of memory so that no beat is read twice.
+  The engine makes the next request only when the bytes it has requested and not yet received, the bytes held in its source buffer and the new request together stay within 32 D bytes (``PACE_AHEAD`` per sample of a symbol).
+  The engine takes 3 D bytes a cycle, so at any time at most about 11 cycles of samples are ahead of it, whatever the modulation, and the read data never waits in irb_dma's read buffer for room in the engine.
+  An unpaced 142-symbol 64-QAM job would instead have about 30 cycles of samples left at its last read beat.
+  On the stream the source buffer holds TREADY low while it is full, so the backlog there is at most its 40 bytes.
+  A job that reaches its deadline makes no further request, and one whose read fails stops requesting after the failed request.
+
+  ===============  ===  ===============  =====================  ======================================
+  Modulation       D    Bytes per cycle  Ahead of the engine,   Go after the last beat at the engine's
+                                         at most                port (memory, stream)
+  ===============  ===  ===============  =====================  ======================================
+  16-QAM, GF(64)   3    9                96 bytes, 11 cycles    7, 6 cycles (C64[142,71])
+  64-QAM, GF(64)   2    6                64 bytes, 11 cycles    8, 10 cycles (C64[142,71])
+  16-QAM, GF(256)  4    12               128 bytes, 11 cycles   7, 7 cycles (C256[106,53])
+  ===============  ===  ===============  =====================  ======================================
+
+  The last column is measured by ``dv/tests/unit/test_harq_qam.py::qam_intake_latency`` (``make unit-small`` and ``make unit-large``, the same on both builds within a cycle) with every beat offered back to back, read data 8 cycles after its request and the core always ready.
+  The test requires 18 cycles or fewer, as ``test_harq.py::full_rate_intake`` does for BPSK, so the go-to-first-row time of the core keeps the urgent start within 64 cycles of the last beat.
+  Pacing makes the intake of a QAM job from memory slower than the engine's rate (the 64-QAM job above takes its 19 beats over 70 cycles, where the engine alone needs 48), but not its end, from which the urgent start counts.
+  The top-level latency from the last beat at the memory port was not measured here.
+
 Accumulator banks
   The running records are held in four banks by the column's two low bits, each an ``irb_ram_1r1w`` of N_MAX / 4 records.
   With the record and its place (93 bits in the large build, 72 in the small) each bank maps to two register-file macros, 128x64 in the large build and 64x64 in the small.

@@ -334,6 +334,7 @@ module irb_harq_job
       .i_src_addr     (src_addr_r),
       .i_smp_bytes    (smp_bytes),
       .i_pace         (mod_r != MOD_BPSK),
+      .i_dims         (dims_r),
       .i_stop         (passed),
       .i_held         (smp_held),
       .i_read_records (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r),

@@ -1,8 +1,9 @@
 // Read client of one engine: the stored HARQ record, then the samples from memory
 // BPSK samples are read with one request, because the engine takes them faster than the beats come.
 // QAM samples are read in requests of PACE_CHUNK bytes, each made only while the bytes still due and
-// the bytes in the engine's buffer together leave room for it under PACE_AHEAD, so the beats of the
-// last request find the engine nearly empty.
+// the bytes in the engine's buffer leave room for it under PACE_AHEAD bytes per sample of a symbol.
+// The engine takes three symbols a cycle, so at most PACE_AHEAD / 3 cycles of samples are ever ahead
+// of it, and the beats of the last request find it nearly empty.
 module irb_harq_rd
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -11,7 +12,7 @@ module irb_harq_rd
 #(
     parameter int unsigned BYTES_W = 20,
     parameter int unsigned PACE_CHUNK = 32,
-    parameter int unsigned PACE_AHEAD = 64,
+    parameter int unsigned PACE_AHEAD = 32,
     parameter int unsigned HELD_W = 6
 ) (
     input logic i_clk,
@@ -26,6 +27,7 @@ module irb_harq_rd
     input logic   [       31:0] i_src_addr,
     input logic   [BYTES_W-1:0] i_smp_bytes,
     input logic                 i_pace,
+    input logic   [  DIM_W-1:0] i_dims,
     input logic                 i_stop,
     input logic   [ HELD_W-1:0] i_held,
 
@@ -81,6 +83,7 @@ module irb_harq_rd
   logic pace_issue;
   logic req_take;
   logic paced_idle;
+  logic [BYTES_W-1:0] ahead_max;
   logic err_r;
   logic half_r;
   logic ready;
@@ -104,8 +107,9 @@ module irb_harq_rd
     chunk_len   = (left_r < BYTES_W'(to_boundary)) ? left_r : BYTES_W'(to_boundary);
   end
 
+  assign ahead_max = BYTES_W'(i_dims) * BYTES_W'(PACE_AHEAD);
   assign pace_issue = paced_r && !pending_r && left_r != '0 && !i_drain && !i_stop && !err_r &&
-      32'(due_r) + 32'(i_held) + PACE_CHUNK <= PACE_AHEAD && open_r != '1;
+      32'(due_r) + 32'(i_held) + PACE_CHUNK <= 32'(ahead_max) && open_r != '1;
   assign paced_idle = !pending_r && left_r == '0 && open_r == '0;
 
   // Two stored records per beat for GF(64)
@@ -200,7 +204,7 @@ module irb_harq_rd
   // Paced requests stay within the room ahead of the engine and never outrun their bytes
   a_pace_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      paced_r |-> 32'(due_r) + 32'(i_held) <= PACE_AHEAD);
+      paced_r |-> 32'(due_r) + 32'(i_held) <= 32'(ahead_max));
 
   a_pace_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) paced_r && open_r == '0 |-> due_r == '0);

@@ -207,7 +207,7 @@ async def qam_field_errors(dut):
     await run_qam(hb, job, expect=(ERR_FIELD, 8))
     for gf256 in TABLES[hb.lay.build]:
         if load_table(CODES / f"{gf256}.json").q == 256:
-            job = qam_job(hb, gf256, MOD_QAM16, ctx=1, stream=True)
+            job = qam_job(hb, gf256, MOD_QAM16, ctx=1)
             job.mod = MOD_QAM64
             await run_qam(hb, job, expect=(ERR_FIELD, 8))
 
