@@ -837,6 +837,11 @@ core hard decision  goes with the sample write of the same lanes
 go and result       engine 1 first, and a result that is not taken keeps its port
 ==================  ==================================================================
 
+irb_harq keeps the modulation state of the 16 HARQ processes for both engines, because a process can be written back by a bulk job and combined by an urgent one.
+irb_host gives each job its process (``i_job_proc``) and MOD (``i_job_mod``), and a pulse per process for every accepted HARQ_BASE write (``i_harq_base_wr``).
+An engine checks FIELD 8 and 9 in step 1 against the state of the job's process, and it updates that state in the cycle its write-back's last B response returns, which is before its result and so before the process lock is freed.
+No two write-backs of one process can end together, because the lock keeps them apart.
+
 The core can take the hard decisions of a context's next job unless both of the context's decision halves still hold a job, so an urgent job's stored record is usually requested on ARID 4 two cycles after the job arrives.
 When both halves are in use, we hold the request back until one frees rather than let the response wait in irb_dma's read buffer, where it would hold read slots and the later ARID 4 reads behind it.
 A stream job's packet is let in only after every record is in, in step 4.
