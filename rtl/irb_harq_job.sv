@@ -580,8 +580,9 @@ module irb_harq_job
 
   assign pipe_empty = in_flight == '0 && out_empty;
   assign expired = error_r == ERR_MISSING_PACKET;
+  // A paced read that fails stops requesting, so its job leaves the sample pass short of E symbols
   assign samples_in = stream_r ? ((strm_done && sent_r == e_r) || error_r != ERR_NONE) :
-      (sent_r == e_r && rd_idle);
+      ((sent_r == e_r || (rd_err && mod_r != MOD_BPSK)) && rd_idle);
 
   always_comb begin
     state_nxt = state_r;

@@ -259,6 +259,57 @@ async def qam_intake_latency(dut):
     hb.finish()
 
 
+async def run_qam_fault(hb, job, expect):
+    """Runs a QAM memory job that fails its sample read or passes its deadline in mid-read."""
+    bench, t, ctx = hb.bench, job.table, job.ctx
+    hb.tables[job.slot] = t
+    hb.job_now = job
+    hb.memory.write(job.src_addr, signed_bytes(job.samples))
+    before = hb.memory.read(job.base, t.n * record_bytes(t.q))
+    reads, writes, go_before = len(hb.rd[ctx].requests), len(hb.wr[ctx].requests), len(hb.core.go)
+    count = len(hb.port.results)
+    job.rd_base = (reads, len(hb.rd[ctx].beat_cycles))
+    job.go_base = go_before
+    hb.port.job = job
+    await bench.until(lambda: len(hb.port.results) > count, JOB_TIMEOUT, f"result of {job}")
+    result = hb.port.results[-1]
+    seen = (result["error"], result["detail"])
+    assert seen == expect, f"{job}: error/detail {seen}, expected {expect}"
+    new = hb.rd[ctx].requests[reads:]
+    assert all(r.sent == r.beats for r in new), f"{job}: result before every read beat"
+    requested = sum(r.length for r in new)
+    ahead = 32 * job.d
+    assert requested <= ahead + 32 < job.e * job.d, \
+        f"{job}: {requested} of {job.e * job.d} sample bytes requested after the read stopped"
+    assert len(hb.core.go) == go_before, f"{job}: go after its sample read stopped"
+    assert len(hb.wr[ctx].requests) == writes, f"{job}: write-back after its sample read stopped"
+    assert hb.memory.read(job.base, t.n * record_bytes(t.q)) == before, f"{job}: record written"
+
+
+@cocotb.test()
+async def qam_read_stops(dut):
+    # A paced sample read stops requesting after a failed request and at the deadline, takes every beat it
+    # asked for, and the next job of the context then reads and adds its own samples only
+    hb = await harq_bench(dut, 2500)
+    for port in hb.rd:
+        port.rsp_valid_p, port.latency = 0.5, (10, 30)
+    name = TABLES[hb.lay.build][0]
+    q = load_table(CODES / f"{name}.json").q
+    for mod in build_mods(q):
+        for ctx in (0, 1):
+            job = qam_job(hb, name, mod, ctx=ctx, harq_en=True, e=300)
+            job.read_fault = ("samples", 0)
+            await run_qam_fault(hb, job, (0x01, 3))
+            await run_qam(hb, qam_job(hb, name, mod, ctx=ctx, harq_en=True, rv=1))
+
+            job = qam_job(hb, name, mod, ctx=ctx, harq_en=True, e=300)
+            job.passed_at = (2, 3, 0)
+            await run_qam_fault(hb, job, (0, 0))
+            assert job.passed_cycle is not None, f"{job}: deadline never raised"
+            await run_qam(hb, qam_job(hb, name, mod, ctx=ctx, harq_en=True, rv=2))
+    hb.finish()
+
+
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_harq_qam(build):
     irb_unit.run("irb_harq", build, "test_harq_qam")
