@@ -120,6 +120,7 @@ module irb_harq_job
   localparam int unsigned SMP_BITS_W = 20;
   localparam int unsigned STRM_BEATS_W = 18;
   localparam int unsigned STRM_BYTES = STRM_W / 8;
+  localparam int unsigned HELD_W = $clog2(DMA_BYTES + SMP_LANES * MBITS_GF256 + 1);
 
   localparam logic [7:0] DETAIL_READ_SAMPLES = 8'd3;
   localparam logic [7:0] DETAIL_READ_HARQ = 8'd4;
@@ -219,7 +220,7 @@ module irb_harq_job
 
   // Sample source
   logic mem_ready;
-  logic [5:0] smp_held;
+  logic [HELD_W-1:0] smp_held;
   logic [SMP_LANE_W-1:0] smp_avail;
   logic strm_done;
   logic strm_last_seen;
@@ -322,7 +323,8 @@ module irb_harq_job
 
   // Read client: records first when combining, then samples from memory
   irb_harq_rd #(
-      .BYTES_W(SMP_BITS_W)
+      .BYTES_W(SMP_BITS_W),
+      .HELD_W (HELD_W)
   ) u_rd (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -72,23 +72,23 @@ module irb_harq_rd
   logic pending_r;
   logic samples_r;
   logic last_seen_r;
-
-  // Paced sample requests
-  logic paced_r;
-  logic [31:0] next_addr_r;
-  logic [BYTES_W-1:0] left_r;
-  logic [BYTES_W-1:0] chunk_len;
-  logic [BYTES_W-1:0] due_r;
-  logic [OPEN_W-1:0] open_r;
-  logic pace_issue;
-  logic req_take;
-  logic paced_idle;
-  logic [BYTES_W-1:0] ahead_max;
   logic err_r;
   logic half_r;
   logic ready;
   logic take;
   logic rec_pop_beat;
+
+  // Paced sample requests
+  logic paced_r;
+  logic [31:0] next_addr_r;
+  logic [BYTES_W-1:0] left_r;
+  logic [BYTES_W-1:0] due_r;
+  logic [OPEN_W-1:0] open_r;
+  logic [BYTES_W-1:0] chunk_len;
+  logic [BYTES_W-1:0] ahead_max;
+  logic req_take;
+  logic pace_issue;
+  logic paced_idle;
 
   // The record read goes out as soon as the core's decision half is free, which is at dispatch unless the
   // context still holds two jobs, so the record never waits in irb_dma's read buffer for the core and
