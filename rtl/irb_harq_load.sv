@@ -166,7 +166,6 @@ module irb_harq_load
         sums[i] = rec.sums[i];
         in_word.entry[l].hd[i] = i < mbits && $signed(rec.sums[i]) > 0;
       end
-      if (i_mod != MOD_BPSK) in_word.entry[l].hd = qam_decision(i_mod, i_dims, rec.count, rec.sums);
       if (shortened || rec.count == '0) in_word.entry[l].hd = '0;
       in_word.entry[l].addr = i_addr[l];
       in_word.entry[l].col = i_col[l];
@@ -259,6 +258,21 @@ module irb_harq_load
     end
   end
 
+  // QAM decisions are formed from the head word, off the accumulator's path into the word queue
+  sym_t [SMP_LANES-1:0] head_hd;
+
+  always_comb begin
+    for (int l = 0; l < SMP_LANES; l++) begin
+      sym_samples_t samples;
+      samples = head.entry[l].samples;
+      head_hd[l] = head.entry[l].hd;
+      if (i_mod != MOD_BPSK) begin
+        head_hd[l] = qam_decision(i_mod, i_dims, samples.count, FLAT_W'(samples.sum));
+        if (samples.shortened || samples.count == '0) head_hd[l] = '0;
+      end
+    end
+  end
+
   // Ring writes of the head word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,7 +289,10 @@ module irb_harq_load
         slot = wr_ptr_r[b];
         for (int l = 0; l < SMP_LANES; l++) begin
           if (head.lanes[l] && head.bank[l] == bank_t'(b)) begin
-            queue_r[b][slot] <= head.entry[l];
+            core_wr_t entry;
+            entry = head.entry[l];
+            entry.hd = head_hd[l];
+            queue_r[b][slot] <= entry;
             slot = slot + 1'b1;
           end
         end
