@@ -924,6 +924,7 @@ Core writes
   Each bank queue is a ring with its own read and write pointers, so the core's ready moves only the read pointers and counts and never the queue entries.
   Both are timing measures and move no cycle at the port.
   All writes of a column pass through one queue, so the core still sees them in order.
+  The hard decision of a QAM column is formed as the word leaves the word queue for the bank queues, so the products ``k A_b`` and the threshold compares stay off the accumulator's path into the word queue.
   In irb_smp_store each lane goes straight to its bank's write buffer (``WBUF_DEPTH`` = 4), which drains on cycles without a preparation read and forwards to reads of the same address, so a sample still in the buffer at the go is read correctly.
   The store takes a write only while every bank's buffer has room for one more entry, which it counts the way the RAM wrapper fills and drains it.
   The hard decisions of the lanes go to irb_dec in the same cycle, so a write is offered only while the context's decision half for the next job is free.
