@@ -879,8 +879,8 @@ Sample pacing
   A BPSK job reads its samples with one request, because the engine takes a 128-bit beat faster than irb_dma delivers it.
   A QAM job reads them in requests of at most 32 bytes (``PACE_CHUNK`` of irb_harq_rd), each ending on a 32-byte boundary of memory so that no beat is read twice.
   The engine makes the next request only when the bytes it has requested and not yet received, the bytes held in its source buffer and the new request together stay within 32 D bytes (``PACE_AHEAD`` per sample of a symbol).
-  The engine takes 3 D bytes a cycle, so at any time at most about 11 cycles of samples are ahead of it, whatever the modulation, and the read data never waits in irb_dma's read buffer for room in the engine.
-  An unpaced 142-symbol 64-QAM job would instead have about 30 cycles of samples left at its last read beat.
+  The engine takes 3 D bytes a cycle, so at any time at most about 11 cycles of samples are ahead of it, whatever the modulation, and at most four 32-byte requests are open.
+  Read in one request, a 142-symbol 64-QAM job would still have about 30 cycles of samples to take at its last beat (18 beats in as many cycles, against 48 cycles at 6 bytes a cycle).
   On the stream the source buffer holds TREADY low while it is full, so the backlog there is at most its 40 bytes.
   A job that reaches its deadline makes no further request, and one whose read fails stops requesting after the failed request.
 
