@@ -229,6 +229,21 @@ async def qam_field_errors(dut):
     await hb.bench.until(lambda: hb.port.base_wr == 0, 10, "HARQ_BASE write")
     after = qam_job(hb, name, MOD_QAM64, ctx=1, harq_en=True, combine=True, proc=5, rv=3)
     await run_qam(hb, after, zero)
+
+    # A failed write-back of process 7 leaves its state unknown, although the write-back before it was 16-QAM
+    await run_qam(hb, qam_job(hb, name, MOD_QAM16, ctx=0, harq_en=True, proc=7))
+    failing = qam_job(hb, name, MOD_QAM16, ctx=0, harq_en=True, proc=7)
+    failing.write_fault = True
+    hb.tables[failing.slot] = failing.table
+    hb.job_now = failing
+    hb.memory.write(failing.src_addr, signed_bytes(failing.samples))
+    count = len(hb.port.results)
+    hb.port.job = failing
+    await hb.bench.until(lambda: len(hb.port.results) > count, JOB_TIMEOUT, f"result of {failing}")
+    seen = (hb.port.results[-1]["error"], hb.port.results[-1]["detail"])
+    assert seen == (0x02, 2), f"{failing}: error/detail {seen}, expected (2, 2)"
+    hb.job_now = None
+    await run_qam(hb, qam_job(hb, name, MOD_QAM64, ctx=1, harq_en=True, combine=True, proc=7), zero)
     hb.finish()
 
 
