@@ -191,7 +191,7 @@ Register map
 Offset       Name                Access  Reset           Meaning
 ===========  ==================  ======  ==============  =====================================================
 0x000        ID                  RO      0x43425249      block identifier
-0x004        VERSION             RO      0x00010000      [31:16] major, [15:0] minor
+0x004        VERSION             RO      0x00010001      [31:16] major, [15:0] minor
 0x008        BUILD               RO      see below       build capabilities
 0x00C        SIZES               RO      see below       [15:0] N_MAX, [31:16] M_MAX
 0x010        LIMITS              RO      see below       [15:0] E_MAX, [23:16] BANK_DEPTH, [31:24] HARQ processes
