@@ -6,6 +6,7 @@ import cocotb
 import pytest
 
 import irb_unit
+import qam_unit
 from irb_unit import MBITS, NM, T_ROW, VMAX
 from irbmodel.chan import chan_list, chan_par
 
@@ -130,6 +131,7 @@ async def run_field(dut, q, total, seed, reset_index=None):
         assert seen_hd == item["hd"], f"symbol {n} {item}: hd expected {item['hd']}, seen {seen_hd}"
 
     dut.i_field.value = irb_unit.FIELD_CODE[q]
+    dut.i_mod.value = qam_unit.BPSK
     await irb_unit.start(dut)
     cycles = irb_unit.schedule(rng, total, T_ROW[q])
     reset = None
@@ -173,6 +175,7 @@ async def flush_in_flight(dut):
         assert seen_hd == item["hd"], f"symbol {n} {item}: hd expected {item['hd']}, seen {seen_hd}"
 
     dut.i_field.value = irb_unit.FIELD_CODE[plan[0][1]]
+    dut.i_mod.value = qam_unit.BPSK
     await irb_unit.start(dut)
     dropped = await irb_unit.stream_flush(dut, items, [c for c, _ in plan], flushes, drive, idle, check)
     dut._log.info("%d symbols, %d flushes, %d symbols dropped", len(items), len(flushes), len(dropped))
@@ -191,6 +194,182 @@ async def gf64_reset_in_flight(dut):
 @cocotb.test(skip=256 not in irb_unit.sim_fields())
 async def gf256_lists(dut):
     await run_field(dut, 256, 800, 256)
+
+
+# Symbol-level demapping
+
+def qam_expected(item):
+    """Model list and hard decision of a symbol of any modulation, held to the direct sort."""
+    q, mod = item["q"], item["mod"]
+    msg, hd = chan_list(item["sums"], item["count"], item["shortened"], q, item["p"], item["dmax"], mod)
+    model = irb_unit.as_pair(msg)
+    direct, direct_hd = qam_unit.direct_list(item["sums"], item["count"], item["shortened"], q, mod, item["p"],
+                                             item["dmax"])
+    assert (model, hd) == (direct, direct_hd), (
+        f"model and direct sort disagree on {item}: model {model} hd {hd}, direct {direct} hd {direct_hd}")
+    return model, hd
+
+
+def bpsk_items(rng, q, total):
+    items = symbols(rng, q, total)
+    for item in items:
+        item["mod"] = qam_unit.BPSK
+    return items
+
+
+def describe(item):
+    return (f"{qam_unit.MOD_NAME[item['mod']]} GF({item['q']}) sums {item['sums']} count {item['count']} "
+            f"shortened {int(item['shortened'])} p {item['p']} dmax {item['dmax']}")
+
+
+class QamDriver:
+    """Drives irb_chan with symbols of any field and modulation and checks list, floor, length and o_hd."""
+
+    def __init__(self, dut, rng):
+        self.dut, self.rng = dut, rng
+        self.lay = irb_unit.current_layout()
+        self.mod_w = len(dut.i_mod)
+        self.seen = []
+
+    def prepare(self, items, lat=False):
+        for item in items:
+            item["expected"], item["hd"] = qam_expected(item)
+            if lat:
+                item["lat"] = irb_unit.chan_lat(item["q"])
+
+    def drive(self, item):
+        dut = self.dut
+        dut.i_field.value = irb_unit.FIELD_CODE[item["q"]]
+        dut.i_mod.value = item["mod"]
+        dut.i_samples.value = qam_unit.pack_samples(item["sums"], item["count"], item["shortened"], item["mod"])
+        dut.i_par.value = irb_unit.pack_chan_par(*chan_par(item["p"], item["dmax"], item["count"]))
+
+    def idle(self):
+        dut, rng = self.dut, self.rng
+        dut.i_mod.value = rng.getrandbits(self.mod_w)
+        dut.i_samples.value = rng.getrandbits(len(dut.i_samples))
+        dut.i_par.value = rng.getrandbits(len(dut.i_par))
+
+    def check(self, item, n):
+        seen = irb_unit.unpack_list(self.lay, self.dut.o_list.value)
+        seen_hd = self.dut.o_hd.value.to_unsigned()
+        want, floor = item["expected"]
+        assert len(seen[0]) == len(want), (
+            f"symbol {n} {describe(item)}: length {len(seen[0])}, expected {len(want)}")
+        assert seen == item["expected"], \
+            f"symbol {n} {describe(item)}: list expected {item['expected']}, seen {seen}"
+        assert seen_hd == item["hd"], f"symbol {n} {describe(item)}: hd expected {item['hd']}, seen {seen_hd}"
+        self.seen.append((item["q"], item["mod"]))
+
+
+def qam_fields():
+    return [(q, mod) for q in irb_unit.sim_fields() for mod in qam_unit.mods_of(q) if mod != qam_unit.BPSK]
+
+
+async def run_qam(dut, q, per_count, bpsk, seed):
+    """Every count of every QAM modulation of the field, with BPSK symbols interleaved."""
+    rng = random.Random(seed)
+    driver = QamDriver(dut, rng)
+    items = []
+    for mod in qam_unit.mods_of(q):
+        if mod != qam_unit.BPSK:
+            items += qam_unit.every_count_symbols(rng, q, mod, per_count)
+    items += bpsk_items(rng, q, bpsk)
+    rng.shuffle(items)
+    driver.prepare(items)
+    dut.i_field.value = irb_unit.FIELD_CODE[q]
+    await irb_unit.start(dut)
+    cycles = irb_unit.schedule(rng, len(items), T_ROW[q])
+    await irb_unit.stream(dut, items, cycles, irb_unit.chan_lat(q), driver.drive, driver.idle, driver.check)
+    kinds = {(item["mod"], item["count"]) for item in items}
+    assert len(driver.seen) == len(items) and len(kinds) == 16 * len(qam_unit.mods_of(q)), kinds
+
+
+@cocotb.test()
+async def qam_gf64_lists(dut):
+    await run_qam(dut, 64, 4, 60, 1640)
+
+
+@cocotb.test(skip=256 not in irb_unit.sim_fields())
+async def qam_gf256_lists(dut):
+    await run_qam(dut, 256, 4, 40, 2560)
+
+
+@cocotb.test()
+async def qam_latency_and_rate(dut):
+    """Measures the latency and the input spacing of every field and modulation of the build.
+
+    Each run has a lone symbol, then a burst of symbols exactly T_row apart, each checked against the model.
+    """
+    from cocotb.triggers import FallingEdge
+
+    rng = random.Random(77)
+    driver = QamDriver(dut, rng)
+    dut.i_field.value = 0
+    await irb_unit.start(dut)
+    runs = [(q, mod) for q in irb_unit.sim_fields() for mod in qam_unit.mods_of(q)]
+    figures = []
+    for q, mod in runs:
+        burst = 12
+        kinds = [kind for kind in qam_unit.QAM_KINDS]
+        if mod == qam_unit.BPSK:
+            items = bpsk_items(rng, q, burst + 1)
+        else:
+            items = [qam_unit.qam_symbol(rng, q, mod, kinds[n % len(kinds)]) for n in range(burst + 1)]
+        driver.prepare(items)
+        starts = [2] + [irb_unit.chan_lat(q) + 12 + n * T_ROW[q] for n in range(burst)]
+        window = starts[-1] + 2 * irb_unit.chan_lat(q)
+        outputs = []
+        for cycle in range(window):
+            await FallingEdge(dut.i_clk)
+            if irb_unit.bit(dut.o_valid):
+                outputs.append(cycle)
+                n = len(outputs) - 1
+                assert n < len(items), f"{qam_unit.MOD_NAME[mod]} GF({q}): output {n} with {len(items)} symbols in"
+                driver.check(items[n], n)
+            if cycle in starts:
+                dut.i_valid.value = 1
+                driver.drive(items[starts.index(cycle)])
+            else:
+                dut.i_valid.value = 0
+                driver.idle()
+        assert len(outputs) == len(items), (
+            f"{qam_unit.MOD_NAME[mod]} GF({q}): {len(outputs)} outputs for {len(items)} symbols")
+        latencies = sorted({o - s for o, s in zip(outputs, starts)})
+        spacing = sorted({b - a for a, b in zip(outputs[1:], outputs[2:])})
+        figures.append(f"{qam_unit.MOD_NAME[mod]} GF({q}): latency {latencies}, spacing {spacing}")
+        assert latencies == [irb_unit.chan_lat(q)], (
+            f"{qam_unit.MOD_NAME[mod]} GF({q}): latencies {latencies}, CHAN_LAT is {irb_unit.chan_lat(q)}")
+        assert spacing == [T_ROW[q]], f"{qam_unit.MOD_NAME[mod]} GF({q}): output spacing {spacing}, T_row {T_ROW[q]}"
+    dut._log.info("irb_chan measured: %s", "; ".join(figures))
+
+
+@cocotb.test()
+async def qam_flush_in_flight(dut):
+    """A flush at every cycle of a row's flight, with the modulation and field changing across it."""
+    rng = random.Random(67)
+    driver = QamDriver(dut, rng)
+    fields = irb_unit.sim_fields()
+    if 256 in fields:
+        pairs = [((256, qam_unit.QAM16), (64, qam_unit.QAM64)), ((64, qam_unit.QAM64), (256, qam_unit.BPSK)),
+                 ((64, qam_unit.QAM16), (256, qam_unit.QAM16))]
+    else:
+        pairs = [((64, qam_unit.QAM16), (64, qam_unit.QAM64)), ((64, qam_unit.QAM64), (64, qam_unit.BPSK)),
+                 ((64, qam_unit.BPSK), (64, qam_unit.QAM16))]
+    plan, flushes = irb_unit.flush_plan(pairs, lambda kind: irb_unit.chan_lat(kind[0]),
+                                        lambda kind: T_ROW[kind[0]])
+    items = []
+    for _, (q, mod) in plan:
+        if mod == qam_unit.BPSK:
+            items.append(bpsk_items(rng, q, rng.randint(1, 9))[-1])
+        else:
+            items.append(qam_unit.qam_symbol(rng, q, mod, rng.choice(qam_unit.QAM_KINDS)))
+    driver.prepare(items, lat=True)
+    dut.i_field.value = irb_unit.FIELD_CODE[plan[0][1][0]]
+    await irb_unit.start(dut)
+    dropped = await irb_unit.stream_flush(dut, items, [c for c, _ in plan], flushes, driver.drive, driver.idle,
+                                          driver.check)
+    dut._log.info("%d symbols, %d flushes, %d symbols dropped", len(items), len(flushes), len(dropped))
 
 
 @pytest.mark.parametrize("build", irb_unit.BUILDS)

@@ -6,6 +6,7 @@ import cocotb
 import pytest
 
 import irb_unit
+import qam_unit
 from irb_ports import Bench, Memory, ReadPort, Shapes, field
 from irbmodel.chan import chan_par
 from irbmodel.codes import IMAGE_MAGIC, load_table
@@ -18,6 +19,7 @@ SPAN_W = 16
 CODE_NAMES = ("c64_142_small", "c64_142_large", "c64_378_large", "c256_106_large")
 SLOTS = 4
 CHAN_PARS = 16
+QAM_MODS = 2
 DONE_TIMEOUT = 4000
 
 QUIET = ("o_load_ready", "o_done_valid", "o_rd_req_valid", "o_rd_rsp_ready", "o_pass_ack",
@@ -61,6 +63,8 @@ class Draft:
     rows: list
     magic: int = IMAGE_MAGIC
     extra_words: int = 0
+    dmax_qam16: int = 0
+    dmax_qam64: int = 0
 
     @classmethod
     def of(cls, table):
@@ -70,7 +74,8 @@ class Draft:
 
     def words(self):
         words = [self.magic, (self.q == 256) | self.p << 8 | self.dmax << 16, self.n | self.k << 16,
-                 self.m | self.dc_max << 16 | self.dv_max << 20, self.offset | self.scale << 8, 0, 0, 0]
+                 self.m | self.dc_max << 16 | self.dv_max << 20, self.offset | self.scale << 8, 0,
+                 self.dmax_qam16 | self.dmax_qam64 << 8, 0]
         words += [bank | addr << 8 for bank, addr in self.columns]
         for row in self.rows:
             words.append(row["row"] | len(row["cols"]) << 16)
@@ -100,6 +105,8 @@ def validate(words, src_len, limits):
     scale = field(head[4], 8, 6)
     count = head[5]
     val_bits = 10 if q == 256 else 9
+    # Word 6 gives the dmax of 16-QAM and 64-QAM, 0 standing for BPSK's
+    dmaxes = [dmax] + [field(head[6], low, 8) or dmax for low in (0, 8)]
     header = [
         (MAGIC, head[0] != IMAGE_MAGIC),
         (WORD_COUNT, count != src_len // 4 or src_len % 16 or count > limits["capacity"]),
@@ -109,7 +116,8 @@ def validate(words, src_len, limits):
         (K_VALUE, k != n - m),
         (DC_MAX, not 3 <= dc_max <= limits["dc_max"]),
         (DV_MAX, not 1 <= dv_max <= limits["dv_max"]),
-        (PARAMS, not 1 <= p <= val_bits or not 1 <= dmax <= 145 or (1 << p) - 1 >= 8 * dmax or scale > 32),
+        (PARAMS, not 1 <= p <= val_bits or scale > 32
+         or any(not 1 <= d <= 145 or (1 << p) - 1 >= 8 * d for d in dmaxes)),
     ]
     for code, broken in header:
         if broken:
@@ -836,6 +844,94 @@ async def reset_in_mid_load(dut):
 @cocotb.test()
 async def outputs_low_in_reset(dut):
     await reset_scenario(dut, True)
+
+# Symbol-level demapping: the dmax of each modulation
+
+def qam_dmaxes(words):
+    """dmax_b of 16-QAM and 64-QAM from words 1 and 6 of an image."""
+    bpsk = field(words[1], 16, 8)
+    return {qam_unit.QAM16: field(words[6], 0, 8) or bpsk, qam_unit.QAM64: field(words[6], 8, 8) or bpsk}
+
+
+def check_qam_chan(cb, qam):
+    """o_slot_chan_qam of every valid slot against the model's chan_par for counts 1 to 15."""
+    bus, width = cb.bench.bus, Shapes(cb.lay).chan_w
+    checked = 0
+    for slot, (p, dmaxes) in qam.items():
+        if slot not in cb.valid:
+            continue
+        for mod in (qam_unit.QAM16, qam_unit.QAM64):
+            for k in range(1, CHAN_PARS):
+                word = bus.get("o_slot_chan_qam", (slot * QAM_MODS + mod - 1) * CHAN_PARS + k, width)
+                want = chan_par(p, dmaxes[mod], k)
+                seen = (word >> irb_unit.RECIP_W, word & ((1 << irb_unit.RECIP_W) - 1))
+                assert seen == want, (
+                    f"slot {slot} {qam_unit.MOD_NAME[mod]} p {p} dmax_b {dmaxes[mod]} count {k}: "
+                    f"(dmax_k, recip_k) {seen}, expected {want}")
+                checked += 1
+    return checked
+
+
+def qam_param_cases(lay):
+    """(name, q, p, BPSK dmax, 16-QAM word-6 value, 64-QAM word-6 value), accepted and refused."""
+    cases = []
+    for q in lay.fields:
+        top = qam_unit.VAL_BITS[q]
+        least = (1 << top) // 8
+        cases += [
+            ("both_bpsk", q, 8, 40, 0, 0),
+            ("p1_dmax_1_and_145", q, 1, 1, 1, 145),
+            ("p1_dmax_145_and_1", q, 1, 145, 145, 1),
+            ("p1_16qam_only", q, 1, 7, 145, 0),
+            ("p8_at_bound", q, 8, 145, 32, 32),
+            ("p8_64qam_only", q, 8, 32, 0, 145),
+            ("ptop_at_bound", q, top, least, least, 145),
+            ("ptop_at_bound_64qam", q, top, 145, 145, least),
+            ("ptop_bpsk_for_both", q, top, least + 1, 0, 0),
+            ("refused_16qam_146", q, 8, 40, 146, 40),
+            ("refused_64qam_146", q, 8, 40, 40, 146),
+            ("refused_16qam_255", q, 1, 40, 255, 0),
+            ("refused_64qam_255", q, 1, 40, 0, 255),
+            ("refused_p8_16qam_below_bound", q, 8, 40, 31, 40),
+            ("refused_p8_64qam_below_bound", q, 8, 40, 0, 31),
+            ("refused_ptop_16qam_below_bound", q, top, 145, least - 1, 0),
+            ("refused_ptop_64qam_below_bound", q, top, least, least, least - 1),
+            ("p3_64qam_1", q, 3, 40, 40, 1),
+            ("refused_p4_64qam_1", q, 4, 40, 40, 1),
+            ("refused_p4_16qam_1", q, 4, 145, 1, 145),
+        ]
+    return cases
+
+
+@cocotb.test()
+async def qam_params_extremes(dut):
+    """Loads at the PARAMS ends of every modulation's dmax, with the QAM constants read back per count."""
+    cb = await code_bench(dut, 80)
+    lay = cb.lay
+    irb_unit.check_width(dut.o_slot_chan_qam, SLOTS * QAM_MODS * CHAN_PARS * Shapes(lay).chan_w)
+    qam = {}
+    results = []
+    for n, (name, q, p, dmax, dmax16, dmax64) in enumerate(qam_param_cases(lay)):
+        base = load_table(CODES / f"{'c256_106' if q == 256 else 'c64_142'}_{lay.build}.json")
+        draft = dataclasses.replace(Draft.of(base), p=p, dmax=dmax, dmax_qam16=dmax16, dmax_qam64=dmax64)
+        words = draft.words()
+        refused = name.startswith("refused")
+        header, _, _ = validate(words, 4 * len(words), cb.limits)
+        assert header == (PARAMS if refused else 0), f"{name}: the reference rules give {header}"
+        slot = n % SLOTS
+        cb.bench.dut._log.info("case %s: p %d, dmax %d, word 6 %#06x", name, p, dmax, words[6])
+        qam.pop(slot, None)
+        result = await cb.load(slot, words)
+        results.append((name, result["error"], result["detail"]))
+        if not refused:
+            qam[slot] = (p, qam_dmaxes(words))
+        await cb.read_back(20)
+        checked = check_qam_chan(cb, qam)
+        assert checked == len(qam) * 2 * (CHAN_PARS - 1)
+    refused = [r for r in results if r[0].startswith("refused")]
+    assert refused and all((error, detail) == (ERR_TABLE, PARAMS) for _, error, detail in refused), refused
+    cb.bench.finish()
+
 
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_code(build):
