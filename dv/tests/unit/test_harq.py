@@ -5,7 +5,9 @@ import cocotb
 import pytest
 
 import irb_unit
+import qam_unit
 from irb_ports import Bench, ColumnPort, Memory, ReadPort, Shapes, WritePort, beat_count
+from irbmodel.chan import hard_decision_mod
 from irbmodel.codes import load_table
 from irbmodel.harq import pack_process, process_bytes, process_words, record_bits, unpack_process
 from irbmodel.params import COUNT_MAX, SUM_MAX, SUM_MIN
@@ -15,6 +17,7 @@ CODES = irb_unit.ROOT / "dv" / "codes"
 TABLES = {"small": ("c64_142_small",), "large": ("c64_142_large", "c256_106_large", "c64_378_large")}
 ERR_READ, ERR_WRITE, ERR_FIELD, ERR_LENGTH, ERR_STREAM_LENGTH = 0x01, 0x02, 0x06, 0x07, 0x09
 ERR_MISSING_PACKET, DETAIL_MISSING_DEADLINE = 0x0A, 2
+DETAIL_MOD, DETAIL_MOD_STATE = 8, 9
 JOB_TIMEOUT = 30000
 CTX_N = 2
 SMP_LANES = 3
@@ -30,13 +33,19 @@ def signed_bytes(values):
 
 class HarqJob:
     def __init__(self, code, table, ctx, slot, s, pn, rv, e, samples, stream, src_addr, base, harq_en,
-                 combine, max_iter=10, src_len=None):
+                 combine, max_iter=10, src_len=None, mod=qam_unit.BPSK):
         self.code, self.table, self.ctx, self.slot = code, table, ctx, slot
         self.s, self.pn, self.rv, self.e = s, pn, rv, e
         self.samples, self.stream, self.src_addr = samples, stream, src_addr
         self.base, self.harq_en, self.combine, self.max_iter = base, harq_en, combine, max_iter
         self.m = irb_unit.MBITS[table.q]
-        self.src_len = e * self.m if src_len is None else src_len
+        # Samples per symbol, D; a modulation the field does not take fails before any sample is read
+        self.mod = mod
+        self.supported = mod in qam_unit.mods_of(table.q)
+        self.d = qam_unit.dims(table.q, mod) if self.supported else self.m
+        self.src_len = e * self.d if src_len is None else src_len
+        # The process's modulation state differs from mod (FIELD 9), from the bench's account of it
+        self.state_conflict = False
         self.read_fault = None
         self.write_fault = False
         self.tlast_at = None
@@ -56,15 +65,18 @@ class HarqJob:
                              (self.e == 0, (ERR_FIELD, 3)), (self.max_iter == 0, (ERR_FIELD, 4)),
                              (self.combine and not self.harq_en, (ERR_FIELD, 5)),
                              (self.stream and self.ctx == 0, (ERR_FIELD, 6)),
-                             (not self.stream and self.src_len != self.e * self.m, (ERR_LENGTH, 1))):
+                             (not self.supported, (ERR_FIELD, DETAIL_MOD)),
+                             (self.combine and self.state_conflict, (ERR_FIELD, DETAIL_MOD_STATE)),
+                             (not self.stream and self.src_len != self.e * self.d, (ERR_LENGTH, 1))):
             if broken:
                 return code
         return None
 
     def __repr__(self):
         source = "stream" if self.stream else "memory"
+        mod = "" if self.mod == qam_unit.BPSK else f" MOD {self.mod}"
         return (f"{self.code} ctx {self.ctx} {source} S {self.s} PN {self.pn} RV {self.rv} E {self.e} "
-                f"harq_en {int(self.harq_en)} combine {int(self.combine)}")
+                f"harq_en {int(self.harq_en)} combine {int(self.combine)}{mod}")
 
 
 # Core sample and hard-decision ports
@@ -285,6 +297,7 @@ class JobPort:
             bus.set("i_job_harq_en", int(job.harq_en))
             bus.set("i_job_harq_combine", int(job.combine))
             bus.set("i_job_harq_base", job.base)
+            bus.set("i_job_mod", job.mod)
         self.done_ready = int(self.rng.random() < 0.6)
         bus.set("i_done_ready", self.done_ready)
 
@@ -348,7 +361,8 @@ class HarqBench:
     def job(self, name, ctx=0, stream=False, s=0, pn=0, rv=0, e=None, harq_en=False, combine=False, base=None,
             slot=None, samples=None, **kwargs):
         table = load_table(CODES / f"{name}.json")
-        m = irb_unit.MBITS[table.q]
+        mod = kwargs.get("mod", qam_unit.BPSK)
+        m = qam_unit.dims(table.q, mod) if mod in qam_unit.mods_of(table.q) else irb_unit.MBITS[table.q]
         ncb = len(circular_buffer(table, min(s, table.k - 1), min(pn, table.m - 1)))
         e = ncb if e is None else e
         if samples is None:
@@ -374,7 +388,7 @@ class HarqBench:
         self.memory.write(job.src_addr, signed_bytes(job.samples))
         rec_bytes = record_bits(q) // 8
         stored_image = self.memory.read(job.base, n * rec_bytes)
-        stored = unpack_process(q, process_words(q, stored_image)) if job.combine else None
+        stored = unpack_process(q, process_words(q, stored_image), job.mod) if job.combine else None
         reads = [len(p.requests) for p in self.rd]
         writes = [len(p.requests) for p in self.wr]
         go_before = len(self.core.go)
@@ -416,7 +430,7 @@ class HarqBench:
             return
 
         want_reads = ([(job.base, n * rec_bytes)] if job.combine else []) + \
-            ([] if job.stream else [(job.src_addr, job.e * m)])
+            ([] if job.stream else [(job.src_addr, job.e * job.d)])
         got_reads = [(r.addr, r.length) for r in new_reads[job.ctx]]
         if error and error[0] == ERR_READ and error[1] == 4:
             want_reads = want_reads[:1]
@@ -435,11 +449,14 @@ class HarqBench:
 
         # Samples and decisions at the core
         assert len(go) == 1 and go[0][1] == job.ctx, f"{job}: o_go pulses {go}"
-        sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored)
+        sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored, job.mod)
         store, decisions = self.core.samples[job.ctx], self.core.decisions[job.ctx]
         for col in range(n):
             bank, addr = t.columns[col]
             assert (bank, addr) in store, f"{job}: column {col} never written to the core"
+            if job.mod != qam_unit.BPSK:
+                check_qam_column(job, col, store[(bank, addr)], decisions.get(col), sums, counts, shortened)
+                continue
             got = self.shapes.unpack_samples(store[(bank, addr)])
             want = (sums[col] + [0] * (irb_unit.MBITS_MAX - m), counts[col], int(shortened[col]))
             assert got == want, f"{job}: column {col} samples {got}, expected {want}"
@@ -450,7 +467,7 @@ class HarqBench:
         if job.harq_en:
             assert [(w.addr, w.length) for w in new_writes[job.ctx]] == [(job.base, n * rec_bytes)], \
                 f"{job}: write-back {new_writes[job.ctx]}"
-            want = process_bytes(q, pack_process(q, sums, counts))
+            want = process_bytes(q, pack_process(q, sums, counts, job.mod))
             got = bytes(new_writes[job.ctx][0].data[:n * rec_bytes])
             if got != want:
                 diff = next(i for i in range(len(want)) if got[i] != want[i])
@@ -466,6 +483,16 @@ class HarqBench:
         assert not self.stream.violations, "; ".join(self.stream.violations[:5])
         assert not self.core.violations, "; ".join(self.core.violations[:5])
         self.bench.finish(quiet_reset)
+
+
+def check_qam_column(job, col, word, decision, sums, counts, shortened):
+    """A QAM column at the core: D sums of 12 bits, the count, the flag, and the per-dimension decision."""
+    q = job.table.q
+    got = qam_unit.unpack_samples(word, q, job.mod)
+    want = (sums[col], counts[col], int(shortened[col]))
+    assert got == want, f"{job}: column {col} samples {got}, expected {want}"
+    hd = hard_decision_mod(sums[col], counts[col], shortened[col], q, job.mod)
+    assert decision == hd, f"{job}: column {col} sums {sums[col]} count {counts[col]}: decision {decision}, expected {hd}"
 
 
 async def harq_bench(dut, seed):
@@ -643,9 +670,12 @@ async def outputs_low_in_reset(dut):
 
 def check_core(hb, job, stored=None):
     t, m = job.table, job.m
-    sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored)
+    sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored, job.mod)
     store, decisions = hb.core.samples[job.ctx], hb.core.decisions[job.ctx]
     for col in range(t.n):
+        if job.mod != qam_unit.BPSK:
+            check_qam_column(job, col, store[t.columns[col]], decisions.get(col), sums, counts, shortened)
+            continue
         got = hb.shapes.unpack_samples(store[t.columns[col]])
         want = (sums[col] + [0] * (irb_unit.MBITS_MAX - m), counts[col], int(shortened[col]))
         assert got == want, f"{job}: column {col} samples {got}, expected {want}"
@@ -883,6 +913,149 @@ async def memory_deadline(dut):
     for port in hb.rd:
         port.rsp_valid_p, port.latency = 0.75, (6, 20)
     assert hb.checked == 4 * len(cases)
+    hb.finish()
+
+
+# Symbol-level demapping
+
+def qam_cases(lay):
+    """(table name, modulation) of every QAM modulation of the build's first two tables."""
+    cases = []
+    for name in TABLES[lay.build][:2]:
+        q = load_table(CODES / f"{name}.json").q
+        cases += [(name, mod) for mod in qam_unit.mods_of(q) if mod != qam_unit.BPSK]
+    return cases
+
+
+def store_qam_process(hb, job, sums=None, counts=None):
+    """A stored process in the QAM layout, random within the 12-bit sums unless given."""
+    q, n, d = job.table.q, job.table.n, job.d
+    rng = hb.rng
+    if sums is None:
+        sums = [[rng.choice([rng.randint(-1905, 1905), rng.randint(-300, 300), qam_unit.QSUM_MAX, qam_unit.QSUM_MIN])
+                 for _ in range(d)] for _ in range(n)]
+    if counts is None:
+        counts = [rng.randint(0, COUNT_MAX) for _ in range(n)]
+    hb.memory.write(job.base, process_bytes(q, pack_process(q, sums, counts, job.mod)))
+
+
+def level_samples(rng, q, mod, e, levels=None, noise=0):
+    """E D samples at the given level of every dimension (random levels if None), with uniform noise."""
+    b, amp = qam_unit.MOD_BITS[mod], qam_unit.MOD_AMP[mod]
+    out = []
+    for _ in range(e * qam_unit.dims(q, mod)):
+        level = rng.randrange(1 << b) if levels is None else rng.choice(levels)
+        out.append(max(-128, min(127, (2 * level - (1 << b) + 1) * amp + rng.randint(-noise, noise))))
+    return out
+
+
+@cocotb.test()
+async def qam_intake(dut):
+    # Every QAM modulation of the build's fields, from memory and the stream, with and without combining
+    hb = await harq_bench(dut, 1900)
+    cases = qam_cases(hb.lay)
+    for n, (name, mod) in enumerate(cases * 2):
+        table = load_table(CODES / f"{name}.json")
+        s, pn, e = random_shape(hb.rng, table)
+        stream = n % 2 == 1
+        combine = n % 3 != 1
+        job = hb.job(name, ctx=1 if stream else (n // 2) % 2, stream=stream, s=s, pn=pn, rv=n % 4, e=e,
+                     harq_en=combine or n % 2 == 0, combine=combine, mod=mod)
+        if combine:
+            store_qam_process(hb, job)
+        await hb.run(job)
+    assert hb.checked == 2 * len(cases)
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_count_stop(dut):
+    # Noiseless outer levels from stored counts of 11 to 15: the count stops at 15 and a QAM
+    # transmission onto a full count adds nothing, so the sums stay 15 times the level. Then a noisy
+    # combining chain over the four redundancy versions, from the stream and memory, reaches 15 as well.
+    hb = await harq_bench(dut, 2000)
+    for name, mod in qam_cases(hb.lay):
+        table = load_table(CODES / f"{name}.json")
+        q, n = table.q, table.n
+        b, amp = qam_unit.MOD_BITS[mod], qam_unit.MOD_AMP[mod]
+        ncb = len(circular_buffer(table, 0, 0))
+        outer = (1 << b) - 1
+        e = 4 * ncb + 5
+        job = hb.job(name, ctx=0, e=e, samples=level_samples(hb.rng, q, mod, e, [0, outer]), harq_en=True,
+                     combine=True, mod=mod)
+        d = job.d
+        counts = [hb.rng.choice([11, 12, 13, 14, 15, 15]) for _ in range(n)]
+        sums = [[c * (2 * hb.rng.choice([0, outer]) - outer) * amp for _ in range(d)] for c in counts]
+        store_qam_process(hb, job, sums, counts)
+        sums, counts = await hb.run(job)
+        assert all(c == COUNT_MAX for c in counts), f"{job}: counts below 15 after four passes"
+        magnitude = COUNT_MAX * outer * amp
+        assert any(abs(v) == magnitude for s in sums for v in s), f"{job}: no sum at 15 times the outer level"
+
+        # Retransmission on full counts, from the stream
+        await hb.run(hb.job(name, ctx=1, stream=True, rv=2, e=ncb, samples=level_samples(hb.rng, q, mod, ncb),
+                            harq_en=True, combine=True, base=job.base, mod=mod))
+
+        # Noisy chain from a fresh process
+        first = hb.job(name, ctx=0, rv=0, e=5 * ncb, samples=level_samples(hb.rng, q, mod, 5 * ncb, noise=30),
+                       harq_en=True, mod=mod)
+        await hb.run(first)
+        for rv, stream in ((1, True), (2, False), (3, True)):
+            e = 4 * ncb + hb.rng.randrange(ncb)
+            sums, counts = await hb.run(hb.job(name, ctx=1 if stream else 0, stream=stream, rv=rv, e=e,
+                                               samples=level_samples(hb.rng, q, mod, e, noise=30), harq_en=True,
+                                               combine=True, base=first.base, mod=mod))
+        assert all(c == COUNT_MAX for c in counts), f"{name} MOD {mod}: chain counts {sorted(set(counts))}"
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_saturation(dut):
+    # Stored sums at the ends of 12 bits with counts below 15, then loud samples: each addition saturates
+    hb = await harq_bench(dut, 2100)
+    for name, mod in qam_cases(hb.lay):
+        table = load_table(CODES / f"{name}.json")
+        ncb = len(circular_buffer(table, 0, 0))
+        d = qam_unit.dims(table.q, mod)
+        e = 2 * ncb + 3
+        loud = [hb.rng.choice([127, -128, 127, -128, hb.rng.randint(-128, 127)]) for _ in range(e * d)]
+        job = hb.job(name, ctx=hb.rng.randrange(2), e=e, samples=loud, harq_en=True, combine=True, mod=mod)
+        store_qam_process(hb, job, sums=[[hb.rng.choice([qam_unit.QSUM_MAX, qam_unit.QSUM_MIN, 2000, -2000, 1905])
+                                          for _ in range(d)] for _ in range(table.n)],
+                          counts=[hb.rng.choice([1, 7, 13, 14]) for _ in range(table.n)])
+        sums, counts = await hb.run(job)
+        values = {v for s in sums for v in s}
+        assert qam_unit.QSUM_MAX in values and qam_unit.QSUM_MIN in values, f"{job}: no saturated sum"
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_job_errors(dut):
+    # FIELD 8 on a reserved MOD and on 64-QAM with a GF(256) table, before any read, with the lower FIELD
+    # details winning; LENGTH for a QAM job whose SRC_LEN counts BPSK samples. A clean QAM job follows each.
+    hb = await harq_bench(dut, 2200)
+    names = TABLES[hb.lay.build]
+    cases = [(names[0], dict(mod=3)), (names[0], dict(mod=3, ctx=1, stream=True)),
+             (names[0], dict(mod=3, s=10_000)), (names[0], dict(mod=3, stream=True, ctx=0)),
+             (names[0], dict(mod=3, max_iter=0)), (names[0], dict(mod=qam_unit.QAM64, src_len="bpsk")),
+             (names[0], dict(mod=qam_unit.QAM16, src_len="bpsk"))]
+    if "c256_106_large" in names:
+        cases += [("c256_106_large", dict(mod=qam_unit.QAM64)), ("c256_106_large", dict(mod=3, ctx=1, stream=True)),
+                  ("c256_106_large", dict(mod=qam_unit.QAM64, combine=True, harq_en=True)),
+                  ("c256_106_large", dict(mod=qam_unit.QAM16, src_len="bpsk"))]
+    for name, case in cases:
+        case = dict(case)
+        table = load_table(CODES / f"{name}.json")
+        src_len = case.pop("src_len", None)
+        if case.get("s") == 10_000:
+            case["s"] = table.k
+        job = hb.job(name, **{"ctx": 0, **case})
+        if src_len == "bpsk":
+            job.src_len = job.e * job.m
+        await hb.run(job)
+        assert hb.port.results[-1]["error"] != 0, f"{job}: no error"
+        mod = qam_unit.QAM16
+        await hb.run(hb.job(name, ctx=hb.rng.randrange(2), harq_en=True, rv=hb.rng.randrange(4), mod=mod))
     hb.finish()
 
 

@@ -6,6 +6,7 @@ import pytest
 from cocotb.triggers import FallingEdge
 
 import irb_unit
+import qam_unit
 from irb_unit import COUNT_W, DIST_W, MBITS_MAX, RECIP_W, SUM_W, T_ROW
 
 SMP_LAT = 3
@@ -83,6 +84,7 @@ async def run_flush(dut, pairs, seed):
     samples = {n: [random_samples(rng) for _ in range(lay.dc_max)] for n in range(len(events))}
 
     dut.i_start_valid.value = 0
+    dut.i_start_mod.value = qam_unit.BPSK
     dut.i_slot_chan.value = pack([pack(table, PAR_W) for table in tables], CHAN_PARS * PAR_W)
     dut.i_prep_valid.value = 0
     dut.i_smp_rd_valid.value = 0
@@ -154,6 +156,135 @@ async def flush_in_flight(dut):
     else:
         pairs = [((64, 0), (64, 1)), ((64, 1), (64, 0))]
     await run_flush(dut, pairs, 7)
+
+
+# Symbol-level demapping: the modulation and the constants of each modulation and count
+
+QAM_MODS = 2
+
+
+def mod_plan(lay, rng, phases):
+    """Launches of both contexts with every modulation, then rounds of events on every pipeline.
+
+    A context is launched only while none of its events is in flight, and rounds are T_row of GF(256) apart.
+    """
+    fields = lay.fields
+    combos = [(q, mod) for q in fields for mod in qam_unit.mods_of(q)]
+    launches, events = [], []
+    cycle = 2
+    for phase in range(phases):
+        for ctx in (0, 1):
+            q, mod = combos[(phase + 2 * ctx) % len(combos)] if phase < len(combos) else rng.choice(combos)
+            launches.append((cycle, ctx, q, rng.randrange(SLOTS), mod))
+            cycle += 1
+        base = cycle + 2
+        for round_index in range(3):
+            for pipe in range(lay.pipes):
+                events.append((base + pipe, pipe, rng.randrange(2)))
+            base += T_ROW[256]
+        cycle = base + START_LAT + 2
+    return launches, events
+
+
+@cocotb.test()
+async def qam_mod_and_constants(dut):
+    lay = irb_unit.current_layout()
+    rng = random.Random(17)
+    mod_w = len(dut.o_mod) // lay.pipes
+    assert len(dut.o_mod) == lay.pipes * mod_w
+    irb_unit.check_width(dut.i_slot_chan_qam, SLOTS * QAM_MODS * CHAN_PARS * PAR_W)
+    launches, events = mod_plan(lay, rng, 12)
+
+    # Distinct constants for every slot, modulation and count
+    words = rng.sample(range(1 << PAR_W), SLOTS * 3 * CHAN_PARS)
+    tables = {(slot, mod): words[(slot * 3 + mod) * CHAN_PARS:(slot * 3 + mod + 1) * CHAN_PARS]
+              for slot in range(SLOTS) for mod in (qam_unit.BPSK, qam_unit.QAM16, qam_unit.QAM64)}
+    bpsk_words = [tables[(slot, qam_unit.BPSK)] for slot in range(SLOTS)]
+    qam_words = [word for slot in range(SLOTS) for mod in (qam_unit.QAM16, qam_unit.QAM64)
+                 for word in tables[(slot, mod)]]
+
+    launch_at = {launch[0]: launch for launch in launches}
+    event_at = {cycle: n for n, (cycle, _, _) in enumerate(events)}
+    job_of = {}
+    current = {}
+    for n, (cycle, _, ctx) in enumerate(events):
+        for launch in launches:
+            if launch[0] <= cycle and launch[1] == ctx:
+                current[ctx] = launch
+        job_of[n] = current[ctx]
+    due = {}
+    for n, (cycle, pipe, _) in enumerate(events):
+        due.setdefault(cycle + START_LAT, {})[pipe] = n
+    rows = {n: rng.getrandbits(lay.row_rec_w) for n in range(len(events))}
+    samples = {n: [random_samples(rng) for _ in range(lay.dc_max)] for n in range(len(events))}
+
+    dut.i_flush.value = 0
+    dut.i_start_valid.value = 0
+    dut.i_slot_chan.value = pack([pack(table, PAR_W) for table in bpsk_words], CHAN_PARS * PAR_W)
+    dut.i_slot_chan_qam.value = pack(qam_words, PAR_W)
+    dut.i_prep_valid.value = 0
+    dut.i_smp_rd_valid.value = 0
+    await irb_unit.start(dut)
+    reads = {}
+    seen = set()
+    for cycle in range(max(due) + 8):
+        await FallingEdge(dut.i_clk)
+
+        valid = dut.o_pipe_valid.value.to_unsigned()
+        expected = due.get(cycle, {})
+        assert valid == sum(1 << p for p in expected), (
+            f"cycle {cycle}: starts {valid:0{lay.pipes}b}, expected on pipelines {sorted(expected)}")
+        for pipe, n in expected.items():
+            _, ctx, q, slot, mod = job_of[n]
+            what = f"event {n} {events[n]} of context {ctx}, GF({q}) {qam_unit.MOD_NAME[mod]} slot {slot}"
+            seen_mod = int(irb_unit.lane_value(dut.o_mod, pipe, mod_w), 2)
+            assert seen_mod == mod, f"{what}: o_mod {seen_mod}, expected {mod}"
+            seen_samples = unpack(int(irb_unit.lane_value(dut.o_samples, pipe, lay.dc_max * SAMPLES_W), 2),
+                                  lay.dc_max, SAMPLES_W)
+            assert seen_samples == samples[n], f"{what}: samples differ"
+            seen_par = unpack(int(irb_unit.lane_value(dut.o_par, pipe, lay.dc_max * PAR_W), 2), lay.dc_max, PAR_W)
+            want_par = [tables[(slot, mod)][count_of(s)] for s in samples[n]]
+            for lane, (got, want) in enumerate(zip(seen_par, want_par)):
+                assert got == want, (
+                    f"{what}: lane {lane} count {count_of(samples[n][lane])} constants {got:#x}, expected {want:#x}"
+                    f" (BPSK table {tables[(slot, 0)][count_of(samples[n][lane])]:#x})")
+            seen |= {(mod, count_of(s)) for s in samples[n]}
+
+        if irb_unit.bit(dut.o_smp_rd_valid):
+            n = event_at[cycle - 1]
+            assert dut.o_smp_rd_ctx.value.to_unsigned() == events[n][2]
+            assert dut.o_smp_rd_row.value.to_unsigned() == rows[n]
+            reads[cycle + SMP_LAT] = n
+        if cycle in reads:
+            dut.i_smp_rd_valid.value = 1
+            dut.i_smp_rd_samples.value = pack(samples[reads[cycle]], SAMPLES_W)
+        else:
+            dut.i_smp_rd_valid.value = 0
+            dut.i_smp_rd_samples.value = rng.getrandbits(lay.dc_max * SAMPLES_W)
+
+        if cycle in launch_at:
+            _, ctx, q, slot, mod = launch_at[cycle]
+            dut.i_start_valid.value = 1
+            dut.i_start_ctx.value = ctx
+            dut.i_start_field.value = irb_unit.FIELD_CODE[q]
+            dut.i_start_slot.value = slot
+            dut.i_start_mod.value = mod
+        else:
+            dut.i_start_valid.value = 0
+            dut.i_start_mod.value = rng.randrange(3)
+        if cycle in event_at:
+            n = event_at[cycle]
+            dut.i_prep_valid.value = 1
+            dut.i_prep_pipe.value = events[n][1]
+            dut.i_prep_ctx.value = events[n][2]
+            dut.i_prep_row.value = rows[n]
+        else:
+            dut.i_prep_valid.value = 0
+            dut.i_prep_pipe.value = rng.randrange(lay.pipes)
+            dut.i_prep_row.value = rng.getrandbits(lay.row_rec_w)
+    missing = {(mod, k) for mod in (0, 1, 2) for k in range(CHAN_PARS)} - seen
+    assert not missing, f"(modulation, count) pairs never started: {sorted(missing)}"
+    dut._log.info("%d launches, %d events", len(launches), len(events))
 
 
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
