@@ -9,7 +9,7 @@ import qam_unit
 from irb_ports import Bench, ColumnPort, Memory, ReadPort, Shapes, WritePort, beat_count
 from irbmodel.chan import hard_decision_mod
 from irbmodel.codes import load_table
-from irbmodel.harq import pack_process, process_bytes, process_words, record_bits, unpack_process
+from irbmodel.harq import ModulationStates, pack_process, process_bytes, process_words, record_bits, unpack_process
 from irbmodel.params import COUNT_MAX, SUM_MAX, SUM_MIN
 from irbmodel.ratematch import circular_buffer, derate
 
@@ -33,7 +33,7 @@ def signed_bytes(values):
 
 class HarqJob:
     def __init__(self, code, table, ctx, slot, s, pn, rv, e, samples, stream, src_addr, base, harq_en,
-                 combine, max_iter=10, src_len=None, mod=qam_unit.BPSK):
+                 combine, max_iter=10, src_len=None, mod=qam_unit.BPSK, proc=0):
         self.code, self.table, self.ctx, self.slot = code, table, ctx, slot
         self.s, self.pn, self.rv, self.e = s, pn, rv, e
         self.samples, self.stream, self.src_addr = samples, stream, src_addr
@@ -41,6 +41,7 @@ class HarqJob:
         self.m = irb_unit.MBITS[table.q]
         # Samples per symbol, D; a modulation the field does not take fails before any sample is read
         self.mod = mod
+        self.proc = proc
         self.supported = mod in qam_unit.mods_of(table.q)
         self.d = qam_unit.dims(table.q, mod) if self.supported else self.m
         self.src_len = e * self.d if src_len is None else src_len
@@ -297,6 +298,7 @@ class JobPort:
             bus.set("i_job_harq_en", int(job.harq_en))
             bus.set("i_job_harq_combine", int(job.combine))
             bus.set("i_job_harq_base", job.base)
+            bus.set("i_job_proc", job.proc)
             bus.set("i_job_mod", job.mod)
         self.done_ready = int(self.rng.random() < 0.6)
         bus.set("i_done_ready", self.done_ready)
@@ -317,6 +319,46 @@ class JobPort:
             self.core.clear(job.ctx)
 
 
+class ProcStates:
+    """i_harq_base_wr, and the bench's account of each process's modulation state (None while unknown).
+
+    watch = (write port, record address, cycles after): a HARQ_BASE write of the process that many cycles after
+    the done of the write-back to that address.
+    """
+
+    def __init__(self, wr):
+        self.wr = wr
+        self.reset()
+
+    def reset(self):
+        self.states = ModulationStates()
+        self.pulses = {}
+        self.log = []
+        self.watch = None
+
+    def drive(self, bench):
+        mask = self.pulses.pop(bench.cycle, 0)
+        if self.watch is not None:
+            port, base, proc, after = self.watch
+            if any(r.addr == base and getattr(r, "done_cycle", None) == bench.cycle - after for r in port.requests):
+                mask |= 1 << proc
+                self.watch = None
+        bench.bus.set("i_harq_base_wr", mask)
+        for proc in range(16):
+            if mask >> proc & 1:
+                self.states.base_written(proc)
+                self.log.append((bench.cycle, proc))
+
+    def sample(self, bench):
+        pass
+
+    def written_back(self, job, ok, done_cycle):
+        """A write-back's end, then the base writes of its cycle and later, which leave the state unknown."""
+        self.states.write_back(job.proc, job.mod, ok)
+        if any(proc == job.proc and cycle >= done_cycle for cycle, proc in self.log):
+            self.states.base_written(job.proc)
+
+
 class HarqBench:
     def __init__(self, dut, seed):
         self.lay = irb_unit.current_layout()
@@ -335,6 +377,7 @@ class HarqBench:
         self.stream = self.bench.add(Stream(self.rng))
         self.port = self.bench.add(JobPort(self.lay, self.rng, self.core))
         self.deadlines = self.bench.add(Deadlines(self.rng, self.stream, self.port, self.rd, self.core))
+        self.procs = self.bench.add(ProcStates(self.wr))
         self.next_addr = 0x80000
         self.checked = 0
 
@@ -398,6 +441,8 @@ class HarqBench:
             self.stream.load(job)
         job.rd_base = (len(self.rd[job.ctx].requests), len(self.rd[job.ctx].beat_cycles))
         job.go_base = go_before
+        job.state_conflict = self.procs.states.conflicts(job.proc, job.mod)
+        state_before = self.procs.states.state[job.proc]
 
         self.port.job = job
         await bench.until(lambda: len(self.port.results) > count, JOB_TIMEOUT, f"result of {job}")
@@ -424,7 +469,10 @@ class HarqBench:
         if error is None and job.write_fault and job.harq_en:
             error = (ERR_WRITE, 2)
         seen = (result["error"], result["detail"])
-        assert seen == (error or (0, 0)), f"{job}: error/detail {seen}, expected {error or (0, 0)}"
+        assert seen == (error or (0, 0)), (f"{job}: error/detail {seen}, expected {error or (0, 0)} "
+                                           f"(process {job.proc} state {state_before})")
+        if error == (ERR_WRITE, 2):
+            self.procs.written_back(job, False, new_writes[job.ctx][-1].done_cycle)
         if error and error[0] in (ERR_FIELD, ERR_LENGTH):
             assert not new_reads[job.ctx] and not new_writes[job.ctx] and not go, f"{job}: activity after {error}"
             return
@@ -474,6 +522,7 @@ class HarqBench:
                 raise AssertionError(f"{job}: write-back byte {diff} (column {diff // rec_bytes}) is "
                                      f"{got[diff]:02x}, expected {want[diff]:02x}")
             assert new_writes[job.ctx][0].done_cycle <= result["cycle"], f"{job}: result before the write's done"
+            self.procs.written_back(job, True, new_writes[job.ctx][0].done_cycle)
         else:
             assert not new_writes[job.ctx], f"{job}: write-back without HARQ_EN"
         self.checked += 1
@@ -1056,6 +1105,75 @@ async def qam_job_errors(dut):
         assert hb.port.results[-1]["error"] != 0, f"{job}: no error"
         mod = qam_unit.QAM16
         await hb.run(hb.job(name, ctx=hb.rng.randrange(2), harq_en=True, rv=hb.rng.randrange(4), mod=mod))
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_mod_state(dut):
+    # Each process's modulation state: unknown after reset and after a HARQ_BASE write of that process, set by
+    # a write-back that completes, unknown after one that fails, unchanged by a job that ends before its
+    # write-back, and unknown when a HARQ_BASE write meets the write-back's end or follows it. A combining job
+    # against a known, different modulation ends with FIELD 9 before any read (checked by run).
+    hb = await harq_bench(dut, 2300)
+    bench = hb.bench
+    name = TABLES[hb.lay.build][0]
+    BPSK, QAM16, QAM64 = qam_unit.BPSK, qam_unit.QAM16, qam_unit.QAM64
+    base = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
+    other = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
+
+    async def job(mod, proc=3, combine=True, expect=None, **kwargs):
+        kwargs.setdefault("ctx", hb.rng.randrange(2))
+        job = hb.job(name, harq_en=True, combine=combine, mod=mod, proc=proc,
+                     base=base if proc == 3 else other, rv=hb.rng.randrange(4), **kwargs)
+        await hb.run(job)
+        seen = (hb.port.results[-1]["error"], hb.port.results[-1]["detail"])
+        if expect is not None:
+            assert seen == expect, f"{job}: error/detail {seen}, expected {expect}"
+        return job
+
+    async def base_write(proc):
+        hb.procs.pulses[bench.cycle + 2] = 1 << proc
+        await bench.cycles(4)
+
+    field9 = (ERR_FIELD, DETAIL_MOD_STATE)
+    await job(QAM16, expect=(0, 0))
+    await job(QAM64, expect=field9)
+    await job(BPSK, ctx=1, stream=True, expect=field9)
+    await job(QAM64, combine=False, expect=(0, 0))
+    await job(QAM64, ctx=1, stream=True, expect=(0, 0))
+    await job(QAM16, proc=5, combine=False, expect=(0, 0))
+
+    # A HARQ_BASE write of another process leaves this one known
+    await base_write(5)
+    await job(BPSK, expect=field9)
+    await job(QAM64, proc=5, expect=(0, 0))
+    await base_write(3)
+    await job(BPSK, expect=(0, 0))
+    await job(QAM16, expect=field9)
+
+    # A failed write-back makes the state unknown, and a job that ends before its write-back leaves it as it is
+    failing = hb.job(name, ctx=0, harq_en=True, mod=QAM16, proc=3, base=base)
+    failing.write_fault = True
+    await hb.run(failing)
+    assert hb.port.results[-1]["error"] == ERR_WRITE
+    await job(QAM64, expect=(0, 0))
+    short = hb.job(name, ctx=0, harq_en=True, combine=True, mod=QAM64, proc=3, base=base)
+    short.read_fault = ("samples", 0)
+    await hb.run(short)
+    await job(QAM16, expect=field9)
+
+    # A HARQ_BASE write in the cycle of the write-back's end, and one cycle after it
+    for after in (0, 1):
+        hb.procs.watch = (hb.wr[0], base, 3, after)
+        await job(QAM16, combine=False, ctx=0, expect=(0, 0))
+        assert hb.procs.watch is None, "no HARQ_BASE write met the write-back's end"
+        await job(QAM64, expect=(0, 0))
+
+    # Reset makes every state unknown
+    await job(BPSK, proc=5, combine=False, expect=(0, 0))
+    await bench.reset(2)
+    await job(QAM16, proc=5, expect=(0, 0))
+    await job(QAM64, proc=3, expect=(0, 0))
     hb.finish()
 
 
