@@ -174,7 +174,7 @@ class Stream:
         self.beats = deque((word, int(b == last), b) for b, word in enumerate(beats[:last + 1]))
         self.stream_job = True
         self.expire_at = job.expire_at
-        self.ends_early = job.read_fault is not None
+        self.ends_early = job.read_fault is not None or job.check_error() is not None
         self.taken = 0
 
     def drive(self, bench):
@@ -436,8 +436,9 @@ class HarqBench:
         writes = [len(p.requests) for p in self.wr]
         go_before = len(self.core.go)
         count = len(self.port.results)
-        # A job that fails its checks never takes a packet, so none is offered
-        if job.stream and job.check_error() is None:
+        # A job that fails its checks never takes a packet, so none is offered, except that a stream job of the
+        # urgent context consumes its packet before it ends (interface specification, Completion records)
+        if job.stream and (job.check_error() is None or (job.ctx == 1 and job.mod != qam_unit.BPSK)):
             self.stream.load(job)
         job.rd_base = (len(self.rd[job.ctx].requests), len(self.rd[job.ctx].beat_cycles))
         job.go_base = go_before
@@ -480,6 +481,9 @@ class HarqBench:
         want_reads = ([(job.base, n * rec_bytes)] if job.combine else []) + \
             ([] if job.stream else [(job.src_addr, job.e * job.d)])
         got_reads = [(r.addr, r.length) for r in new_reads[job.ctx]]
+        if job.mod != qam_unit.BPSK:
+            # The engine paces a QAM sample read by its buffer room, as requests that follow one another
+            got_reads = coalesce(got_reads)
         if error and error[0] == ERR_READ and error[1] == 4:
             want_reads = want_reads[:1]
 
@@ -532,6 +536,17 @@ class HarqBench:
         assert not self.stream.violations, "; ".join(self.stream.violations[:5])
         assert not self.core.violations, "; ".join(self.core.violations[:5])
         self.bench.finish(quiet_reset)
+
+
+def coalesce(reads):
+    """(address, length) requests with each request that starts where the one before ends joined to it."""
+    out = []
+    for addr, length in reads:
+        if out and out[-1][0] + out[-1][1] == addr:
+            out[-1] = (out[-1][0], out[-1][1] + length)
+        else:
+            out.append((addr, length))
+    return out
 
 
 def check_qam_column(job, col, word, decision, sums, counts, shortened):
@@ -976,8 +991,11 @@ def qam_cases(lay):
     return cases
 
 
-def store_qam_process(hb, job, sums=None, counts=None):
-    """A stored process in the QAM layout, random within the 12-bit sums unless given."""
+def store_qam_process(hb, job, sums=None, counts=None, junk=False):
+    """A stored process in the QAM layout, random within the 12-bit sums unless given.
+
+    With junk the bits between the last sum and the count are random, which the write-back must clear.
+    """
     q, n, d = job.table.q, job.table.n, job.d
     rng = hb.rng
     if sums is None:
@@ -985,7 +1003,12 @@ def store_qam_process(hb, job, sums=None, counts=None):
                  for _ in range(d)] for _ in range(n)]
     if counts is None:
         counts = [rng.randint(0, COUNT_MAX) for _ in range(n)]
-    hb.memory.write(job.base, process_bytes(q, pack_process(q, sums, counts, job.mod)))
+    words = pack_process(q, sums, counts, job.mod)
+    if junk:
+        low = 12 * d
+        top = 60 if q == 64 else 80
+        words = [w | rng.getrandbits(top - low) << low for w in words]
+    hb.memory.write(job.base, process_bytes(q, words))
 
 
 def level_samples(rng, q, mod, e, levels=None, noise=0):
@@ -1009,9 +1032,9 @@ async def qam_intake(dut):
         stream = n % 2 == 1
         combine = n % 3 != 1
         job = hb.job(name, ctx=1 if stream else (n // 2) % 2, stream=stream, s=s, pn=pn, rv=n % 4, e=e,
-                     harq_en=combine or n % 2 == 0, combine=combine, mod=mod)
+                     harq_en=combine or n % 2 == 0, combine=combine, mod=mod, proc=4 + mod)
         if combine:
-            store_qam_process(hb, job)
+            store_qam_process(hb, job, junk=n % 4 == 2)
         await hb.run(job)
     assert hb.checked == 2 * len(cases)
     hb.finish()
@@ -1031,7 +1054,7 @@ async def qam_count_stop(dut):
         outer = (1 << b) - 1
         e = 4 * ncb + 5
         job = hb.job(name, ctx=0, e=e, samples=level_samples(hb.rng, q, mod, e, [0, outer]), harq_en=True,
-                     combine=True, mod=mod)
+                     combine=True, mod=mod, proc=4 + mod)
         d = job.d
         counts = [hb.rng.choice([11, 12, 13, 14, 15, 15]) for _ in range(n)]
         sums = [[c * (2 * hb.rng.choice([0, outer]) - outer) * amp for _ in range(d)] for c in counts]
@@ -1043,17 +1066,17 @@ async def qam_count_stop(dut):
 
         # Retransmission on full counts, from the stream
         await hb.run(hb.job(name, ctx=1, stream=True, rv=2, e=ncb, samples=level_samples(hb.rng, q, mod, ncb),
-                            harq_en=True, combine=True, base=job.base, mod=mod))
+                            harq_en=True, combine=True, base=job.base, mod=mod, proc=4 + mod))
 
         # Noisy chain from a fresh process
         first = hb.job(name, ctx=0, rv=0, e=5 * ncb, samples=level_samples(hb.rng, q, mod, 5 * ncb, noise=30),
-                       harq_en=True, mod=mod)
+                       harq_en=True, mod=mod, proc=4 + mod)
         await hb.run(first)
         for rv, stream in ((1, True), (2, False), (3, True)):
             e = 4 * ncb + hb.rng.randrange(ncb)
             sums, counts = await hb.run(hb.job(name, ctx=1 if stream else 0, stream=stream, rv=rv, e=e,
                                                samples=level_samples(hb.rng, q, mod, e, noise=30), harq_en=True,
-                                               combine=True, base=first.base, mod=mod))
+                                               combine=True, base=first.base, mod=mod, proc=4 + mod))
         assert all(c == COUNT_MAX for c in counts), f"{name} MOD {mod}: chain counts {sorted(set(counts))}"
     hb.finish()
 
@@ -1068,7 +1091,8 @@ async def qam_saturation(dut):
         d = qam_unit.dims(table.q, mod)
         e = 2 * ncb + 3
         loud = [hb.rng.choice([127, -128, 127, -128, hb.rng.randint(-128, 127)]) for _ in range(e * d)]
-        job = hb.job(name, ctx=hb.rng.randrange(2), e=e, samples=loud, harq_en=True, combine=True, mod=mod)
+        job = hb.job(name, ctx=hb.rng.randrange(2), e=e, samples=loud, harq_en=True, combine=True, mod=mod,
+                     proc=4 + mod)
         store_qam_process(hb, job, sums=[[hb.rng.choice([qam_unit.QSUM_MAX, qam_unit.QSUM_MIN, 2000, -2000, 1905])
                                           for _ in range(d)] for _ in range(table.n)],
                           counts=[hb.rng.choice([1, 7, 13, 14]) for _ in range(table.n)])
@@ -1098,13 +1122,14 @@ async def qam_job_errors(dut):
         src_len = case.pop("src_len", None)
         if case.get("s") == 10_000:
             case["s"] = table.k
-        job = hb.job(name, **{"ctx": 0, **case})
+        job = hb.job(name, **{"ctx": 0, "proc": 7, **case})
         if src_len == "bpsk":
             job.src_len = job.e * job.m
         await hb.run(job)
         assert hb.port.results[-1]["error"] != 0, f"{job}: no error"
         mod = qam_unit.QAM16
-        await hb.run(hb.job(name, ctx=hb.rng.randrange(2), harq_en=True, rv=hb.rng.randrange(4), mod=mod))
+        await hb.run(hb.job(name, ctx=hb.rng.randrange(2), harq_en=True, rv=hb.rng.randrange(4), mod=mod,
+                            proc=4 + mod))
     hb.finish()
 
 
@@ -1120,6 +1145,8 @@ async def qam_mod_state(dut):
     BPSK, QAM16, QAM64 = qam_unit.BPSK, qam_unit.QAM16, qam_unit.QAM64
     base = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
     other = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
+    for address in (base, other):
+        hb.memory.write(address, bytes(load_table(CODES / f"{name}.json").n * 8))
 
     async def job(mod, proc=3, combine=True, expect=None, **kwargs):
         kwargs.setdefault("ctx", hb.rng.randrange(2))
