@@ -279,6 +279,7 @@ class JobPort:
         self.job = None
         self.active = {}
         self.done_ready = 0
+        self.base_wr = 0
 
     def drive(self, bench):
         bus, job = bench.bus, self.job
@@ -326,8 +327,8 @@ class ProcStates:
     the done of the write-back to that address.
     """
 
-    def __init__(self, wr):
-        self.wr = wr
+    def __init__(self, wr, port):
+        self.wr, self.port = wr, port
         self.reset()
 
     def reset(self):
@@ -337,7 +338,9 @@ class ProcStates:
         self.watch = None
 
     def drive(self, bench):
-        mask = self.pulses.pop(bench.cycle, 0)
+        # A test may also ask for a write through the job port's base_wr, for one cycle
+        mask = self.pulses.pop(bench.cycle, 0) | self.port.base_wr
+        self.port.base_wr = 0
         if self.watch is not None:
             port, base, proc, after = self.watch
             if any(r.addr == base and getattr(r, "done_cycle", None) == bench.cycle - after for r in port.requests):
@@ -377,7 +380,7 @@ class HarqBench:
         self.stream = self.bench.add(Stream(self.rng))
         self.port = self.bench.add(JobPort(self.lay, self.rng, self.core))
         self.deadlines = self.bench.add(Deadlines(self.rng, self.stream, self.port, self.rd, self.core))
-        self.procs = self.bench.add(ProcStates(self.wr))
+        self.procs = self.bench.add(ProcStates(self.wr, self.port))
         self.next_addr = 0x80000
         self.checked = 0
 
