@@ -287,12 +287,12 @@ async def run_qam(dut, q, per_count, bpsk, seed):
 
 @cocotb.test()
 async def qam_gf64_lists(dut):
-    await run_qam(dut, 64, 4, 60, 1640)
+    await run_qam(dut, 64, 16, 150, 1640)
 
 
 @cocotb.test(skip=256 not in irb_unit.sim_fields())
 async def qam_gf256_lists(dut):
-    await run_qam(dut, 256, 4, 40, 2560)
+    await run_qam(dut, 256, 16, 100, 2560)
 
 
 @cocotb.test()

@@ -925,7 +925,11 @@ async def qam_params_extremes(dut):
         results.append((name, result["error"], result["detail"]))
         if not refused:
             qam[slot] = (p, qam_dmaxes(words))
-        await cb.read_back(20)
+        if cb.valid:
+            await cb.read_back(20)
+        else:
+            await cb.bench.cycles(20)
+            cb.check_slot_registers()
         checked = check_qam_chan(cb, qam)
         assert checked == len(qam) * 2 * (CHAN_PARS - 1)
     refused = [r for r in results if r[0].startswith("refused")]

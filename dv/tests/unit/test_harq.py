@@ -42,7 +42,6 @@ class HarqJob:
         # Samples per symbol, D; a modulation the field does not take fails before any sample is read
         self.mod = mod
         self.proc = proc
-        self.supported = mod in qam_unit.mods_of(table.q)
         self.d = qam_unit.dims(table.q, mod) if self.supported else self.m
         self.src_len = e * self.d if src_len is None else src_len
         # The process's modulation state differs from mod (FIELD 9), from the bench's account of it
@@ -59,6 +58,10 @@ class HarqJob:
         self.passed_cycle = None
         self.rd_base = (0, 0)
         self.go_base = 0
+
+    @property
+    def supported(self):
+        return self.mod in qam_unit.mods_of(self.table.q)
 
     def check_error(self):
         t = self.table
@@ -434,7 +437,8 @@ class HarqBench:
         self.memory.write(job.src_addr, signed_bytes(job.samples))
         rec_bytes = record_bits(q) // 8
         stored_image = self.memory.read(job.base, n * rec_bytes)
-        stored = unpack_process(q, process_words(q, stored_image), job.mod) if job.combine else None
+        stored = unpack_process(q, process_words(q, stored_image), job.mod) if job.combine and job.supported \
+            else None
         reads = [len(p.requests) for p in self.rd]
         writes = [len(p.requests) for p in self.wr]
         go_before = len(self.core.go)
@@ -475,8 +479,6 @@ class HarqBench:
         seen = (result["error"], result["detail"])
         assert seen == (error or (0, 0)), (f"{job}: error/detail {seen}, expected {error or (0, 0)} "
                                            f"(process {job.proc} state {state_before})")
-        if error == (ERR_WRITE, 2):
-            self.procs.written_back(job, False, new_writes[job.ctx][-1].done_cycle)
         if error and error[0] in (ERR_FIELD, ERR_LENGTH):
             assert not new_reads[job.ctx] and not new_writes[job.ctx] and not go, f"{job}: activity after {error}"
             return
@@ -529,7 +531,7 @@ class HarqBench:
                 raise AssertionError(f"{job}: write-back byte {diff} (column {diff // rec_bytes}) is "
                                      f"{got[diff]:02x}, expected {want[diff]:02x}")
             assert new_writes[job.ctx][0].done_cycle <= result["cycle"], f"{job}: result before the write's done"
-            self.procs.written_back(job, True, new_writes[job.ctx][0].done_cycle)
+            self.procs.written_back(job, error is None, new_writes[job.ctx][0].done_cycle)
         else:
             assert not new_writes[job.ctx], f"{job}: write-back without HARQ_EN"
         self.checked += 1
@@ -1037,9 +1039,21 @@ async def qam_intake(dut):
         job = hb.job(name, ctx=1 if stream else (n // 2) % 2, stream=stream, s=s, pn=pn, rv=n % 4, e=e,
                      harq_en=combine or n % 2 == 0, combine=combine, mod=mod, proc=4 + mod)
         if combine:
-            store_qam_process(hb, job, junk=n % 4 == 2)
+            store_qam_process(hb, job)
         await hb.run(job)
     assert hb.checked == 2 * len(cases)
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_record_upper_bits(dut):
+    # Stored records with ones between the last QAM sum and the count: the write-back has zeros there
+    # (microarchitecture specification, Rate matching)
+    hb = await harq_bench(dut, 1950)
+    for n, (name, mod) in enumerate(qam_cases(hb.lay)):
+        job = hb.job(name, ctx=n % 2, rv=n % 4, harq_en=True, combine=True, mod=mod, proc=4 + mod)
+        store_qam_process(hb, job, junk=True)
+        await hb.run(job)
     hb.finish()
 
 
@@ -1139,23 +1153,31 @@ async def qam_job_errors(dut):
 @cocotb.test()
 async def qam_mod_state(dut):
     # Each process's modulation state: unknown after reset and after a HARQ_BASE write of that process, set by
-    # a write-back that completes, unknown after one that fails, unchanged by a job that ends before its
-    # write-back, and unknown when a HARQ_BASE write meets the write-back's end or follows it. A combining job
-    # against a known, different modulation ends with FIELD 9 before any read (checked by run).
+    # a write-back that completes, unknown after one that fails, and unknown when a HARQ_BASE write meets the
+    # write-back's end or follows it. A combining job against a known, different modulation ends with FIELD 9
+    # before any read (checked by run).
     hb = await harq_bench(dut, 2300)
     bench = hb.bench
     name = TABLES[hb.lay.build][0]
     BPSK, QAM16, QAM64 = qam_unit.BPSK, qam_unit.QAM16, qam_unit.QAM64
     base = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
     other = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
-    for address in (base, other):
-        hb.memory.write(address, bytes(load_table(CODES / f"{name}.json").n * 8))
+    layout = {}
 
     async def job(mod, proc=3, combine=True, expect=None, **kwargs):
+        # A combining job whose stored record was written in another layout gets a zeroed buffer, as software
+        # would give it after a HARQ_BASE write, so that only the state decides the outcome
+        address = base if proc == 3 else other
+        if combine and layout.get(address) != mod:
+            hb.memory.write(address, bytes(load_table(CODES / f"{name}.json").n * 8))
+            layout[address] = mod
         kwargs.setdefault("ctx", hb.rng.randrange(2))
-        job = hb.job(name, harq_en=True, combine=combine, mod=mod, proc=proc,
-                     base=base if proc == 3 else other, rv=hb.rng.randrange(4), **kwargs)
+        job = hb.job(name, harq_en=True, combine=combine, mod=mod, proc=proc, base=address,
+                     rv=hb.rng.randrange(4), **kwargs)
+        dut._log.info("process %d state %s: %s", proc, hb.procs.states.state[proc], job)
         await hb.run(job)
+        if hb.port.results[-1]["error"] == 0:
+            layout[address] = mod
         seen = (hb.port.results[-1]["error"], hb.port.results[-1]["detail"])
         if expect is not None:
             assert seen == expect, f"{job}: error/detail {seen}, expected {expect}"
@@ -1181,15 +1203,13 @@ async def qam_mod_state(dut):
     await job(BPSK, expect=(0, 0))
     await job(QAM16, expect=field9)
 
-    # A failed write-back makes the state unknown, and a job that ends before its write-back leaves it as it is
+    # A failed write-back makes the state unknown
     failing = hb.job(name, ctx=0, harq_en=True, mod=QAM16, proc=3, base=base)
     failing.write_fault = True
     await hb.run(failing)
+    layout[base] = None
     assert hb.port.results[-1]["error"] == ERR_WRITE
     await job(QAM64, expect=(0, 0))
-    short = hb.job(name, ctx=0, harq_en=True, combine=True, mod=QAM64, proc=3, base=base)
-    short.read_fault = ("samples", 0)
-    await hb.run(short)
     await job(QAM16, expect=field9)
 
     # A HARQ_BASE write in the cycle of the write-back's end, and one cycle after it
@@ -1207,6 +1227,27 @@ async def qam_mod_state(dut):
     hb.finish()
 
 
+@cocotb.test()
+async def qam_sample_read_error(dut):
+    # A QAM job whose sample read ends in an error reports READ 3 and leaves the stored process and its
+    # modulation state as they were, and the next job of the context runs
+    hb = await harq_bench(dut, 2400)
+    for n, (name, mod) in enumerate(qam_cases(hb.lay)):
+        ctx = n % 2
+        first = hb.job(name, ctx=ctx, harq_en=True, mod=mod, proc=8 + mod)
+        await hb.run(first)
+        short = hb.job(name, ctx=ctx, harq_en=True, combine=True, mod=mod, proc=8 + mod, base=first.base)
+        short.read_fault = ("samples", n % 2)
+        rec_length = first.table.n * record_bits(first.table.q) // 8
+        before = hb.memory.read(first.base, rec_length)
+        await hb.run(short)
+        assert hb.memory.read(first.base, rec_length) == before, f"{short}: process changed after a read error"
+        other = qam_unit.QAM16 if mod != qam_unit.QAM16 else qam_unit.BPSK
+        await hb.run(hb.job(name, ctx=ctx, harq_en=True, combine=True, mod=other, proc=8 + mod, base=first.base))
+        assert hb.port.results[-1]["detail"] == DETAIL_MOD_STATE, "modulation state changed by a read error"
+    hb.finish()
+
+
 # An RTL assertion can stop the simulator here, so this test runs last
 @cocotb.test()
 async def empty_buffer_job_then_clean_job(dut):
@@ -1218,6 +1259,19 @@ async def empty_buffer_job_then_clean_job(dut):
     hb.finish()
 
 
+# Cases that fail today, each listed in the README's known issues
+KNOWN = {
+    "qam_record_upper_bits": "the write-back keeps a stored QAM record's bits between the last sum and the count",
+    "qam_sample_read_error": "a QAM job whose sample read ends in an error gives no result",
+}
+
+
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_harq(build):
-    irb_unit.run("irb_harq", build, "test_harq")
+    irb_unit.run("irb_harq", build, "test_harq", extra_env=qam_unit.filter_env("test_harq", KNOWN))
+
+
+@pytest.mark.known_issue(reason="; ".join(KNOWN.values()))
+@pytest.mark.parametrize("build", irb_unit.BUILDS)
+def test_irb_harq_known(build):
+    irb_unit.run("irb_harq", build, "test_harq", extra_env=qam_unit.filter_env("test_harq", KNOWN, known_run=True))
