@@ -33,18 +33,24 @@ Unit                Cases
 ==================  ===========================================================================================
 irb_gf_mul          GF(64) exhaustive and GF(256) random against galois, field switching
 irb_chan            Random sums and counts, ties in magnitude, saturated sums, counts 0 to 15, punctured and
-                    shortened symbols, against the model and against sorting all q values
+                    shortened symbols, against the model and against sorting all q values. 16- and 64-QAM on
+                    GF(64) and 16-QAM on GF(256) at every count and shortened, with noisy sums, zero sums, sums
+                    on and next to the level thresholds, equal and mirrored dimensions and the 12-bit ends,
+                    interleaved with BPSK symbols, against the model and a sort of all q candidates by the
+                    specification's key; the latency and input spacing of every modulation measured
 irb_ecn             Random, streamed and adversarial lists, duplicates in one bubble round, short, one-entry and
                     all-equal lists, reset in mid-row, the scaled variant
 irb_cnu             Every row weight from 3 to DC_MAX under every dc_max, back-to-back rows, exact latency
 irb_vnu_front/back  Random posteriors and messages, empty old messages, one-entry lists from the mu rule,
                     all-equal lists, exact latency, back-to-back edges
 irb_prep            Prepare events on every pipeline, each lane's constants from its slot's table and its
-                    receive count, sample reads answered after a flush
+                    receive count, sample reads answered after a flush, the job's modulation on every
+                    pipeline and each lane's constants of that modulation for both contexts
 Flush               In irb_chan, irb_ecn (both variants), irb_cnu, irb_vnu_front, irb_vnu_back and irb_prep: a
                     row behind another of its kind, flushed at every cycle from its entry to its output, then
                     two rows of the other field (other row weight for irb_cnu, other context for irb_prep)
-                    from three cycles after the flush; no output of a flushed row, the rest equal the model
+                    from three cycles after the flush; no output of a flushed row, the rest equal the model.
+                    irb_chan also changes modulation across the flush
 irb_sched           Issue cycles equal to the planner for the three codes in their orders and in shuffled
                     orders, the interlock, row binding, first-touch bits, deadline at, before and after W_t,
                     convergence stop, zero-iteration jobs, reset in mid-job, a go that starts only the job
@@ -54,7 +60,10 @@ irb_dma             Every client port, unaligned buffers, 4 KB boundaries, outst
                     (exact latency) and at full (capacity, one beat a cycle on draining)
 irb_code            Loads of the committed images, every validation sub-code, read errors, reads of one slot
                     while another loads, reset in mid-load, the first-iteration span of every code in
-                    ``dv/codes`` that the build takes and of random row orders against the planner
+                    ``dv/codes`` that the build takes and of random row orders against the planner, loads at
+                    the PARAMS ends of each modulation's dmax (word 6 at 0, 1 and 145, the 2^p - 1 < 8 dmax
+                    bound on both sides at p of 1, 8 and the value width) with the QAM clipping distances
+                    and reciprocals of every count against the model
 irb_ram_1r1w        Flip-flop, single-macro and tiled shapes: fill and read back, reads meeting a write to
                     their address, random traffic on both ports, the read word held through idle cycles
 irb_enc             Every code with shortening, puncturing, each redundancy version and repetition, codewords
@@ -65,7 +74,13 @@ irb_out             Random output jobs of both contexts to memory and to the str
 irb_harq            Jobs from memory and the stream, with and without combining and write-back, saturation,
                     error cases, reset in mid-job, circular buffers of 2 to 12 positions whose columns come back
                     within the accumulator's read-modify-write, a memory job's deadline at each point of its
-                    sample stage with slow read data and the next job of its context right after
+                    sample stage with slow read data and the next job of its context right after. QAM jobs
+                    of every modulation from memory and the stream with 12-bit sums, the count stopping at
+                    15 on noiseless and noisy chains, saturation at the 12-bit ends, per-dimension hard
+                    decisions, the QAM record layout, FIELD 8 and 9, and each process's modulation state
+                    through write-backs, failed write-backs, HARQ_BASE writes (also in the cycle of a
+                    write-back's end) and reset. ``qam_record_upper_bits`` and ``qam_sample_read_error``
+                    are known issues
 irb_host_irq        Record count and acknowledgement (also in one cycle), threshold, the age timer and its
                     restart, the fatal error, and the count saturating at 0xFFFF after 65,535 records and more
 ==================  ===========================================================================================

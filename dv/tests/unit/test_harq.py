@@ -1031,7 +1031,7 @@ async def qam_intake(dut):
     # Every QAM modulation of the build's fields, from memory and the stream, with and without combining
     hb = await harq_bench(dut, 1900)
     cases = qam_cases(hb.lay)
-    for n, (name, mod) in enumerate(cases * 2):
+    for n, (name, mod) in enumerate(cases * 4):
         table = load_table(CODES / f"{name}.json")
         s, pn, e = random_shape(hb.rng, table)
         stream = n % 2 == 1
@@ -1041,7 +1041,7 @@ async def qam_intake(dut):
         if combine:
             store_qam_process(hb, job)
         await hb.run(job)
-    assert hb.checked == 2 * len(cases)
+    assert hb.checked == 4 * len(cases)
     hb.finish()
 
 
