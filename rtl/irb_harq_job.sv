@@ -120,6 +120,7 @@ module irb_harq_job
   localparam int unsigned SMP_BITS_W = 20;
   localparam int unsigned STRM_BEATS_W = 18;
   localparam int unsigned STRM_BYTES = STRM_W / 8;
+  localparam int unsigned HELD_W = $clog2(DMA_BYTES + SMP_LANES * MBITS_GF256 + 1);
 
   localparam logic [7:0] DETAIL_READ_SAMPLES = 8'd3;
   localparam logic [7:0] DETAIL_READ_HARQ = 8'd4;
@@ -219,7 +220,7 @@ module irb_harq_job
 
   // Sample source
   logic mem_ready;
-  logic [5:0] smp_held;
+  logic [HELD_W-1:0] smp_held;
   logic [SMP_LANE_W-1:0] smp_avail;
   logic strm_done;
   logic strm_last_seen;
@@ -322,7 +323,8 @@ module irb_harq_job
 
   // Read client: records first when combining, then samples from memory
   irb_harq_rd #(
-      .BYTES_W(SMP_BITS_W)
+      .BYTES_W(SMP_BITS_W),
+      .HELD_W (HELD_W)
   ) u_rd (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -334,6 +336,7 @@ module irb_harq_job
       .i_src_addr     (src_addr_r),
       .i_smp_bytes    (smp_bytes),
       .i_pace         (mod_r != MOD_BPSK),
+      .i_dims         (dims_r),
       .i_stop         (passed),
       .i_held         (smp_held),
       .i_read_records (state_r == HQ_WAIT_CORE && state_nxt == HQ_INIT && combine_r),
@@ -579,8 +582,9 @@ module irb_harq_job
 
   assign pipe_empty = in_flight == '0 && out_empty;
   assign expired = error_r == ERR_MISSING_PACKET;
+  // A paced read that fails stops requesting, so its job leaves the sample pass short of E symbols
   assign samples_in = stream_r ? ((strm_done && sent_r == e_r) || error_r != ERR_NONE) :
-      (sent_r == e_r && rd_idle);
+      ((sent_r == e_r || (rd_err && mod_r != MOD_BPSK)) && rd_idle);
 
   always_comb begin
     state_nxt = state_r;
