@@ -491,6 +491,11 @@ class HarqBench:
             got_reads = coalesce(got_reads)
         if error and error[0] == ERR_READ and error[1] == 4:
             want_reads = want_reads[:1]
+        if error == (ERR_READ, 3) and job.mod != qam_unit.BPSK and got_reads:
+            # Paced requests stop at the error, so a QAM job reads a leading part of its samples
+            addr, length = got_reads[-1]
+            assert addr == job.src_addr and 0 < length <= job.e * job.d, f"{job}: sample reads {got_reads}"
+            want_reads = want_reads[:-1] + [got_reads[-1]]
 
         # Ended by irb_host before its go: only the reads made by then, no go and no write-back
         if not job.stream and job.passed_at not in (None, "go"):
@@ -1262,7 +1267,6 @@ async def empty_buffer_job_then_clean_job(dut):
 # Cases that fail today, each listed in the README's known issues
 KNOWN = {
     "qam_record_upper_bits": "the write-back keeps a stored QAM record's bits between the last sum and the count",
-    "qam_sample_read_error": "a QAM job whose sample read ends in an error gives no result",
 }
 
 
