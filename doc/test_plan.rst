@@ -79,8 +79,8 @@ irb_harq            Jobs from memory and the stream, with and without combining 
                     15 on noiseless and noisy chains, saturation at the 12-bit ends, per-dimension hard
                     decisions, the QAM record layout, FIELD 8 and 9, and each process's modulation state
                     through write-backs, failed write-backs, HARQ_BASE writes (also in the cycle of a
-                    write-back's end) and reset. ``qam_record_upper_bits`` and ``qam_sample_read_error``
-                    are known issues
+                    write-back's end) and reset, a QAM sample read error. ``qam_record_upper_bits`` is a
+                    known issue
 irb_host_irq        Record count and acknowledgement (also in one cycle), threshold, the age timer and its
                     restart, the fatal error, and the count saturating at 0xFFFF after 65,535 records and more
 ==================  ===========================================================================================
