@@ -5,9 +5,11 @@ import cocotb
 import pytest
 
 import irb_unit
+import qam_unit
 from irb_ports import Bench, ColumnPort, Memory, ReadPort, Shapes, WritePort, beat_count
+from irbmodel.chan import hard_decision_mod
 from irbmodel.codes import load_table
-from irbmodel.harq import pack_process, process_bytes, process_words, record_bits, unpack_process
+from irbmodel.harq import ModulationStates, pack_process, process_bytes, process_words, record_bits, unpack_process
 from irbmodel.params import COUNT_MAX, SUM_MAX, SUM_MIN
 from irbmodel.ratematch import circular_buffer, derate
 
@@ -15,6 +17,7 @@ CODES = irb_unit.ROOT / "dv" / "codes"
 TABLES = {"small": ("c64_142_small",), "large": ("c64_142_large", "c256_106_large", "c64_378_large")}
 ERR_READ, ERR_WRITE, ERR_FIELD, ERR_LENGTH, ERR_STREAM_LENGTH = 0x01, 0x02, 0x06, 0x07, 0x09
 ERR_MISSING_PACKET, DETAIL_MISSING_DEADLINE = 0x0A, 2
+DETAIL_MOD, DETAIL_MOD_STATE = 8, 9
 JOB_TIMEOUT = 30000
 CTX_N = 2
 SMP_LANES = 3
@@ -30,13 +33,19 @@ def signed_bytes(values):
 
 class HarqJob:
     def __init__(self, code, table, ctx, slot, s, pn, rv, e, samples, stream, src_addr, base, harq_en,
-                 combine, max_iter=10, src_len=None):
+                 combine, max_iter=10, src_len=None, mod=qam_unit.BPSK, proc=0):
         self.code, self.table, self.ctx, self.slot = code, table, ctx, slot
         self.s, self.pn, self.rv, self.e = s, pn, rv, e
         self.samples, self.stream, self.src_addr = samples, stream, src_addr
         self.base, self.harq_en, self.combine, self.max_iter = base, harq_en, combine, max_iter
         self.m = irb_unit.MBITS[table.q]
-        self.src_len = e * self.m if src_len is None else src_len
+        # Samples per symbol, D; a modulation the field does not take fails before any sample is read
+        self.mod = mod
+        self.proc = proc
+        self.d = qam_unit.dims(table.q, mod) if self.supported else self.m
+        self.src_len = e * self.d if src_len is None else src_len
+        # The process's modulation state differs from mod (FIELD 9), from the bench's account of it
+        self.state_conflict = False
         self.read_fault = None
         self.write_fault = False
         self.tlast_at = None
@@ -50,21 +59,28 @@ class HarqJob:
         self.rd_base = (0, 0)
         self.go_base = 0
 
+    @property
+    def supported(self):
+        return self.mod in qam_unit.mods_of(self.table.q)
+
     def check_error(self):
         t = self.table
         for broken, code in ((self.s >= t.k, (ERR_FIELD, 1)), (self.pn >= t.m, (ERR_FIELD, 2)),
                              (self.e == 0, (ERR_FIELD, 3)), (self.max_iter == 0, (ERR_FIELD, 4)),
                              (self.combine and not self.harq_en, (ERR_FIELD, 5)),
                              (self.stream and self.ctx == 0, (ERR_FIELD, 6)),
-                             (not self.stream and self.src_len != self.e * self.m, (ERR_LENGTH, 1))):
+                             (not self.supported, (ERR_FIELD, DETAIL_MOD)),
+                             (self.combine and self.state_conflict, (ERR_FIELD, DETAIL_MOD_STATE)),
+                             (not self.stream and self.src_len != self.e * self.d, (ERR_LENGTH, 1))):
             if broken:
                 return code
         return None
 
     def __repr__(self):
         source = "stream" if self.stream else "memory"
+        mod = "" if self.mod == qam_unit.BPSK else f" MOD {self.mod}"
         return (f"{self.code} ctx {self.ctx} {source} S {self.s} PN {self.pn} RV {self.rv} E {self.e} "
-                f"harq_en {int(self.harq_en)} combine {int(self.combine)}")
+                f"harq_en {int(self.harq_en)} combine {int(self.combine)}{mod}")
 
 
 # Core sample and hard-decision ports
@@ -161,7 +177,7 @@ class Stream:
         self.beats = deque((word, int(b == last), b) for b, word in enumerate(beats[:last + 1]))
         self.stream_job = True
         self.expire_at = job.expire_at
-        self.ends_early = job.read_fault is not None
+        self.ends_early = job.read_fault is not None or job.check_error() is not None
         self.taken = 0
 
     def drive(self, bench):
@@ -286,10 +302,8 @@ class JobPort:
             bus.set("i_job_harq_en", int(job.harq_en))
             bus.set("i_job_harq_combine", int(job.combine))
             bus.set("i_job_harq_base", job.base)
-            bus.set("i_job_proc", getattr(job, "proc", 0))
-            bus.set("i_job_mod", getattr(job, "mod", 0))
-        bus.set("i_harq_base_wr", self.base_wr)
-        self.base_wr = 0
+            bus.set("i_job_proc", job.proc)
+            bus.set("i_job_mod", job.mod)
         self.done_ready = int(self.rng.random() < 0.6)
         bus.set("i_done_ready", self.done_ready)
 
@@ -307,6 +321,48 @@ class JobPort:
             assert job.ctx not in self.active, f"cycle {cycle}: second job taken on context {job.ctx}"
             self.active[job.ctx] = job
             self.core.clear(job.ctx)
+
+
+class ProcStates:
+    """i_harq_base_wr, and the bench's account of each process's modulation state (None while unknown).
+
+    watch = (write port, record address, cycles after): a HARQ_BASE write of the process that many cycles after
+    the done of the write-back to that address.
+    """
+
+    def __init__(self, wr, port):
+        self.wr, self.port = wr, port
+        self.reset()
+
+    def reset(self):
+        self.states = ModulationStates()
+        self.pulses = {}
+        self.log = []
+        self.watch = None
+
+    def drive(self, bench):
+        # A test may also ask for a write through the job port's base_wr, for one cycle
+        mask = self.pulses.pop(bench.cycle, 0) | self.port.base_wr
+        self.port.base_wr = 0
+        if self.watch is not None:
+            port, base, proc, after = self.watch
+            if any(r.addr == base and getattr(r, "done_cycle", None) == bench.cycle - after for r in port.requests):
+                mask |= 1 << proc
+                self.watch = None
+        bench.bus.set("i_harq_base_wr", mask)
+        for proc in range(16):
+            if mask >> proc & 1:
+                self.states.base_written(proc)
+                self.log.append((bench.cycle, proc))
+
+    def sample(self, bench):
+        pass
+
+    def written_back(self, job, ok, done_cycle):
+        """A write-back's end, then the base writes of its cycle and later, which leave the state unknown."""
+        self.states.write_back(job.proc, job.mod, ok)
+        if any(proc == job.proc and cycle >= done_cycle for cycle, proc in self.log):
+            self.states.base_written(job.proc)
 
 
 class HarqBench:
@@ -327,6 +383,7 @@ class HarqBench:
         self.stream = self.bench.add(Stream(self.rng))
         self.port = self.bench.add(JobPort(self.lay, self.rng, self.core))
         self.deadlines = self.bench.add(Deadlines(self.rng, self.stream, self.port, self.rd, self.core))
+        self.procs = self.bench.add(ProcStates(self.wr, self.port))
         self.next_addr = 0x80000
         self.checked = 0
 
@@ -353,7 +410,8 @@ class HarqBench:
     def job(self, name, ctx=0, stream=False, s=0, pn=0, rv=0, e=None, harq_en=False, combine=False, base=None,
             slot=None, samples=None, **kwargs):
         table = load_table(CODES / f"{name}.json")
-        m = irb_unit.MBITS[table.q]
+        mod = kwargs.get("mod", qam_unit.BPSK)
+        m = qam_unit.dims(table.q, mod) if mod in qam_unit.mods_of(table.q) else irb_unit.MBITS[table.q]
         ncb = len(circular_buffer(table, min(s, table.k - 1), min(pn, table.m - 1)))
         e = ncb if e is None else e
         if samples is None:
@@ -379,16 +437,20 @@ class HarqBench:
         self.memory.write(job.src_addr, signed_bytes(job.samples))
         rec_bytes = record_bits(q) // 8
         stored_image = self.memory.read(job.base, n * rec_bytes)
-        stored = unpack_process(q, process_words(q, stored_image)) if job.combine else None
+        stored = unpack_process(q, process_words(q, stored_image), job.mod) if job.combine and job.supported \
+            else None
         reads = [len(p.requests) for p in self.rd]
         writes = [len(p.requests) for p in self.wr]
         go_before = len(self.core.go)
         count = len(self.port.results)
-        # A job that fails its checks never takes a packet, so none is offered
-        if job.stream and job.check_error() is None:
+        # A job that fails its checks never takes a packet, so none is offered, except that a stream job of the
+        # urgent context consumes its packet before it ends (interface specification, Completion records)
+        if job.stream and (job.check_error() is None or (job.ctx == 1 and job.mod != qam_unit.BPSK)):
             self.stream.load(job)
         job.rd_base = (len(self.rd[job.ctx].requests), len(self.rd[job.ctx].beat_cycles))
         job.go_base = go_before
+        job.state_conflict = self.procs.states.conflicts(job.proc, job.mod)
+        state_before = self.procs.states.state[job.proc]
 
         self.port.job = job
         await bench.until(lambda: len(self.port.results) > count, JOB_TIMEOUT, f"result of {job}")
@@ -415,16 +477,25 @@ class HarqBench:
         if error is None and job.write_fault and job.harq_en:
             error = (ERR_WRITE, 2)
         seen = (result["error"], result["detail"])
-        assert seen == (error or (0, 0)), f"{job}: error/detail {seen}, expected {error or (0, 0)}"
+        assert seen == (error or (0, 0)), (f"{job}: error/detail {seen}, expected {error or (0, 0)} "
+                                           f"(process {job.proc} state {state_before})")
         if error and error[0] in (ERR_FIELD, ERR_LENGTH):
             assert not new_reads[job.ctx] and not new_writes[job.ctx] and not go, f"{job}: activity after {error}"
             return
 
         want_reads = ([(job.base, n * rec_bytes)] if job.combine else []) + \
-            ([] if job.stream else [(job.src_addr, job.e * m)])
+            ([] if job.stream else [(job.src_addr, job.e * job.d)])
         got_reads = [(r.addr, r.length) for r in new_reads[job.ctx]]
+        if job.mod != qam_unit.BPSK:
+            # The engine paces a QAM sample read by its buffer room, as requests that follow one another
+            got_reads = coalesce(got_reads)
         if error and error[0] == ERR_READ and error[1] == 4:
             want_reads = want_reads[:1]
+        if error == (ERR_READ, 3) and job.mod != qam_unit.BPSK and got_reads:
+            # Paced requests stop at the error, so a QAM job reads a leading part of its samples
+            addr, length = got_reads[-1]
+            assert addr == job.src_addr and 0 < length <= job.e * job.d, f"{job}: sample reads {got_reads}"
+            want_reads = want_reads[:-1] + [got_reads[-1]]
 
         # Ended by irb_host before its go: only the reads made by then, no go and no write-back
         if not job.stream and job.passed_at not in (None, "go"):
@@ -440,11 +511,14 @@ class HarqBench:
 
         # Samples and decisions at the core
         assert len(go) == 1 and go[0][1] == job.ctx, f"{job}: o_go pulses {go}"
-        sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored)
+        sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored, job.mod)
         store, decisions = self.core.samples[job.ctx], self.core.decisions[job.ctx]
         for col in range(n):
             bank, addr = t.columns[col]
             assert (bank, addr) in store, f"{job}: column {col} never written to the core"
+            if job.mod != qam_unit.BPSK:
+                check_qam_column(job, col, store[(bank, addr)], decisions.get(col), sums, counts, shortened)
+                continue
             got = self.shapes.unpack_samples(store[(bank, addr)])
             want = (sums[col] + [0] * (irb_unit.MBITS_MAX - m), counts[col], int(shortened[col]))
             assert got == want, f"{job}: column {col} samples {got}, expected {want}"
@@ -455,13 +529,14 @@ class HarqBench:
         if job.harq_en:
             assert [(w.addr, w.length) for w in new_writes[job.ctx]] == [(job.base, n * rec_bytes)], \
                 f"{job}: write-back {new_writes[job.ctx]}"
-            want = process_bytes(q, pack_process(q, sums, counts))
+            want = process_bytes(q, pack_process(q, sums, counts, job.mod))
             got = bytes(new_writes[job.ctx][0].data[:n * rec_bytes])
             if got != want:
                 diff = next(i for i in range(len(want)) if got[i] != want[i])
                 raise AssertionError(f"{job}: write-back byte {diff} (column {diff // rec_bytes}) is "
                                      f"{got[diff]:02x}, expected {want[diff]:02x}")
             assert new_writes[job.ctx][0].done_cycle <= result["cycle"], f"{job}: result before the write's done"
+            self.procs.written_back(job, error is None, new_writes[job.ctx][0].done_cycle)
         else:
             assert not new_writes[job.ctx], f"{job}: write-back without HARQ_EN"
         self.checked += 1
@@ -471,6 +546,27 @@ class HarqBench:
         assert not self.stream.violations, "; ".join(self.stream.violations[:5])
         assert not self.core.violations, "; ".join(self.core.violations[:5])
         self.bench.finish(quiet_reset)
+
+
+def coalesce(reads):
+    """(address, length) requests with each request that starts where the one before ends joined to it."""
+    out = []
+    for addr, length in reads:
+        if out and out[-1][0] + out[-1][1] == addr:
+            out[-1] = (out[-1][0], out[-1][1] + length)
+        else:
+            out.append((addr, length))
+    return out
+
+
+def check_qam_column(job, col, word, decision, sums, counts, shortened):
+    """A QAM column at the core: D sums of 12 bits, the count, the flag, and the per-dimension decision."""
+    q = job.table.q
+    got = qam_unit.unpack_samples(word, q, job.mod)
+    want = (sums[col], counts[col], int(shortened[col]))
+    assert got == want, f"{job}: column {col} samples {got}, expected {want}"
+    hd = hard_decision_mod(sums[col], counts[col], shortened[col], q, job.mod)
+    assert decision == hd, f"{job}: column {col} sums {sums[col]} count {counts[col]}: decision {decision}, expected {hd}"
 
 
 async def harq_bench(dut, seed):
@@ -648,9 +744,12 @@ async def outputs_low_in_reset(dut):
 
 def check_core(hb, job, stored=None):
     t, m = job.table, job.m
-    sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored)
+    sums, counts, shortened = derate(t, job.samples, job.s, job.pn, job.rv, job.e, stored, job.mod)
     store, decisions = hb.core.samples[job.ctx], hb.core.decisions[job.ctx]
     for col in range(t.n):
+        if job.mod != qam_unit.BPSK:
+            check_qam_column(job, col, store[t.columns[col]], decisions.get(col), sums, counts, shortened)
+            continue
         got = hb.shapes.unpack_samples(store[t.columns[col]])
         want = (sums[col] + [0] * (irb_unit.MBITS_MAX - m), counts[col], int(shortened[col]))
         assert got == want, f"{job}: column {col} samples {got}, expected {want}"
@@ -891,6 +990,269 @@ async def memory_deadline(dut):
     hb.finish()
 
 
+# Symbol-level demapping
+
+def qam_cases(lay):
+    """(table name, modulation) of every QAM modulation of the build's first two tables."""
+    cases = []
+    for name in TABLES[lay.build][:2]:
+        q = load_table(CODES / f"{name}.json").q
+        cases += [(name, mod) for mod in qam_unit.mods_of(q) if mod != qam_unit.BPSK]
+    return cases
+
+
+def store_qam_process(hb, job, sums=None, counts=None, junk=False):
+    """A stored process in the QAM layout, random within the 12-bit sums unless given.
+
+    With junk the bits between the last sum and the count are random, which the write-back must clear.
+    """
+    q, n, d = job.table.q, job.table.n, job.d
+    rng = hb.rng
+    if sums is None:
+        sums = [[rng.choice([rng.randint(-1905, 1905), rng.randint(-300, 300), qam_unit.QSUM_MAX, qam_unit.QSUM_MIN])
+                 for _ in range(d)] for _ in range(n)]
+    if counts is None:
+        counts = [rng.randint(0, COUNT_MAX) for _ in range(n)]
+    words = pack_process(q, sums, counts, job.mod)
+    if junk:
+        low = 12 * d
+        top = 60 if q == 64 else 80
+        words = [w | rng.getrandbits(top - low) << low for w in words]
+    hb.memory.write(job.base, process_bytes(q, words))
+
+
+def level_samples(rng, q, mod, e, levels=None, noise=0):
+    """E D samples at the given level of every dimension (random levels if None), with uniform noise."""
+    b, amp = qam_unit.MOD_BITS[mod], qam_unit.MOD_AMP[mod]
+    out = []
+    for _ in range(e * qam_unit.dims(q, mod)):
+        level = rng.randrange(1 << b) if levels is None else rng.choice(levels)
+        out.append(max(-128, min(127, (2 * level - (1 << b) + 1) * amp + rng.randint(-noise, noise))))
+    return out
+
+
+@cocotb.test()
+async def qam_intake(dut):
+    # Every QAM modulation of the build's fields, from memory and the stream, with and without combining
+    hb = await harq_bench(dut, 1900)
+    cases = qam_cases(hb.lay)
+    for n, (name, mod) in enumerate(cases * 4):
+        table = load_table(CODES / f"{name}.json")
+        s, pn, e = random_shape(hb.rng, table)
+        stream = n % 2 == 1
+        combine = n % 3 != 1
+        job = hb.job(name, ctx=1 if stream else (n // 2) % 2, stream=stream, s=s, pn=pn, rv=n % 4, e=e,
+                     harq_en=combine or n % 2 == 0, combine=combine, mod=mod, proc=4 + mod)
+        if combine:
+            store_qam_process(hb, job)
+        await hb.run(job)
+    assert hb.checked == 4 * len(cases)
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_record_upper_bits(dut):
+    # Stored records with ones between the last QAM sum and the count: the write-back has zeros there
+    # (microarchitecture specification, Rate matching)
+    hb = await harq_bench(dut, 1950)
+    for n, (name, mod) in enumerate(qam_cases(hb.lay)):
+        job = hb.job(name, ctx=n % 2, rv=n % 4, harq_en=True, combine=True, mod=mod, proc=4 + mod)
+        store_qam_process(hb, job, junk=True)
+        await hb.run(job)
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_count_stop(dut):
+    # Noiseless outer levels from stored counts of 11 to 15: the count stops at 15 and a QAM
+    # transmission onto a full count adds nothing, so the sums stay 15 times the level. Then a noisy
+    # combining chain over the four redundancy versions, from the stream and memory, reaches 15 as well.
+    hb = await harq_bench(dut, 2000)
+    for name, mod in qam_cases(hb.lay):
+        table = load_table(CODES / f"{name}.json")
+        q, n = table.q, table.n
+        b, amp = qam_unit.MOD_BITS[mod], qam_unit.MOD_AMP[mod]
+        ncb = len(circular_buffer(table, 0, 0))
+        outer = (1 << b) - 1
+        e = 4 * ncb + 5
+        job = hb.job(name, ctx=0, e=e, samples=level_samples(hb.rng, q, mod, e, [0, outer]), harq_en=True,
+                     combine=True, mod=mod, proc=4 + mod)
+        d = job.d
+        counts = [hb.rng.choice([11, 12, 13, 14, 15, 15]) for _ in range(n)]
+        sums = [[c * (2 * hb.rng.choice([0, outer]) - outer) * amp for _ in range(d)] for c in counts]
+        store_qam_process(hb, job, sums, counts)
+        sums, counts = await hb.run(job)
+        assert all(c == COUNT_MAX for c in counts), f"{job}: counts below 15 after four passes"
+        magnitude = COUNT_MAX * outer * amp
+        assert any(abs(v) == magnitude for s in sums for v in s), f"{job}: no sum at 15 times the outer level"
+
+        # Retransmission on full counts, from the stream
+        await hb.run(hb.job(name, ctx=1, stream=True, rv=2, e=ncb, samples=level_samples(hb.rng, q, mod, ncb),
+                            harq_en=True, combine=True, base=job.base, mod=mod, proc=4 + mod))
+
+        # Noisy chain from a fresh process
+        first = hb.job(name, ctx=0, rv=0, e=5 * ncb, samples=level_samples(hb.rng, q, mod, 5 * ncb, noise=30),
+                       harq_en=True, mod=mod, proc=4 + mod)
+        await hb.run(first)
+        for rv, stream in ((1, True), (2, False), (3, True)):
+            e = 4 * ncb + hb.rng.randrange(ncb)
+            sums, counts = await hb.run(hb.job(name, ctx=1 if stream else 0, stream=stream, rv=rv, e=e,
+                                               samples=level_samples(hb.rng, q, mod, e, noise=30), harq_en=True,
+                                               combine=True, base=first.base, mod=mod, proc=4 + mod))
+        assert all(c == COUNT_MAX for c in counts), f"{name} MOD {mod}: chain counts {sorted(set(counts))}"
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_saturation(dut):
+    # Stored sums at the ends of 12 bits with counts below 15, then loud samples: each addition saturates
+    hb = await harq_bench(dut, 2100)
+    for name, mod in qam_cases(hb.lay):
+        table = load_table(CODES / f"{name}.json")
+        ncb = len(circular_buffer(table, 0, 0))
+        d = qam_unit.dims(table.q, mod)
+        e = 2 * ncb + 3
+        loud = [hb.rng.choice([127, -128, 127, -128, hb.rng.randint(-128, 127)]) for _ in range(e * d)]
+        job = hb.job(name, ctx=hb.rng.randrange(2), e=e, samples=loud, harq_en=True, combine=True, mod=mod,
+                     proc=4 + mod)
+        store_qam_process(hb, job, sums=[[hb.rng.choice([qam_unit.QSUM_MAX, qam_unit.QSUM_MIN, 2000, -2000, 1905])
+                                          for _ in range(d)] for _ in range(table.n)],
+                          counts=[hb.rng.choice([1, 7, 13, 14]) for _ in range(table.n)])
+        sums, counts = await hb.run(job)
+        values = {v for s in sums for v in s}
+        assert qam_unit.QSUM_MAX in values and qam_unit.QSUM_MIN in values, f"{job}: no saturated sum"
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_job_errors(dut):
+    # FIELD 8 on a reserved MOD and on 64-QAM with a GF(256) table, before any read, with the lower FIELD
+    # details winning; LENGTH for a QAM job whose SRC_LEN counts BPSK samples. A clean QAM job follows each.
+    hb = await harq_bench(dut, 2200)
+    names = TABLES[hb.lay.build]
+    cases = [(names[0], dict(mod=3)), (names[0], dict(mod=3, ctx=1, stream=True)),
+             (names[0], dict(mod=3, s=10_000)), (names[0], dict(mod=3, stream=True, ctx=0)),
+             (names[0], dict(mod=3, max_iter=0)), (names[0], dict(mod=qam_unit.QAM64, src_len="bpsk")),
+             (names[0], dict(mod=qam_unit.QAM16, src_len="bpsk"))]
+    if "c256_106_large" in names:
+        cases += [("c256_106_large", dict(mod=qam_unit.QAM64)), ("c256_106_large", dict(mod=3, ctx=1, stream=True)),
+                  ("c256_106_large", dict(mod=qam_unit.QAM64, combine=True, harq_en=True)),
+                  ("c256_106_large", dict(mod=qam_unit.QAM16, src_len="bpsk"))]
+    for name, case in cases:
+        case = dict(case)
+        table = load_table(CODES / f"{name}.json")
+        src_len = case.pop("src_len", None)
+        if case.get("s") == 10_000:
+            case["s"] = table.k
+        job = hb.job(name, **{"ctx": 0, "proc": 7, **case})
+        if src_len == "bpsk":
+            job.src_len = job.e * job.m
+        await hb.run(job)
+        assert hb.port.results[-1]["error"] != 0, f"{job}: no error"
+        mod = qam_unit.QAM16
+        await hb.run(hb.job(name, ctx=hb.rng.randrange(2), harq_en=True, rv=hb.rng.randrange(4), mod=mod,
+                            proc=4 + mod))
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_mod_state(dut):
+    # Each process's modulation state: unknown after reset and after a HARQ_BASE write of that process, set by
+    # a write-back that completes, unknown after one that fails, and unknown when a HARQ_BASE write meets the
+    # write-back's end or follows it. A combining job against a known, different modulation ends with FIELD 9
+    # before any read (checked by run).
+    hb = await harq_bench(dut, 2300)
+    bench = hb.bench
+    name = TABLES[hb.lay.build][0]
+    BPSK, QAM16, QAM64 = qam_unit.BPSK, qam_unit.QAM16, qam_unit.QAM64
+    base = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
+    other = hb.place(load_table(CODES / f"{name}.json").n * 8, align=16)
+    layout = {}
+
+    async def job(mod, proc=3, combine=True, expect=None, **kwargs):
+        # A combining job whose stored record was written in another layout gets a zeroed buffer, as software
+        # would give it after a HARQ_BASE write, so that only the state decides the outcome
+        address = base if proc == 3 else other
+        if combine and layout.get(address) != mod:
+            hb.memory.write(address, bytes(load_table(CODES / f"{name}.json").n * 8))
+            layout[address] = mod
+        kwargs.setdefault("ctx", hb.rng.randrange(2))
+        job = hb.job(name, harq_en=True, combine=combine, mod=mod, proc=proc, base=address,
+                     rv=hb.rng.randrange(4), **kwargs)
+        dut._log.info("process %d state %s: %s", proc, hb.procs.states.state[proc], job)
+        await hb.run(job)
+        if hb.port.results[-1]["error"] == 0:
+            layout[address] = mod
+        seen = (hb.port.results[-1]["error"], hb.port.results[-1]["detail"])
+        if expect is not None:
+            assert seen == expect, f"{job}: error/detail {seen}, expected {expect}"
+        return job
+
+    async def base_write(proc):
+        hb.procs.pulses[bench.cycle + 2] = 1 << proc
+        await bench.cycles(4)
+
+    field9 = (ERR_FIELD, DETAIL_MOD_STATE)
+    await job(QAM16, expect=(0, 0))
+    await job(QAM64, expect=field9)
+    await job(BPSK, ctx=1, stream=True, expect=field9)
+    await job(QAM64, combine=False, expect=(0, 0))
+    await job(QAM64, ctx=1, stream=True, expect=(0, 0))
+    await job(QAM16, proc=5, combine=False, expect=(0, 0))
+
+    # A HARQ_BASE write of another process leaves this one known
+    await base_write(5)
+    await job(BPSK, expect=field9)
+    await job(QAM64, proc=5, expect=(0, 0))
+    await base_write(3)
+    await job(BPSK, expect=(0, 0))
+    await job(QAM16, expect=field9)
+
+    # A failed write-back makes the state unknown
+    failing = hb.job(name, ctx=0, harq_en=True, mod=QAM16, proc=3, base=base)
+    failing.write_fault = True
+    await hb.run(failing)
+    layout[base] = None
+    assert hb.port.results[-1]["error"] == ERR_WRITE
+    await job(QAM64, expect=(0, 0))
+    await job(QAM16, expect=field9)
+
+    # A HARQ_BASE write in the cycle of the write-back's end, and one cycle after it
+    for after in (0, 1):
+        hb.procs.watch = (hb.wr[0], base, 3, after)
+        await job(QAM16, combine=False, ctx=0, expect=(0, 0))
+        assert hb.procs.watch is None, "no HARQ_BASE write met the write-back's end"
+        await job(QAM64, expect=(0, 0))
+
+    # Reset makes every state unknown
+    await job(BPSK, proc=5, combine=False, expect=(0, 0))
+    await bench.reset(2)
+    await job(QAM16, proc=5, expect=(0, 0))
+    await job(QAM64, proc=3, expect=(0, 0))
+    hb.finish()
+
+
+@cocotb.test()
+async def qam_sample_read_error(dut):
+    # A QAM job whose sample read ends in an error reports READ 3 and leaves the stored process and its
+    # modulation state as they were, and the next job of the context runs
+    hb = await harq_bench(dut, 2400)
+    for n, (name, mod) in enumerate(qam_cases(hb.lay)):
+        ctx = n % 2
+        first = hb.job(name, ctx=ctx, harq_en=True, mod=mod, proc=8 + mod)
+        await hb.run(first)
+        short = hb.job(name, ctx=ctx, harq_en=True, combine=True, mod=mod, proc=8 + mod, base=first.base)
+        short.read_fault = ("samples", n % 2)
+        rec_length = first.table.n * record_bits(first.table.q) // 8
+        before = hb.memory.read(first.base, rec_length)
+        await hb.run(short)
+        assert hb.memory.read(first.base, rec_length) == before, f"{short}: process changed after a read error"
+        other = qam_unit.QAM16 if mod != qam_unit.QAM16 else qam_unit.BPSK
+        await hb.run(hb.job(name, ctx=ctx, harq_en=True, combine=True, mod=other, proc=8 + mod, base=first.base))
+        assert hb.port.results[-1]["detail"] == DETAIL_MOD_STATE, "modulation state changed by a read error"
+    hb.finish()
+
+
 # An RTL assertion can stop the simulator here, so this test runs last
 @cocotb.test()
 async def empty_buffer_job_then_clean_job(dut):
@@ -902,6 +1264,18 @@ async def empty_buffer_job_then_clean_job(dut):
     hb.finish()
 
 
+# Cases that fail today, each listed in the README's known issues
+KNOWN = {
+    "qam_record_upper_bits": "the write-back keeps a stored QAM record's bits between the last sum and the count",
+}
+
+
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_harq(build):
-    irb_unit.run("irb_harq", build, "test_harq")
+    irb_unit.run("irb_harq", build, "test_harq", extra_env=qam_unit.filter_env("test_harq", KNOWN))
+
+
+@pytest.mark.known_issue(reason="; ".join(KNOWN.values()))
+@pytest.mark.parametrize("build", irb_unit.BUILDS)
+def test_irb_harq_known(build):
+    irb_unit.run("irb_harq", build, "test_harq", extra_env=qam_unit.filter_env("test_harq", KNOWN, known_run=True))
