@@ -217,6 +217,15 @@ module irb_harq_acc
 
   assign qam = i_mod != MOD_BPSK;
 
+  // Bits of the used QAM sums
+  logic [FLAT_W-1:0] used_mask;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < FLAT_W; bit_index++) begin
+      used_mask[bit_index] = bit_index < QSUM_W * int'(i_dims);
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < ACC_BANKS; b++) begin
       logic [FLAT_W-1:0] flat;
@@ -242,6 +251,8 @@ module irb_harq_acc
       wr_data[b] = old_entry[b];
       if (s2_r.write) begin
         wr_data[b] = s2_r.start;
+        // A stored QAM record is taken with its used sums only, so the write-back has zeros above them
+        if (qam) wr_data[b].rec.sums = s2_r.start.rec.sums & used_mask;
       end else if (s2_r.add && qam) begin
         // A QAM symbol received 15 times takes no more, so its sums stay those of its count
         if (!qam_full[b]) begin

@@ -210,17 +210,3 @@ def every_count_symbols(rng, q, mod, per_count):
 def seeded(seed):
     return random.Random(seed)
 
-
-# Known issues inside one cocotb module
-
-def filter_env(module, known, known_run=False, skipped=()):
-    """extra_env for irb_unit.run that runs a module's tests without its known issues, or only them.
-
-    A test filter makes cocotb ignore skip marks, so the tests that the build skips are left out by name.
-    """
-    if known_run:
-        return {"COCOTB_TEST_FILTER": rf"^{module}\.({'|'.join(known)})$"}
-    left_out = list(known) + list(skipped)
-    if not left_out:
-        return {}
-    return {"COCOTB_TEST_FILTER": rf"^{module}\.(?!({'|'.join(left_out)})$)"}

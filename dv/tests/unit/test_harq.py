@@ -1264,18 +1264,6 @@ async def empty_buffer_job_then_clean_job(dut):
     hb.finish()
 
 
-# Cases that fail today, each listed in the README's known issues
-KNOWN = {
-    "qam_record_upper_bits": "the write-back keeps a stored QAM record's bits between the last sum and the count",
-}
-
-
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_harq(build):
-    irb_unit.run("irb_harq", build, "test_harq", extra_env=qam_unit.filter_env("test_harq", KNOWN))
-
-
-@pytest.mark.known_issue(reason="; ".join(KNOWN.values()))
-@pytest.mark.parametrize("build", irb_unit.BUILDS)
-def test_irb_harq_known(build):
-    irb_unit.run("irb_harq", build, "test_harq", extra_env=qam_unit.filter_env("test_harq", KNOWN, known_run=True))
+    irb_unit.run("irb_harq", build, "test_harq")
