@@ -6,8 +6,8 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants equiv formal formal-known coverage coverage-clean \
-	synth pnr gls gls-top gls-top-small clean $(TEST_GROUPS)
+.PHONY: all venv check test known regress top-regress accuracy mutants-all model unit core top lint elab codes mutants mutants-ci equiv formal formal-known \
+	coverage coverage-clean coverage-ci $(addprefix coverage-ci-,$(BUILDS)) synth pnr gls gls-top gls-top-small clean $(TEST_GROUPS)
 
 all: check
 
@@ -15,15 +15,18 @@ all: check
 FORMAL_PROOFS := $(shell dv/formal/run.sh --list 2>/dev/null)
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
-# What CI runs. make -j starts the prerequisites in this order, longest first by the wall times of a
-# two-core run, so that the cores stay busy to the end. The aggregate targets after CHECK_ORDER only
+# What CI runs. The test groups of CI run once, on coverage models, and each build's coverage report
+# follows its groups. make -j starts the prerequisites in this order, longest first by the wall times of
+# a two-core run, so that the cores stay busy to the end. The aggregate targets after CHECK_ORDER only
 # collect the groups listed in it and the short proofs.
-CHECK_ORDER := top-large top-small core-small unit-large unit-small \
-	mutants elab-large model equiv $(filter formal-stream formal-stream_owner formal-sched_record,$(FORMAL_TARGETS)) \
-	$(filter formal-pick_bulk_other formal-pick_urg_other formal-sched_cover formal-fetch,$(FORMAL_TARGETS)) \
-	lint-large elab-small lint-small
+CI_GROUPS := top-large top-small core-small unit-large unit-small
 
-check: $(CHECK_ORDER) test mutants equiv formal lint elab
+CHECK_ORDER := $(addprefix coverage-,$(CI_GROUPS)) \
+	mutants-ci elab-large model equiv $(filter formal-stream formal-stream_owner formal-sched_record,$(FORMAL_TARGETS)) \
+	$(filter formal-pick_bulk_other formal-pick_urg_other formal-sched_cover formal-fetch,$(FORMAL_TARGETS)) \
+	lint-large elab-small lint-small coverage-ci-small coverage-ci-large
+
+check: $(CHECK_ORDER) coverage-ci mutants-ci equiv formal lint elab
 
 $(VENV)/.stamp: dv/requirements.txt
 	$(PYTHON_BASE) -m venv $(VENV)
@@ -92,8 +95,15 @@ codes: venv
 # CI runs the rows caught by unit tests; the rows caught by decoder-core and top-level tests each build
 # the whole core or top, which two cores cannot fit in CI's time, so they run with make mutants-all.
 # The unit groups have just passed every row's test on this tree, so the runner skips its own baselines.
+# In CI (mutants-ci) those are the coverage runs of the unit groups. The copies build plain models,
+# because IRB_COVERAGE is set only for the coverage groups' own pytest.
+MUTANTS_UNIT = $(PY) dv/mutants/run.py --eligible --scope unit --no-baselines --jobs $(JOBS)
+
 mutants: unit-small unit-large
-	$(TIMED) $(PY) dv/mutants/run.py --eligible --scope unit --no-baselines --jobs $(JOBS)
+	$(TIMED) $(MUTANTS_UNIT)
+
+mutants-ci: coverage-unit-small coverage-unit-large
+	$(TIMED) $(MUTANTS_UNIT)
 
 mutants-all: venv
 	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
@@ -117,16 +127,27 @@ $(FORMAL_TARGETS): formal-%:
 formal-known:
 	$(TIMED) dv/formal/run.sh --known
 
-# Line, branch and cover-point coverage, outside CI. The unit, decoder-core and top-level tests of
-# both builds run on coverage models under build/coverage/sim, longest group first, and
-# dv/coverage/report.py merges each build's data into build/coverage/<build>/summary.txt and annotated/.
-# Both reports are written before the target fails on either.
+# Line, branch and cover-point coverage. The tests run on coverage models under build/coverage/sim,
+# and dv/coverage/report.py merges each build's data into build/coverage/<build>/summary.txt and
+# annotated/, failing below 90 % of lines or branch arms, on a cover point not hit or on missing data.
+# make coverage runs the unit, decoder-core and top-level tests of both builds, longest group first,
+# and writes both reports before it fails on either. CI runs its own groups (CI_GROUPS) this way and
+# reports each build once its groups are done (coverage-ci-<build>), so the large build's report
+# there has no decoder-core runs.
 COVERAGE_GROUPS := core-large top-large top-small core-small unit-large unit-small
 
 coverage: $(addprefix coverage-,$(COVERAGE_GROUPS))
 	status=0; for build in $(BUILDS); do \
-	  $(PY) dv/coverage/report.py --build $$build || status=1; \
+	  $(PY) dv/coverage/report.py --build $$build --expect unit core top || status=1; \
 	done; exit $$status
+
+coverage-ci: $(addprefix coverage-ci-,$(BUILDS))
+
+coverage-ci-small: $(addprefix coverage-,$(filter %-small,$(CI_GROUPS)))
+	$(TIMED) $(PY) dv/coverage/report.py --build small --expect $(patsubst %-small,%,$(filter %-small,$(CI_GROUPS)))
+
+coverage-ci-large: $(addprefix coverage-,$(filter %-large,$(CI_GROUPS)))
+	$(TIMED) $(PY) dv/coverage/report.py --build large --expect $(patsubst %-large,%,$(filter %-large,$(CI_GROUPS)))
 
 coverage-clean:
 	rm -rf build/coverage/data

@@ -15,6 +15,13 @@ BUILDS = ("small", "large")
 # The coverage kinds of a --coverage-line --coverage-user build, by the page prefix of a point
 KINDS = {"v_line": "line", "v_branch": "branch", "v_user": "user"}
 
+# A test group's runs, by their model's folder (irb_ecn_small, core_large, top_small)
+GROUPS = {
+    "unit": lambda model: model.startswith("irb_"),
+    "core": lambda model: model.startswith("core_"),
+    "top": lambda model: model.startswith("top_"),
+}
+
 POINT = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
 
 
@@ -219,6 +226,8 @@ def main():
                              "build/coverage/<build> with --build)")
     parser.add_argument("--exclude", type=Path, action="append",
                         help="file of modules left out of the scope, each with its reason (default exclude.txt)")
+    parser.add_argument("--expect", nargs="+", choices=GROUPS, default=[],
+                        help="test groups (unit, core, top) that must have left data for the build")
     parser.add_argument("--without-top", action="store_true",
                         help="the top-level tests did not run, so the modules only they reach leave the scope")
     args = parser.parse_args()
@@ -235,6 +244,11 @@ def main():
         if not sources:
             raise CoverageError(f"no coverage data files in {args.data}" + (f" for the {args.build} build"
                                                                               if args.build else ""))
+        absent = [group for group in args.expect
+                  if not any(GROUPS[group](source.name.split(".", 1)[0]) for source in sources)]
+        if absent:
+            raise CoverageError(f"no coverage data from the {', '.join(absent)} tests"
+                                + (f" of the {args.build} build" if args.build else ""))
         in_scope, excluded = modules_in_scope(args.exclude, (args.build,) if args.build else BUILDS)
 
         # Each run is read here, because the point numbers of one source line differ between builds, so

@@ -500,8 +500,11 @@ def verilator(public=(), ports_only=True):
                 data.unlink(missing_ok=True)
                 plusargs = [*plusargs, f"+verilator+coverage+file+{data}"]
                 results_xml = None if results_xml is None else str(results_xml)
-            return super().test(*args, build_dir=build_dir, test_dir=test_dir, results_xml=results_xml,
-                                plusargs=plusargs, **kwargs)
+            results = super().test(*args, build_dir=build_dir, test_dir=test_dir, results_xml=results_xml,
+                                   plusargs=plusargs, **kwargs)
+            if coverage_on():
+                assert data.is_file(), f"the simulation wrote no coverage data to {data}"
+            return results
 
     return Verilator()
 
