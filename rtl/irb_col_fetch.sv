@@ -56,7 +56,7 @@ module irb_col_fetch
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) req_idx_r <= '0;
+    if (!i_rst_n || i_clear) req_idx_r <= '0;
     else if (o_col_req && i_col_ack) req_idx_r <= req_idx_r + 1'b1;
   end
 

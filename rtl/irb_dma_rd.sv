@@ -355,11 +355,13 @@ module irb_dma_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      split_valid_r <= '0;
-      slot_busy_r   <= '0;
-      flush_pend_r  <= '0;
-      ar_rr_r       <= '0;
-      dr_rr_r       <= '0;
+      split_valid_r  <= '0;
+      split_first_r  <= '0;
+      slot_busy_r    <= '0;
+      flush_pend_r   <= '0;
+      ar_rr_r        <= '0;
+      dr_rr_r        <= '0;
+      slot_drained_r <= '{default: '0};
       for (int i = 0; i < RD_IDS; i++) begin
         list_wr_r[i]  <= '0;
         list_rcv_r[i] <= '0;
@@ -444,13 +446,18 @@ module irb_dma_rd
 
   // Beats in and errors per slot, written from R2
   always_ff @(posedge i_clk) begin
-    if (ar_grant) begin
-      slot_avail_r[ar_slot] <= '0;
-      slot_err_r[ar_slot]   <= 1'b0;
-    end
-    if (r2_valid_r) begin
-      slot_avail_r[r2_slot_r] <= (BURST_W + 1)'(r2_beat_r) + 1'b1;
-      if (r2_err_r) slot_err_r[r2_slot_r] <= 1'b1;
+    if (!i_rst_n) begin
+      slot_avail_r <= '{default: '0};
+      slot_err_r   <= '0;
+    end else begin
+      if (ar_grant) begin
+        slot_avail_r[ar_slot] <= '0;
+        slot_err_r[ar_slot]   <= 1'b0;
+      end
+      if (r2_valid_r) begin
+        slot_avail_r[r2_slot_r] <= (BURST_W + 1)'(r2_beat_r) + 1'b1;
+        if (r2_err_r) slot_err_r[r2_slot_r] <= 1'b1;
+      end
     end
   end
 

@@ -205,6 +205,7 @@ module irb_dma_wr_queue
     if (!i_rst_n) begin
       active_r     <= 1'b0;
       rr_r         <= '0;
+      first_r      <= 1'b0;
       burst_open_r <= 1'b0;
       buf_count_r  <= '0;
     end else begin

@@ -377,7 +377,8 @@ module irb_ecn
   end
 
   always_ff @(posedge i_clk) begin
-    flags_r <= flags_nxt;
+    if (!i_rst_n) flags_r <= '0;
+    else flags_r <= flags_nxt;
   end
 
   // Output write port, after the scaler when the outputs are scaled
@@ -493,7 +494,9 @@ module irb_ecn
   assign write_floor = least_nxt;
 
   always_ff @(posedge i_clk) begin
-    if (write_run) begin
+    if (!i_rst_n) begin
+      least_r <= '1;
+    end else if (write_run) begin
       least_r <= least_nxt;
     end
   end
@@ -581,7 +584,9 @@ module irb_ecn
       write_entry.val : listed_least_base;
 
   always_ff @(posedge i_clk) begin
-    if (write_run) begin
+    if (!i_rst_n) begin
+      listed_least_r <= '1;
+    end else if (write_run) begin
       listed_least_r <= listed_least_nxt;
     end
   end

@@ -316,7 +316,7 @@ module irb_enc
   assign unpack_sym = sym_t'(gear_out) & ((field_r == FIELD_GF256) ? sym_t'(8'hFF) : sym_t'(8'h3F));
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) info_idx_r <= '0;
+    if (!i_rst_n || state_r == ENC_CHECK) info_idx_r <= '0;
     else if (unpack_write) info_idx_r <= info_idx_r + 1'b1;
   end
 
@@ -367,7 +367,7 @@ module irb_enc
 
   // Staircase walk in natural row order
   always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) walk_idx_r <= '0;
+    if (!i_rst_n || state_r == ENC_CHECK) walk_idx_r <= '0;
     else if (state_r == ENC_STAIR && walk_idx_r != m_r) walk_idx_r <= walk_idx_r + 1'b1;
   end
 
@@ -403,7 +403,7 @@ module irb_enc
   );
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) stair_done_r <= '0;
+    if (!i_rst_n || state_r == ENC_CHECK) stair_done_r <= '0;
     else if (stair_valid) stair_done_r <= stair_done_r + 1'b1;
   end
 
@@ -430,7 +430,7 @@ module irb_enc
   assign cw_rd_addr = seq_col;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ENC_CHECK) sent_r <= '0;
+    if (!i_rst_n || state_r == ENC_CHECK) sent_r <= '0;
     else if (seq_step) sent_r <= sent_r + 1'b1;
   end
 

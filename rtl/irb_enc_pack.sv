@@ -60,7 +60,7 @@ module irb_enc_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
+    if (!i_rst_n || i_clear) begin
       acc_r  <= '0;
       fill_r <= '0;
     end else begin

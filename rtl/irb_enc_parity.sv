@@ -54,7 +54,7 @@ module irb_enc_parity
   assign o_row_pos  = row_idx_t'(row_req_idx_r);
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) row_req_idx_r <= '0;
+    if (!i_rst_n || i_clear) row_req_idx_r <= '0;
     else if (o_row_req && i_row_ack) row_req_idx_r <= row_req_idx_r + 1'b1;
   end
 
@@ -90,7 +90,7 @@ module irb_enc_parity
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) synd_done_r <= '0;
+    if (!i_rst_n || i_clear) synd_done_r <= '0;
     else if (synd_valid) synd_done_r <= synd_done_r + 1'b1;
   end
 

@@ -436,7 +436,7 @@ module irb_planner
 
   // Virtual time starts at -1, so the job's first row plans at 0
   always_ff @(posedge i_clk) begin
-    if (i_start) last_time_r <= '1;
+    if (!i_rst_n || i_start) last_time_r <= '1;
     else if (valid_r[ST_ISSUE]) last_time_r <= issue_time;
   end
 
@@ -474,7 +474,7 @@ module irb_planner
 
   // A plan that starts inside an iteration counts that iteration from the launch row
   always_ff @(posedge i_clk) begin
-    if (i_start) iter_start_r <= '0;
+    if (!i_rst_n || i_start) iter_start_r <= '0;
     else if (valid_r[ST_WRITE] && pos_r[ST_WRITE] == '0) iter_start_r <= write_time_r;
   end
 

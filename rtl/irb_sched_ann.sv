@@ -124,7 +124,7 @@ module irb_sched_ann
   assign o_launch_done = launch_cnt_r == i_act_start_lat - 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (i_state != ISS_LAUNCH) begin
+    if (!i_rst_n || i_state != ISS_LAUNCH) begin
       launch_cnt_r <= '0;
       prep_due_r   <= '0;
       prep_group_r <= '0;

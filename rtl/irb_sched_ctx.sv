@@ -179,10 +179,12 @@ module irb_sched_ctx
   // Next row and launch state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      launched_r <= 1'b0;
-      fresh_r    <= 1'b0;
-      ended_r    <= 1'b0;
-      replan_r   <= 1'b0;
+      next_pos_r  <= '0;
+      next_iter_r <= iter_t'(1);
+      launched_r  <= 1'b0;
+      fresh_r     <= 1'b0;
+      ended_r     <= 1'b0;
+      replan_r    <= 1'b0;
     end else begin
       replan_r <= i_flush_own && present_r && !stopped_r && !o_stop && launched_r && !fresh_r;
       if (i_start) begin

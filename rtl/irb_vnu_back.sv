@@ -200,7 +200,7 @@ module irb_vnu_back
 
   // Mark the extrinsic entries that a message symbol met
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (!i_rst_n || i_valid) begin
       used_r <= '0;
     end else if (cand_busy_r && cand_half_r == HALF_MSG) begin
       used_r <= used_r | (msg_head_live[0] ? hit_vector[0] : '0) |
