@@ -136,29 +136,34 @@ formal-known:
 # there has no decoder-core runs.
 COVERAGE_GROUPS := core-large top-large top-small core-small unit-large unit-small
 
+# The reports read only the data written since this make started, so no clean step has to run before
+# the groups (a prerequisite with a recipe would hold them back behind the short jobs under make -j)
+COVERAGE_SINCE := $(shell date +%s)
+REPORT = $(PY) dv/coverage/report.py --since $(COVERAGE_SINCE)
+
 coverage: $(addprefix coverage-,$(COVERAGE_GROUPS))
 	status=0; for build in $(BUILDS); do \
-	  $(PY) dv/coverage/report.py --build $$build --expect unit core top || status=1; \
+	  $(REPORT) --build $$build --expect unit core top || status=1; \
 	done; exit $$status
 
 coverage-ci: $(addprefix coverage-ci-,$(BUILDS))
 
 coverage-ci-small: $(addprefix coverage-,$(filter %-small,$(CI_GROUPS)))
-	$(TIMED) $(PY) dv/coverage/report.py --build small --expect $(patsubst %-small,%,$(filter %-small,$(CI_GROUPS)))
+	$(TIMED) $(REPORT) --build small --expect $(patsubst %-small,%,$(filter %-small,$(CI_GROUPS)))
 
 coverage-ci-large: $(addprefix coverage-,$(filter %-large,$(CI_GROUPS)))
-	$(TIMED) $(PY) dv/coverage/report.py --build large --expect $(patsubst %-large,%,$(filter %-large,$(CI_GROUPS)))
+	$(TIMED) $(REPORT) --build large --expect $(patsubst %-large,%,$(filter %-large,$(CI_GROUPS)))
 
 coverage-clean:
 	rm -rf build/coverage/data
 
-coverage-unit-%: venv coverage-clean
+coverage-unit-%: venv
 	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/unit -k "[$*]"
 
-coverage-core-%: venv coverage-clean
+coverage-core-%: venv
 	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/core -k "$*-"
 
-coverage-top-%: venv coverage-clean
+coverage-top-%: venv
 	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/top -k "$*-"
 
 lint: $(addprefix lint-,$(BUILDS))

@@ -10,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TARGET = 90.0
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
 BUILDS = ("small", "large")
 
 # The coverage kinds of a --coverage-line --coverage-user build, by the page prefix of a point
@@ -177,6 +178,36 @@ def cover_counts(points, in_scope):
     return counts
 
 
+def planned_covers(build):
+    """The cover properties that the test plan's coverage table lists, as (unit, property).
+
+    A name written as a bare suffix (``_gf256``) replaces the last part of the name before it.
+    GF(256) properties are built only in the large build.
+    """
+    lines = TEST_PLAN.read_text().splitlines()
+    header = next((n for n, text in enumerate(lines) if text.split()[:3] == ["Corner", "Unit", "Cover"]), None)
+    if header is None or not lines[header + 1].startswith("="):
+        raise CoverageError(f"{TEST_PLAN.name} has no table of cover properties")
+    unit_at = lines[header].index("Unit")
+    names_at = lines[header].index("Cover")
+    planned = set()
+    unit = previous = None
+    for text in lines[header + 2:]:
+        if text.startswith("="):
+            break
+        unit = text[unit_at:names_at].strip() or unit
+        for name in re.findall(r"``(\w+)``", text[names_at:]):
+            if name.startswith("_"):
+                if previous is None:
+                    raise CoverageError(f"{TEST_PLAN.name}: cover property suffix {name} follows no name")
+                name = previous.rsplit("_", 1)[0] + name
+            previous = name
+            planned.add((unit, name))
+    if not planned:
+        raise CoverageError(f"{TEST_PLAN.name} lists no cover property")
+    return {(unit, name) for unit, name in planned if build != "small" or not name.endswith("_gf256")}
+
+
 def write_summary(path, figures, in_scope, excluded, sources, returns, build=None, covers=None):
     counted = [figures[m] for m in figures if m in in_scope]
     total = {kind: [sum(f[kind][0] for f in counted), sum(f[kind][1] for f in counted)]
@@ -226,6 +257,8 @@ def main():
                              "build/coverage/<build> with --build)")
     parser.add_argument("--exclude", type=Path, action="append",
                         help="file of modules left out of the scope, each with its reason (default exclude.txt)")
+    parser.add_argument("--since", type=float,
+                        help="only the data files written at or after this time (seconds since the epoch)")
     parser.add_argument("--expect", nargs="+", choices=GROUPS, default=[],
                         help="test groups (unit, core, top) that must have left data for the build")
     parser.add_argument("--without-top", action="store_true",
@@ -241,6 +274,8 @@ def main():
         sources = sorted(args.data.glob("*.dat"))
         if args.build:
             sources = [source for source in sources if source.name.split(".", 1)[0].endswith(f"_{args.build}")]
+        if args.since is not None:
+            sources = [source for source in sources if source.stat().st_mtime >= args.since]
         if not sources:
             raise CoverageError(f"no coverage data files in {args.data}" + (f" for the {args.build} build"
                                                                               if args.build else ""))
@@ -268,8 +303,9 @@ def main():
         figures = summarize(points)
         missing = [m for m in in_scope if m not in figures or not figures[m]["line"][1]]
         summary = args.out / "summary.txt"
+        covers = cover_counts(points, set(in_scope))
         total = write_summary(summary, figures, in_scope, excluded, sources, missed_returns(points), args.build,
-                              cover_counts(points, set(in_scope)))
+                              covers)
         print(summary.read_text(), end="")
         if missing:
             raise CoverageError(f"no line coverage data for modules in the scope: {', '.join(missing)}")
@@ -279,6 +315,15 @@ def main():
 
     short = [f"{kind} coverage below the {TARGET:.0f} % target" for kind in ("line", "branch")
              if percent(total[kind]) < TARGET]
+    # Every cover property of the test plan must be in the data, and no other
+    try:
+        planned = planned_covers(args.build)
+    except (CoverageError, OSError) as error:
+        print(f"coverage: {error}", file=sys.stderr)
+        return 2
+    found = {(module, name.split(" (line", 1)[0]) for module, name in covers}
+    short += [f"cover property {unit}.{name} of the test plan is not in the data" for unit, name in sorted(planned - found)]
+    short += [f"cover property {unit}.{name} is not in the test plan" for unit, name in sorted(found - planned)]
     # The test plan's cover points must exist and every one must be hit
     hit, points = total["user"]
     if not points:
