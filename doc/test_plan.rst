@@ -351,14 +351,13 @@ It gives this chain: irb_out's stream valid (cycle 1167), irb_dec's packer state
 The decisions of lanes 0 and 1 of pipeline 0 are X from the first row on, and so is the value of every entry of lane 0's channel list, whose symbols are known.
 In irb_chan that value comes through the margin and the reciprocal product from ``dhd_r``, the distance accumulator, whose bit 19 stays X through the clear by the first square in the same way as ``lane_r`` above.
 ``dhd_r`` had no reset in ``rtl/irb_chan.sv``.
-Two other accumulators of the datapath are cleared the same way and have no reset, ``acc_r`` in irb_vnu_front (cleared by the normalization start) and ``least_r`` and ``listed_least_r`` in irb_ecn (set to all ones by the first write), and a search of the RTL for clears written as a conditional expression on the register itself found no other without reset.
-Clears written as a branch of their own, as ``lane_r``'s was, have not been searched for.
+Two other accumulators of the datapath were cleared the same way without a reset, ``acc_r`` in irb_vnu_front (cleared by the normalization start) and ``least_r`` and ``listed_least_r`` in irb_ecn (set to all ones by the first write).
 
 As an experiment, and not as a fix, we gated the D input of those flip-flops with ``i_rst_n`` in a copy of the inlined netlists (a synchronous reset on 91 flip-flops of the three modules' netlists) and ran the decode test's steps on it with the same seed.
 It passed: the load, then the frame decoded in three iterations and converged, checked against the model, in about 3,140 cycles, 629 s and 2.7 GB.
 With ``dhd_r`` alone gated it failed as before, at cycle 1168 on ``m_axis_tvalid``, and with ``dhd_r`` and ``acc_r`` gated (37 flip-flops of the two modules' netlists) it passed again, in 604 s.
 ``dhd_r`` and ``acc_r`` are now reset in the RTL, and with them the whole ``make gls-top-small`` (synthesis of every unit and level, assembly, build and both tests) passed on the release RTL in 1,760 s, with the results in the table above.
-irb_ecn's two registers were not needed by this test and are not reset, which the README's known issues list.
+irb_ecn's two registers were not needed by this test and were reset later, with the others of Registers without reset below, after this run.
 Verilator's random start (``make gls-top``) cannot show this kind of failure, because every register holds 0 or 1 there.
 
 Netlists in the top
@@ -380,6 +379,48 @@ irb_ecn's netlist from ``make gls`` is at BANKS = 2, and every ECN of the large 
 
 In its last run, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
 The Verilator build took 1,014 s and the ten runs about a minute, with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
+
+Registers without reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After the two failures of the small top's netlist we read every unit of ``rtl/`` for the same pattern: a register without reset that an event clears or sets, or that accumulates after such a clear, and whose value reaches control or an output.
+A register that is only loaded from its inputs before it is read, such as a pipeline stage or a data field qualified by a reset valid bit, is not of this kind and was left alone.
+To be sure no block was skipped, a script (not kept in the project) listed every register without reset that is assigned a constant or depends on its own value, and we read each one it listed.
+These registers are now reset, each to the value of its clear:
+
+===================  ===============================================================  ============================================
+Unit                 Registers                                                        Cleared or set by
+===================  ===============================================================  ============================================
+irb_ecn              ``least_r``, ``listed_least_r``, ``flags_r``                     the first write of a row, step 0 of a row
+irb_vnu_back         ``used_r``                                                       the input valid
+irb_planner          ``last_time_r``, ``iter_start_r``                                the plan start
+irb_sched_ann        ``launch_cnt_r``, ``prep_due_r``, ``prep_group_r``,              leaving the launch state
+                     ``prep_lane_r``, ``prep_idx_r``
+irb_sched_ctx        ``next_pos_r``, ``next_iter_r``                                  the job start
+irb_enc              ``info_idx_r``, ``walk_idx_r``, ``stair_done_r``, ``sent_r``     the check state
+irb_enc_pack         ``acc_r``, ``fill_r``                                            the clear input
+irb_enc_parity       ``row_req_idx_r``, ``synd_done_r``                               the clear input
+irb_col_fetch        ``req_idx_r``                                                    the clear input
+irb_dma_rd           ``split_first_r``, ``slot_drained_r``, ``slot_avail_r``,         a request, a burst grant
+                     ``slot_err_r``
+irb_dma_wr_queue     ``first_r``                                                      a request
+===================  ===============================================================  ============================================
+
+Registers of the same kind remain without reset in these files:
+
+===================  ====  ===================================================================================
+File                 Line  Register
+===================  ====  ===================================================================================
+irb_code_edge.sv     110   ``weight_r``, column weights cleared by the clear input (column checks)
+irb_code_edge.sv     142   ``wr_pos_r``, row write position cleared by the clear input (``o_row_wr_pos``)
+irb_chan_merge.sv    155   ``next_b_r``, flipped head emptied between streams (the merge pick)
+irb_harq_job.sv      370   ``init_idx_r``, ``wb_idx_r``, ``sent_r``, cleared in the check state (the operations)
+irb_harq_rd.sv       80    ``half_r``, record half cleared by the clear input and toggled (``o_rec``)
+irb_host_result.sv   73    ``res_r`` error and detail and ``out_err_r``, cleared at a job's allocation
+===================  ====  ===================================================================================
+
+With the resets in place, ``make lint`` and ``make elab`` pass, and so do the unit tests of the changed units and of the units that hold them (``test_ecn``, ``test_cnu``, ``test_vnu_back``, ``test_sched``, ``test_enc``, ``test_dma`` and ``test_harq``, 8 runs per build, 276 s on the small build and 349 s on the large build on plain models), and CI's run of Coverage below ran every test on this RTL.
+The changed units have not been synthesized, laid out or simulated at gate level since, so the figures of Synthesis and timing and Layout (microarchitecture specification) and of the gate-level runs above are those of the RTL before the resets.
 
 Coverage
 --------
