@@ -1238,6 +1238,7 @@ Slack floor
 A unit that is laid out here is signed off on its routed timing at both corners (see Layout).
 The others are too large for this machine and are signed off on the timing of ``make synth`` alone, so each of them must close there with at least 500 ps of setup slack.
 That is about what the laid-out units lost between synthesis and routing at the slow corner, where the wires, the clock tree and its skew add delay that synthesis does not see.
+The floor is an estimate from those losses and not a routed figure.
 Each row below compares the two runs of the same RTL.
 
 ==============  ===============  ======================  ========
@@ -1391,7 +1392,9 @@ Layout
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
 ``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
-The whole decoder and the units above 60,000 cells are not laid out (see the README's known issues).
+Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599).
+Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.
+They are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps, see Slack floor), and the levels above the units and the whole top of either build are not laid out either.
 irb_enc is laid out at the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
 
 Port delays
@@ -1435,5 +1438,5 @@ The rows of irb_vnu_front and irb_chan are their runs on the release RTL, with t
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
 irb_out and irb_enc ran on three and four cores.
-irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine and was stopped by hand, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
+irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine, and was stopped by hand when the machine's free memory fell to 1 GB, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).

@@ -201,6 +201,9 @@ A bulk job cut while it is suspended stops at the cut, which its STOP_TS (its la
 The cut comes in the first cycle in which a launch at its kept row would write back the rest of its iteration after the deadline, so at the latest D - START_LAT - W with W from the plan of that rest, and it can come after urgent jobs that the T_bulk sum leaves out.
 T_bulk is therefore checked for such a job with its end allowed up to 64 cycles past its deadline, and ``cut_while_suspended`` holds its output to 64 cycles after the latest cut.
 
+Every urgent job of every top-level test that runs without write back-pressure is held to the urgent latency targets (``top_bench.Bench.check_urgent_targets``).
+The tests with random write back-pressure check only that their jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
+
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 A test that fails is marked ``known_issue`` and listed in the README, and none is marked today.
 The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
@@ -246,7 +249,7 @@ irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: re
                o_wr_req_valid, o_wr_data_valid, o_busy
 =============  ===============================================  ==========================================  ======
 
-In the last run, on this RTL, every unit passed both checks in 606 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
+In the last run, on the RTL before this release's changes, every unit passed both checks in 606 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
 The times above are the two checks of each unit in that run, without its synthesis, and irb_out's includes its RTL run.
 None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.
 
@@ -260,7 +263,7 @@ The other large units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq 
 With zero delay each clock buffer passes the edge on one delta cycle later, so a flip-flop behind fewer buffers than another could change its output before the other samples it.
 ``run.py`` therefore first checks that every flip-flop and macro clock pin is the same number of buffers and inverters from ``i_clk``, and fails otherwise.
 A layout of irb_vnu_front from the same irb_vnu_front RTL, by the flow of ``make pnr`` with a later revision of ``syn/constraint.sdc``, gave a ``6_final.v`` whose clock tree is four cells deep to each of its 2,685 flip-flops, and that netlist passed both checks in 68 s.
-The other units' netlists after layout have not been simulated.
+The other units' netlists after layout have not been simulated, and irb_vnu_front's was of RTL earlier than the release's.
 The small build's unit netlists are simulated only inside its whole top, below.
 
 The small top's netlist
@@ -377,7 +380,7 @@ Then the six C64[142,71] frames of ``test_decode.py``'s awgn_frames (``dv/gls/te
 The netlists' flip-flops must take ``i_clk`` with no buffer in front, as the RTL's do, so that both update on the same edge.
 irb_ecn's netlist from ``make gls`` is at BANKS = 2, and every ECN of the large check node has BANKS = 3, so ``dv/gls/top.py --units irb_ecn`` synthesizes two more variants (BANKS 3, SCALED 0 and 1) and a wrapper picks one per instance; that path has been linted inside irb_cnu but not simulated.
 
-In its last run, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
+In its last run, on the RTL before this release's changes, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
 The Verilator build took 1,014 s and the ten runs about a minute, with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
 
 Registers without reset
@@ -457,6 +460,8 @@ In each build 14 of the missed points are function return arms that Verilator 5.
 Of the other misses we looked at those of irb_cnu and irb_host_irq, and the rest have not been looked at.
 irb_cnu misses its constant function ``banks_needed``, which is evaluated only at elaboration, and on the small build also its GF(256) output arm.
 Both missed lines of irb_host_irq are the arm that holds the age counter at 2^32 - 1, which takes 2^32 cycles.
+The last ``make coverage``, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), passed every test and measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build, in 14 minutes with four groups at a time on five cores.
+
 On the large build irb_host_regs has 85.2 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
@@ -545,7 +550,9 @@ We found no one-line fault that moves the result to the error and still drains t
 p5-07 is the row that the timestamp check itself catches.
 Its table test stops at ``last_beat_at_deadline``, and run alone against ``sample_stage_failure_timestamps`` (``--case``, 70 s) it fails that case too, with neither failed job's timestamps at two cycles after its TLAST handshake.
 
-CI (``make mutants``) runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+``make mutants`` runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+In CI the same run (``make mutants-ci``) follows the unit groups' coverage runs, which are the same tests on the same RTL with Verilator's coverage counters added.
+The copies themselves build plain models, because ``IRB_COVERAGE`` is set only for the coverage groups.
 The 22 rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
 
 The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2`` on the development machine while other work ran) took 2,642 s of wall time for the 56 rows up to p4-04 and their 16 baselines.
@@ -564,6 +571,9 @@ The last column names the tests that failed on the copy, from the run's log (``b
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
 
 =====  ================  ========  ================  ==============================================================================================================
+After this release's timing changes and the stream owner fix, the runner found the rows on the scheduler, irb_dma, irb_harq and the stream matcher again by their text and context (nine of them repointed to their moved lines), and they ran on the changed RTL.
+p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed.
+The logic that the release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made since, and ``test_mixed.py::cut_while_suspended`` has no row either.
 Row    File              Kind      Runs in           Caught by
 =====  ================  ========  ================  ==============================================================================================================
 d1-01  irb_planner       datapath  make mutants      test_sched: plan_context0, plan_context1 and more
@@ -699,7 +709,7 @@ sched_cover    irb_sched with the flush and    reach, not a proof: a flush behin
                convergence                     a later issue after it                                      cover 30
 =============  ==============================  ==========================================================  ==============  ======
 
-The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
+The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5 (it closed once at 12 in 6.3 minutes, outside CI).
 Its environment posts at most 2^SIZE - 1 entries and lets doorbell numbers rise by 1 to 3, because the other ring also takes numbers.
 The window proof assumes that irb_harq gives a job's go, if any, before it reports the end of the job's sample stage.
 

@@ -216,19 +216,27 @@ None of these is a data corruption or a hang.
 
 ## Known issues
 
-* The urgent latency targets are checked for every urgent job of every top-level test that runs without write back-pressure (`top_bench.Bench.check_urgent_targets`), but the tests with random write back-pressure check only that the jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
-* Decoding accuracy misses the 0.3 dB target: 0.52 dB on C64[142,71] and 0.83 dB on C256[106,53] (`make accuracy`), with the out-of-list offsets of the specification. The former out-of-list rule measured 0.81 and 1.32 dB. A sweep of both offsets from a quarter to four times their values found nothing better than the specification's pairs, and the best scale from 26/32 to 31/32, which is 31/32, reaches 0.46 and 0.79 dB (50 errors per point, `make accuracy` with the swept decoder `model:scale=31`). The tables keep 29/32, because 31/32 is no longer the requirements' scaling near 0.9 and the gain does not approach the target. The list caps of 16 and 24, which the requirements fix, cost more than the target on their own: a floating-point layered EMS with an exact max-sum check node, lists capped at n_m and the same out-of-list rule crosses 0.41 dB (C64[142,71]) and 0.74 dB (C256[106,53]) behind the QSPA, against 0.15 dB and 0.23 dB for the same decoder with full lists.
-* Timing is measured before placement for the units that are not laid out, and the whole design has not been synthesized as one run: the units are run at full size and the levels above them with black boxes, whose boundary paths are timed only against the port constraint. irb_sched is timed flattened on its netlist (`make synth`, `syn/synth_runs.txt`), because its hierarchical run takes over two and a half hours here. Every unit that is not laid out closes with at least 500 ps of setup slack in `make synth` (doc/architecture.rst, Synthesis and timing, Slack floor), about what the laid-out units lost between synthesis and routing, but that margin is an estimate and not a routed figure. irb_dma reports -2.3 ps of hold slack before placement, a register-file macro's input against a flip-flop with ideal clocks, which `make synth` counts as a failure because the flow's hold repair runs only after the clock tree. Its layout, where that repair runs, has +1.5 ps of hold slack at WC and +8.1 ps at BC.
-* Layout (`make pnr`): irb_vnu_front, irb_vnu_back, irb_prep, irb_ecn, irb_out, irb_chan and irb_dma of the large build, and irb_enc of the small build (32,359 cells, against 67,500 in the large build's synthesis), are laid out on the current RTL and constraint with no negative slack at either corner and no DRC violation (doc/architecture.rst, Layout). irb_ecn is laid out at the default BANKS of 2, not the 3 of the check nodes. irb_dma's first run was stopped by hand in its detailed routing at 16 GB, when the machine's free memory fell to 1 GB beside a CI run, and its second run, from the first one's global route, passed at 18.9 GB. irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599) are beyond what this machine routes, and even the small build has them at 80,000 to 143,000 cells (`make gls-top-small`'s unit runs), so no shipped size brings them under 60,000 cells; they are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps). The whole top of each build has not been laid out.
-* The top's netlist is simulated for the small build only. `make gls-top-small` assembles the small build's whole irb_top (2,101,275 cells) from its units' and levels' own netlists and runs it in Icarus from X, where it leaves a one-cycle reset with every control output known and decodes a C64[142,71] frame in three iterations against the model (3,141 cycles in 687 s), `make gls-top-small` taking 1,760 s in all. The run first failed in the table load and then in the decode, on registers without reset that the design clears before it reads them: the netlist's next-state logic of some of their bits takes the bit's own output both plain and inverted (`q & ~q`), which is known in hardware and x in simulation. The code loader's parse registers, irb_chan's distance sum and irb_vnu_front's running sum are now reset. `least_r` and `listed_least_r` in irb_ecn are cleared the same way and have no reset, and a search for such clears written as a branch of their own has not been made, so a longer gate-level run may find more. Icarus cannot elaborate this netlist with the library's cell models as modules within the 8 GB a run may take here (8.8 KB per cell), so each cell is replaced by its model's gates or one UDP per output, which `dv/gls/check_inline.py` holds to the models on every input in 0, 1 and x. The large build's top is not run at gate level as a whole: `make gls` holds seven large units to the check on their own netlists in Icarus, with a unit test in place of a top-level test, and `make gls-top` runs the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (with all its netlists in place Verilator had not finished building that top after 26 minutes at 12 GB). Verilator has no X, so that reset check asks every control output to take the same values under four random starts. With the library's UDP model of the flip-flop, irb_prep's netlist failed irb_pipe's first-fetch assertion in the top under Verilator 5.052, and with a behavioral model of the same cell (`dv/gls/verilator_flops.v`) it passes, so gls-top uses that model. The netlists after layout, except irb_vnu_front's of the earlier RTL, are not simulated, and `make gls` and `make gls-top` were last run on the RTL before this release's changes and have not been run again.
-* The channel list floor's clamp at 0 cannot be reached with the p and dmax that the loader accepts, so no test covers it.
-* Coverage (`make coverage`) counts procedural lines, branch arms and the cover properties of the test plan, not continuous assignments, expressions or toggles, and it runs outside CI. Its last run, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), with every test passing, measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build (which leaves out the 29 tests of `top_bench.REGRESS_ONLY`), in 14 minutes with four groups at a time on five cores. In each build 14 missed points are function return arms that Verilator 5.052 never counts, irb_cnu misses a constant function evaluated only at elaboration, and the age counter of irb_host_irq holding at 2^32 - 1 cannot be reached in simulation.
-* Formal proofs (`make formal`): the fetch proof runs at rings of at most 2^5 entries in CI, and closed once at the full 2^12 entries in 6.3 minutes outside CI. The scheduler's proofs run at T_row 2, L_row 5 and START_LAT 3, with the plan unit and, except in the spacing proof, the announcement unit as cut points, as a chain of four proofs in which each assumes the invariants that the ones before it proved, and their helper invariants that name the bench's shadow of the pipelines run only in the proof. The stream proofs hold the urgent ring's window, first dispatch stage and stream matcher, with irb_harq as a free environment that gives a job's go before it reports the end of its sample stage.
-* Mutants: CI (`make mutants`) runs the 41 rows caught by unit tests, and the 22 rows caught by decoder-core and top-level tests run only with `make mutants-all`. Its last full run, on the RTL before this release's timing changes, killed 55 of the 56 rows up to p4-04 and left d1-08 waived (2,642 s with two copies at a time), and the seven rows on the stream deadline and on the end of a stream job that fails in its sample stage (p5-01 to p5-07) were then run on the same RTL and killed by `dv/tests/top/test_stream_timing.py`. p5-05 and p5-06 are caught by that test's cycle watchdog rather than by its timestamp check, because each also leaves the rest of its packet at the port. The p5 rows ran again on the same RTL against their test file as it is now, with `short_packet_timestamps` in it and its TLAST timestamp checks made one windowed check, and all seven were killed by the same cases (551 s). `test_mixed.py::cut_while_suspended` has no row. d1-08 is proved equivalent on both builds by a SymbiYosys miter (`make equiv`) and stays waived. `doc/test_plan.rst` (Mutants) names the test and case that catch each row. After the timing changes and the stream owner fix, the rows on the scheduler, irb_dma, irb_harq and the stream matcher were found again by the runner (nine of them repointed to their moved lines) and run on the changed RTL: p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed. The logic that this release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made.
-* A stream job's deadline is taken two cycles after a memory job's: a job whose last beat is accepted when TIMESTAMP reads D + 1 still goes on to its go, and a queued stream job ends at D + 2 (doc/interface.rst, Stream jobs). `dv/tests/top/test_stream_timing.py` pins both cycles on both builds, with last beats at D + 1 and D + 2.
-* The generated weight-8 test code c64_w8_large costs 993 cycles per iteration.
-* irb_code parses one image word per cycle, so a load holds its DMA read slots about four times longer than a full-rate client.
-* Each ring keeps the sequence numbers of at most 16 unfetched doorbell writes and refuses more (doc/interface.rst, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
-* irb_host_ring.sv is at the house limit of about 600 lines of logic (blank lines, comments and assertions not counted), with about 560 to 600 lines depending on how its declarations are counted. irb_harq_src keeps its own byte buffer, which has the shape of irb_gearbox but a different ready rule and a variable take.
-* The decision store of irb_dec stays in flip-flops (doc/architecture.rst, Decision store), now with only the write ports it needs and the pass and pack reads.
-* CI on two cores took 997 s on the release RTL (see Measured results), and 48 to 52 minutes in earlier runs on a machine busier with layouts. `make coverage` (14 minutes on five cores) runs outside CI, and so do the large decoder-core group (`make core-large`) and the 29 tests of `top_bench.REGRESS_ONLY`, which passed on the release RTL in 424 s and 174 s.
+Each issue is given with its reason, and the documents named hold the details.
+
+* Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`), because the list caps of 16 and 24 that the requirements fix cost more than the target on their own (`doc/architecture.rst`, Decoding accuracy).
+* irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
+* The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed with the units as black boxes (`doc/architecture.rst`, Synthesis and timing).
+* irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
+* The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
+* `make gls` and `make gls-top` were last run on the RTL before this release's changes, and no gate-level run, synthesis or layout has been made since the resets of Registers without reset (`doc/test_plan.rst`) were added.
+* irb_code_edge, irb_chan_merge, irb_harq_job, irb_harq_rd and irb_host_result still clear some registers that have no reset, so a netlist of these units started from X can keep X there (`doc/test_plan.rst`, Registers without reset).
+* The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
+* A stream job's deadline is taken two cycles after a memory job's, because a last beat accepted at D + 1 still goes on to its go and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
+* The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
+* Coverage counts procedural lines, branch arms and cover properties only, because Verilator measures no continuous assignments, expressions or toggles (`doc/test_plan.rst`, Coverage).
+* CI's coverage of the large build has no large decoder-core runs and none of `top_bench.REGRESS_ONLY`, because those groups run outside CI for time (`doc/test_plan.rst`, Coverage).
+* The fetch proof runs at rings of at most 2^5 entries in CI and the scheduler's proofs at T_row 2, L_row 5 and START_LAT 3 with cut points, because larger settings take several times as long (`doc/test_plan.rst`, Formal proofs).
+* CI runs only the 41 mutant rows caught by unit tests, because each of the other 22 builds the whole core or top, and those run with `make mutants-all` (`doc/test_plan.rst`, Mutants).
+* The last full mutant run predates this release's timing changes, and the logic that the release added has no row, because rows come only from a draw and none was made since (`doc/test_plan.rst`, Mutants).
+* The generated weight-8 test code c64_w8_large costs 993 cycles per iteration (`make codes`), close to the 1,000-cycle target, which is set for the C64[378,197] shape only.
+* irb_code parses one image word per cycle, so a table load holds its DMA read slots about four times longer than a full-rate client.
+* Each ring refuses a doorbell write while 16 earlier ones still have entries to request, because it keeps at most 16 sequence numbers (`doc/interface.rst`, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
+* irb_host_ring.sv is at the house limit of about 600 lines of logic, with 560 to 600 (blank lines, comments and assertions not counted) depending on how its declarations are counted.
+* irb_harq_src keeps its own byte buffer, because it needs a different ready rule and a variable take from those of irb_gearbox, whose shape it has.
+* The decision store of irb_dec stays in flip-flops, because its passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle (`doc/architecture.rst`, Decision store).
+* CI on two cores took 997 s on the release RTL (Measured results) and 48 to 52 minutes in earlier runs on a machine busier with layouts, because its time depends much on the load, and the groups left out of it for time passed on the release RTL in 424 s (`make core-large`) and 174 s (`make top-regress`).
