@@ -137,7 +137,9 @@ def run_test(dest, test, build, timeout, case=None):
     """Returns (outcome, seconds) with outcome passed, failed, build error or timeout."""
     select = selection(test, build) + (f" and {case}" if case else "")
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test, "-k", select]
-    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    # A copy builds plain models even when the caller runs with coverage on
+    env = {name: value for name, value in os.environ.items() if name != "IRB_COVERAGE"}
+    env["PYTHONDONTWRITEBYTECODE"] = "1"
     began = time.time()
     with (dest / "run.log").open("w") as log:
         log.write(" ".join(command) + "\n")
