@@ -428,13 +428,29 @@ The changed units have not been synthesized, laid out or simulated at gate level
 Coverage
 --------
 
-With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders.
-``make coverage`` runs the unit, decoder-core and top-level groups of both builds this way, and ``dv/coverage/report.py --build`` merges each build's runs into a table per module with annotated sources (``build/coverage/small/summary.txt`` and ``build/coverage/large/summary.txt``), so that each build is held to the targets on its own.
+With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders (``build/coverage/sim``), and every simulation writes its own data file into ``build/coverage/data``, or its test fails.
+``make check`` runs the test groups of CI this way, each once (unit-small, unit-large, core-small, top-small and top-large), and reports each build when its groups are done (``make coverage-ci-small`` and ``make coverage-ci-large``).
+``make coverage`` runs every group of both builds this way, the large decoder-core group included, and then reports both builds.
+A report (``dv/coverage/report.py --build``) merges one build's runs into a table per module with annotated sources (``build/coverage/small/summary.txt`` and ``build/coverage/large/summary.txt``), so that each build is held to the targets on its own.
 The summary also lists every cover point with its hits.
-The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
-The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
+The report fails when it cannot parse its input, when a test group it expects (``--expect``) or a module in scope has no data, when lines or branches are under 90 %, when a cover point is not hit, and when the cover properties in the data are not exactly those of the table at the end of this section (the GF(256) ones in the large build only).
+The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are in neither kind of run, so the host, DMA and stream logic that they exercise is counted from the small build's run, and CI's large-build report also has no decoder-core runs.
 
-The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
+The last CI run on this RTL (``make -k -j2 check`` pinned to two cores, 3,341 s in all, see the README's Measured results) passed every test and both reports:
+
+=======  ======================  ======================  ============  ====
+Build    Procedural lines        Branch arms             Cover points  Runs
+=======  ======================  ======================  ============  ====
+small    98.9 % (4,730 / 4,783)  99.3 % (1,891 / 1,904)  43 of 43      129
+large    98.1 % (4,702 / 4,791)  99.1 % (1,892 / 1,910)  47 of 47      76
+=======  ======================  ======================  ============  ====
+
+The thresholds are on each build's total, and single modules can be lower.
+The lowest were irb_cnu at 89.8 % of its lines on the small build, which misses its constant function ``banks_needed`` and its GF(256) output arm there, and irb_host_regs at 85.2 % on the large build, whose register tests are among those of ``top_bench.REGRESS_ONLY``.
+The large build's report has every cover point hit without the large decoder-core group.
+The coverage groups took 4,382 s of wall time in that run (top-large 1,586 s, top-small 903 s, unit-large 697 s, unit-small 617 s, core-small 579 s), about 3.7 times as long as the same groups on plain models in the last CI run before coverage (README, Measured results), which had ccache where this run had none.
+
+The figures below come from an earlier ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
 Every test of the run passed.
 
 =======  ======================  ======================  ============  ====
@@ -456,12 +472,12 @@ small    98.9 % (4,642 / 4,695)  99.3 % (1,877 / 1,890)  43 of 43      109
 large    98.2 % (4,616 / 4,703)  99.1 % (1,879 / 1,896)  47 of 47      95
 =======  ======================  ======================  ============  ====
 
+The last ``make coverage``, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), passed every test and measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build, in 14 minutes with four groups at a time on five cores.
+
 In each build 14 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report (11 of them in irb_planner).
 Of the other misses we looked at those of irb_cnu and irb_host_irq, and the rest have not been looked at.
 irb_cnu misses its constant function ``banks_needed``, which is evaluated only at elaboration, and on the small build also its GF(256) output arm.
 Both missed lines of irb_host_irq are the arm that holds the age counter at 2^32 - 1, which takes 2^32 cycles.
-The last ``make coverage``, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), passed every test and measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build, in 14 minutes with four groups at a time on five cores.
-
 On the large build irb_host_regs has 85.2 % of its lines, because the register tests are among those of ``top_bench.REGRESS_ONLY``, and its small-build figure is 97.6 %.
 Verilator counts procedural lines and branch arms only, so continuous assignments, expressions and toggles are not measured.
 
@@ -567,13 +583,13 @@ Those runs came before ``short_packet_timestamps`` became a regular case of that
 The seven rows then ran again on the same RTL against the file as it is now (``run.py --ids p5-01,...,p5-07 --jobs 2``, 551 s with the file's baseline, which passed), and each was killed by the same case as before.
 p5-07 run alone against ``sample_stage_failure_timestamps`` (``--case``, 117 s) fails it with the windowed check as well.
 d1-08 is proved equivalent on both builds by ``make equiv`` (199 s on the same RTL), whose control run, without one rule of the input contract, must and does find a difference.
+After this release's timing changes and the stream owner fix, the runner found the rows on the scheduler, irb_dma, irb_harq and the stream matcher again by their text and context (nine of them repointed to their moved lines), and they ran on the changed RTL.
+p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed.
+The logic that the release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made since, and ``test_mixed.py::cut_while_suspended`` has no row either.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush, the latency rules and the stream deadline also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
 
 =====  ================  ========  ================  ==============================================================================================================
-After this release's timing changes and the stream owner fix, the runner found the rows on the scheduler, irb_dma, irb_harq and the stream matcher again by their text and context (nine of them repointed to their moved lines), and they ran on the changed RTL.
-p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed.
-The logic that the release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made since, and ``test_mixed.py::cut_while_suspended`` has no row either.
 Row    File              Kind      Runs in           Caught by
 =====  ================  ========  ================  ==============================================================================================================
 d1-01  irb_planner       datapath  make mutants      test_sched: plan_context0, plan_context1 and more

@@ -65,12 +65,16 @@ The test command is
 make check
 ```
 
-which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), `make test`, `make mutants`, `make equiv` and `make formal`.
-`make test` runs the model's own tests (`make model`), the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
-Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL in 424 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build.
+which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), the model's own tests (`make model`), the test groups of CI with coverage (`make coverage-ci`), the unit-test mutants, `make equiv` and `make formal`.
+The test groups of CI are the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
+CI runs each of them once, on models built with Verilator's line and user coverage (`make coverage-unit-small` and so on, under `build/coverage/sim`), and then reports each build's coverage once its groups are done (`make coverage-ci-small` and `make coverage-ci-large`, `dv/coverage/report.py`).
+A report fails below 90 % of the build's procedural lines or branch arms, on a cover property of `doc/test_plan.rst` (Coverage) that was not hit or that the RTL does not declare, and when a group or a module in scope left no data, and every module left out of its scope is listed with a reason in `dv/coverage/exclude.txt`.
+`make test` runs the same groups and the model's tests on plain models, outside CI.
+Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL in 424 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build. CI's coverage of the large build therefore comes without them.
 A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. None is marked today.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
+In CI the same run (`make mutants-ci`) follows the unit groups' coverage runs, which are the same tests on the same RTL with counters added, and its copies build plain models.
 `make equiv` proves the waived row d1-08 equivalent to the RTL with a SymbiYosys miter (`dv/mutants/equiv/prove.py`), with a control run that must find a difference.
 `make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring (three proofs per ring) and where stream samples enter, the stream matcher's ownership of a packet through TLAST, the completion ring, and the scheduler's T_row spacing, room, write-back record and column interlock with convergence as a free input, all by induction, and a cover run that reaches the flush behind a converging row (`dv/formal/run.sh`, see `doc/test_plan.rst`). Each proof takes under 60 s alone and at most 134 s on two loaded cores, against the 600 s limit of `dv/formal/run.sh`.
 CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile starts the groups longest first (`CHECK_ORDER`) and runs every formal proof as a job of its own (`make formal-sched_record` and so on), so that both cores stay busy to the end, and each group or proof prints its wall time and its user and system time.
@@ -85,7 +89,7 @@ Outside CI:
 * `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit again when its sources have changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
 * `make gls-top` builds the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (`dv/gls/top.py`, or the netlists of `GLS_TOP_UNITS`), checks that every control output leaves reset the same under four random starts, and runs a decode test and a reset in mid-traffic on the RTL and on the netlists (`doc/test_plan.rst`, Netlists in the top).
 * `make gls-top-small` simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13 from X (`dv/gls/top_small.py`, see `doc/test_plan.rst`, The small top's netlist). Every unit and every level above the units is synthesized on its own at the parameters of its instances (`dv/gls/top_synth.py`, one run at a time, 16 minutes in the last run), the 17 netlists are read together with each cell replaced by its library model's gates or UDP (`dv/gls/inline_cells.py`), and the top must leave a one-cycle reset with every control output known and then load a code and decode one frame against the model.
-* `make coverage` builds the testbench models with Verilator's line and user coverage, runs the unit, decoder-core and top-level tests of both builds under it and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`).
+* `make coverage` runs every test group of both builds on coverage models, the large decoder-core group included, and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`), with the thresholds of CI.
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out the units of `PNR_UNITS` one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
@@ -127,7 +131,8 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +1,060 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +1,164 ps, irb_harq +544 ps, irb_enc +710 ps, irb_code +546 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
-| Coverage: procedural lines, branch arms, cover points, every group of each build | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
+| Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group) | small 98.9 %, 99.3 %, 43 of 43; large 98.1 %, 99.1 %, 47 of 47 | 90 %, 90 %, all | `make check` (`make coverage-ci`) |
+| Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Small build's whole irb_top as a synthesized netlist (2,101,275 cells) in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | pass (3,141 cycles in 687 s) | | `make gls-top-small` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
@@ -139,7 +144,9 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text in the line number of one mutant row (d1-21), which the runner finds by its text, and in a reflowed comment of irb_sched_record. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
+CI time with coverage: `make -k -j2 check` on this RTL, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work used the others, passed in 3,341 s. It ran in a worktree whose build folder held only the Python environment, not through `.ci/run` on a clean clone, and without ccache, which this machine does not have, so every model build and every mutant copy compiled Verilator's runtime again. Its groups took, in wall time: coverage-top-large 1,586 s, coverage-top-small 903 s, mutants 761 s (40 killed, 1 waived), coverage-unit-large 697 s, coverage-unit-small 617 s, coverage-core-small 579 s, elab-large 154 s, model 117 s, equiv 88 s, the 17 proofs 75 s or less each (formal-stream_owner the longest), lint 57 and 28 s, elab-small 34 s and the two coverage reports 5 and 3 s. The five coverage groups took 4,382 s against 1,192 s for the same groups on plain models in the run below, about 3.7 times as long, and CI is no longer within the half hour.
+
+CI time before coverage: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text in the line number of one mutant row (d1-21), which the runner finds by its text, and in a reflowed comment of irb_sched_record. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
 
 ### Latency bound
 
@@ -239,4 +246,5 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_host_ring.sv is at the house limit of about 600 lines of logic, with 560 to 600 (blank lines, comments and assertions not counted) depending on how its declarations are counted.
 * irb_harq_src keeps its own byte buffer, because it needs a different ready rule and a variable take from those of irb_gearbox, whose shape it has.
 * The decision store of irb_dec stays in flip-flops, because its passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle (`doc/architecture.rst`, Decision store).
-* CI on two cores took 997 s on the release RTL (Measured results) and 48 to 52 minutes in earlier runs on a machine busier with layouts, because its time depends much on the load, and the groups left out of it for time passed on the release RTL in 424 s (`make core-large`) and 174 s (`make top-regress`).
+* CI on two cores takes 56 minutes with its test groups on coverage models (3,341 s, Measured results), against 997 s on plain models before, because its test groups take about 3.7 times as long on coverage models (measured without ccache), and the groups left out of it for time passed on the release RTL in 424 s (`make core-large`) and 174 s (`make top-regress`).
+* CI's time depends much on the load, and earlier runs of it on plain models took 48 to 52 minutes on a machine busier with layouts (Measured results).
