@@ -448,7 +448,7 @@ large    98.1 % (4,702 / 4,791)  99.1 % (1,892 / 1,910)  47 of 47      76
 The thresholds are on each build's total, and single modules can be lower.
 The lowest were irb_cnu at 89.8 % of its lines on the small build, which misses its constant function ``banks_needed`` and its GF(256) output arm there, and irb_host_regs at 85.2 % on the large build, whose register tests are among those of ``top_bench.REGRESS_ONLY``.
 The large build's report has every cover point hit without the large decoder-core group.
-The coverage groups took 4,382 s of wall time in that run (top-large 1,586 s, top-small 903 s, unit-large 697 s, unit-small 617 s, core-small 579 s), about 3.7 times as long as the same groups on plain models in the last CI run before coverage (README, Measured results), which had ccache where this run had none.
+The coverage groups took 4,382 s of wall time in that run (top-large 1,586 s, top-small 903 s, unit-large 697 s, unit-small 617 s, core-small 579 s), about 3.7 times as long as the same groups on plain models in the last CI run before coverage (README, Measured results). This run had no ccache, and whether that one had it is not recorded.
 
 The figures below come from an earlier ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
 Every test of the run passed.
