@@ -216,6 +216,9 @@ A bulk job cut while it is suspended stops at the cut, which its STOP_TS (its la
 The cut comes in the first cycle in which a launch at its kept row would write back the rest of its iteration after the deadline, so at the latest D - START_LAT - W with W from the plan of that rest, and it can come after urgent jobs that the T_bulk sum leaves out.
 T_bulk is therefore checked for such a job with its end allowed up to 64 cycles past its deadline, and ``cut_while_suspended`` holds its output to 64 cycles after the latest cut.
 
+Every urgent job of every top-level test that runs without write back-pressure is held to the urgent latency targets (``top_bench.Bench.check_urgent_targets``).
+The tests with random write back-pressure check only that their jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
+
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
 A test that fails is marked ``known_issue`` and listed in the README, and none is marked today.
 The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
@@ -261,7 +264,7 @@ irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: re
                o_wr_req_valid, o_wr_data_valid, o_busy
 =============  ===============================================  ==========================================  ======
 
-In the last run, on this RTL, every unit passed both checks in 606 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
+In the last run, on the RTL before this release's changes, every unit passed both checks in 606 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
 The times above are the two checks of each unit in that run, without its synthesis, and irb_out's includes its RTL run.
 None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.
 
@@ -275,7 +278,7 @@ The other large units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq 
 With zero delay each clock buffer passes the edge on one delta cycle later, so a flip-flop behind fewer buffers than another could change its output before the other samples it.
 ``run.py`` therefore first checks that every flip-flop and macro clock pin is the same number of buffers and inverters from ``i_clk``, and fails otherwise.
 A layout of irb_vnu_front from the same irb_vnu_front RTL, by the flow of ``make pnr`` with a later revision of ``syn/constraint.sdc``, gave a ``6_final.v`` whose clock tree is four cells deep to each of its 2,685 flip-flops, and that netlist passed both checks in 68 s.
-The other units' netlists after layout have not been simulated.
+The other units' netlists after layout have not been simulated, and irb_vnu_front's was of RTL earlier than the release's.
 The small build's unit netlists are simulated only inside its whole top, below.
 
 The small top's netlist
@@ -366,14 +369,13 @@ It gives this chain: irb_out's stream valid (cycle 1167), irb_dec's packer state
 The decisions of lanes 0 and 1 of pipeline 0 are X from the first row on, and so is the value of every entry of lane 0's channel list, whose symbols are known.
 In irb_chan that value comes through the margin and the reciprocal product from ``dhd_r``, the distance accumulator, whose bit 19 stays X through the clear by the first square in the same way as ``lane_r`` above.
 ``dhd_r`` had no reset in ``rtl/irb_chan.sv``.
-Two other accumulators of the datapath are cleared the same way and have no reset, ``acc_r`` in irb_vnu_front (cleared by the normalization start) and ``least_r`` and ``listed_least_r`` in irb_ecn (set to all ones by the first write), and a search of the RTL for clears written as a conditional expression on the register itself found no other without reset.
-Clears written as a branch of their own, as ``lane_r``'s was, have not been searched for.
+Two other accumulators of the datapath were cleared the same way without a reset, ``acc_r`` in irb_vnu_front (cleared by the normalization start) and ``least_r`` and ``listed_least_r`` in irb_ecn (set to all ones by the first write).
 
 As an experiment, and not as a fix, we gated the D input of those flip-flops with ``i_rst_n`` in a copy of the inlined netlists (a synchronous reset on 91 flip-flops of the three modules' netlists) and ran the decode test's steps on it with the same seed.
 It passed: the load, then the frame decoded in three iterations and converged, checked against the model, in about 3,140 cycles, 629 s and 2.7 GB.
 With ``dhd_r`` alone gated it failed as before, at cycle 1168 on ``m_axis_tvalid``, and with ``dhd_r`` and ``acc_r`` gated (37 flip-flops of the two modules' netlists) it passed again, in 604 s.
 ``dhd_r`` and ``acc_r`` are now reset in the RTL, and with them the whole ``make gls-top-small`` (synthesis of every unit and level, assembly, build and both tests) passed on the release RTL in 1,760 s, with the results in the table above.
-irb_ecn's two registers were not needed by this test and are not reset, which the README's known issues list.
+irb_ecn's two registers were not needed by this test and were reset later, with the others of Registers without reset below, after this run.
 Verilator's random start (``make gls-top``) cannot show this kind of failure, because every register holds 0 or 1 there.
 
 Netlists in the top
@@ -393,19 +395,77 @@ Then the six C64[142,71] frames of ``test_decode.py``'s awgn_frames (``dv/gls/te
 The netlists' flip-flops must take ``i_clk`` with no buffer in front, as the RTL's do, so that both update on the same edge.
 irb_ecn's netlist from ``make gls`` is at BANKS = 2, and every ECN of the large check node has BANKS = 3, so ``dv/gls/top.py --units irb_ecn`` synthesizes two more variants (BANKS 3, SCALED 0 and 1) and a wrapper picks one per instance; that path has been linted inside irb_cnu but not simulated.
 
-In its last run, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
+In its last run, on the RTL before this release's changes, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
 The Verilator build took 1,014 s and the ten runs about a minute, with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
+
+Registers without reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After the two failures of the small top's netlist we read every unit of ``rtl/`` for the same pattern: a register without reset that an event clears or sets, or that accumulates after such a clear, and whose value reaches control or an output.
+A register that is only loaded from its inputs before it is read, such as a pipeline stage or a data field qualified by a reset valid bit, is not of this kind and was left alone.
+To be sure no block was skipped, a script (not kept in the project) listed every register without reset that is assigned a constant or depends on its own value, and we read each one it listed.
+These registers are now reset, each to the value of its clear:
+
+===================  ===============================================================  ============================================
+Unit                 Registers                                                        Cleared or set by
+===================  ===============================================================  ============================================
+irb_ecn              ``least_r``, ``listed_least_r``, ``flags_r``                     the first write of a row, step 0 of a row
+irb_vnu_back         ``used_r``                                                       the input valid
+irb_planner          ``last_time_r``, ``iter_start_r``                                the plan start
+irb_sched_ann        ``launch_cnt_r``, ``prep_due_r``, ``prep_group_r``,              leaving the launch state
+                     ``prep_lane_r``, ``prep_idx_r``
+irb_sched_ctx        ``next_pos_r``, ``next_iter_r``                                  the job start
+irb_enc              ``info_idx_r``, ``walk_idx_r``, ``stair_done_r``, ``sent_r``     the check state
+irb_enc_pack         ``acc_r``, ``fill_r``                                            the clear input
+irb_enc_parity       ``row_req_idx_r``, ``synd_done_r``                               the clear input
+irb_col_fetch        ``req_idx_r``                                                    the clear input
+irb_dma_rd           ``split_first_r``, ``slot_drained_r``, ``slot_avail_r``,         a request, a burst grant
+                     ``slot_err_r``
+irb_dma_wr_queue     ``first_r``                                                      a request
+===================  ===============================================================  ============================================
+
+Registers of the same kind remain without reset in these files:
+
+===================  ====  ===================================================================================
+File                 Line  Register
+===================  ====  ===================================================================================
+irb_code_edge.sv     110   ``weight_r``, column weights cleared by the clear input (column checks)
+irb_code_edge.sv     142   ``wr_pos_r``, row write position cleared by the clear input (``o_row_wr_pos``)
+irb_chan_merge.sv    155   ``next_b_r``, flipped head emptied between streams (the merge pick)
+irb_harq_job.sv      370   ``init_idx_r``, ``wb_idx_r``, ``sent_r``, cleared in the check state (the operations)
+irb_harq_rd.sv       80    ``half_r``, record half cleared by the clear input and toggled (``o_rec``)
+irb_host_result.sv   73    ``res_r`` error and detail and ``out_err_r``, cleared at a job's allocation
+===================  ====  ===================================================================================
+
+With the resets in place, ``make lint`` and ``make elab`` pass, and so do the unit tests of the changed units and of the units that hold them (``test_ecn``, ``test_cnu``, ``test_vnu_back``, ``test_sched``, ``test_enc``, ``test_dma`` and ``test_harq``, 8 runs per build, 276 s on the small build and 349 s on the large build on plain models), and CI's run of Coverage below ran every test on this RTL.
+The changed units have not been synthesized, laid out or simulated at gate level since, so the figures of Synthesis and timing and Layout (microarchitecture specification) and of the gate-level runs above are those of the RTL before the resets.
 
 Coverage
 --------
 
-With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders.
-``make coverage`` runs the unit, decoder-core and top-level groups of both builds this way, and ``dv/coverage/report.py --build`` merges each build's runs into a table per module with annotated sources (``build/coverage/small/summary.txt`` and ``build/coverage/large/summary.txt``), so that each build is held to the targets on its own.
+With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders (``build/coverage/sim``), and every simulation writes its own data file into ``build/coverage/data``, or its test fails.
+``make check`` runs the test groups of CI this way, each once (unit-small, unit-large, core-small, top-small and top-large), and reports each build when its groups are done (``make coverage-ci-small`` and ``make coverage-ci-large``).
+``make coverage`` runs every group of both builds this way, the large decoder-core group included, and then reports both builds.
+A report (``dv/coverage/report.py --build``) merges one build's runs into a table per module with annotated sources (``build/coverage/small/summary.txt`` and ``build/coverage/large/summary.txt``), so that each build is held to the targets on its own.
 The summary also lists every cover point with its hits.
-The report fails when it cannot parse its input, when a module in scope has no data, when lines or branches are under 90 % or when a cover property is not hit.
-The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are not part of the large run, so the host, DMA and stream logic that they exercise is counted from the small build's run.
+The report fails when it cannot parse its input, when a test group it expects (``--expect``) or a module in scope has no data, when lines or branches are under 90 %, when a cover point is not hit, and when the cover properties in the data are not exactly those of the table at the end of this section (the GF(256) ones in the large build only).
+The large-build top-level tests of ``top_bench.REGRESS_ONLY`` are in neither kind of run, so the host, DMA and stream logic that they exercise is counted from the small build's run, and CI's large-build report also has no decoder-core runs.
 
-The figures below come from one ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
+The last CI run on this RTL (``make -k -j2 check`` pinned to two cores, 3,341 s in all, see the README's Measured results) passed every test and both reports:
+
+=======  ======================  ======================  ============  ====
+Build    Procedural lines        Branch arms             Cover points  Runs
+=======  ======================  ======================  ============  ====
+small    98.9 % (4,730 / 4,783)  99.3 % (1,891 / 1,904)  43 of 43      129
+large    98.1 % (4,702 / 4,791)  99.1 % (1,892 / 1,910)  47 of 47      76
+=======  ======================  ======================  ============  ====
+
+The thresholds are on each build's total, and single modules can be lower.
+The lowest were irb_cnu at 89.8 % of its lines on the small build, which misses its constant function ``banks_needed`` and its GF(256) output arm there, and irb_host_regs at 85.2 % on the large build, whose register tests are among those of ``top_bench.REGRESS_ONLY``.
+The large build's report has every cover point hit without the large decoder-core group.
+The coverage groups took 4,382 s of wall time in that run (top-large 1,586 s, top-small 903 s, unit-large 697 s, unit-small 617 s, core-small 579 s), about 3.7 times as long as the same groups on plain models in the last CI run before coverage (README, Measured results). This run had no ccache, and whether that one had it is not recorded.
+
+The figures below come from an earlier ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
 Every test of the run passed.
 
 =======  ======================  ======================  ============  ====
@@ -426,6 +486,8 @@ Build    Procedural lines        Branch arms             Cover points  Runs
 small    98.9 % (4,642 / 4,695)  99.3 % (1,877 / 1,890)  43 of 43      109
 large    98.2 % (4,616 / 4,703)  99.1 % (1,879 / 1,896)  47 of 47      95
 =======  ======================  ======================  ============  ====
+
+The last ``make coverage``, on the release RTL before the pass-row hold assertion moved from irb_code to irb_code_arb (an assertion change only), passed every test and measured 98.9 % of lines, 99.3 % of branch arms and 43 of 43 cover points on the small build, and 98.2 %, 99.2 % and 47 of 47 on the large build, in 14 minutes with four groups at a time on five cores.
 
 In each build 14 of the missed points are function return arms that Verilator 5.052 never counts, as counted by the report (11 of them in irb_planner).
 Of the other misses we looked at those of irb_cnu and irb_host_irq, and the rest have not been looked at.
@@ -519,7 +581,9 @@ We found no one-line fault that moves the result to the error and still drains t
 p5-07 is the row that the timestamp check itself catches.
 Its table test stops at ``last_beat_at_deadline``, and run alone against ``sample_stage_failure_timestamps`` (``--case``, 70 s) it fails that case too, with neither failed job's timestamps at two cycles after its TLAST handshake.
 
-CI (``make mutants``) runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+``make mutants`` runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+In CI the same run (``make mutants-ci``) follows the unit groups' coverage runs, which are the same tests on the same RTL with Verilator's coverage counters added.
+The copies themselves build plain models, because ``IRB_COVERAGE`` is set only for the coverage groups.
 The 22 rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
 
 The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2`` on the development machine while other work ran) took 2,642 s of wall time for the 56 rows up to p4-04 and their 16 baselines.
@@ -534,6 +598,9 @@ Those runs came before ``short_packet_timestamps`` became a regular case of that
 The seven rows then ran again on the same RTL against the file as it is now (``run.py --ids p5-01,...,p5-07 --jobs 2``, 551 s with the file's baseline, which passed), and each was killed by the same case as before.
 p5-07 run alone against ``sample_stage_failure_timestamps`` (``--case``, 117 s) fails it with the windowed check as well.
 d1-08 is proved equivalent on both builds by ``make equiv`` (199 s on the same RTL), whose control run, without one rule of the input contract, must and does find a difference.
+After this release's timing changes and the stream owner fix, the runner found the rows on the scheduler, irb_dma, irb_harq and the stream matcher again by their text and context (nine of them repointed to their moved lines), and they ran on the changed RTL.
+p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed.
+The logic that the release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made since, and ``test_mixed.py::cut_while_suspended`` has no row either.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush, the latency rules and the stream deadline also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
 
@@ -673,7 +740,7 @@ sched_cover    irb_sched with the flush and    reach, not a proof: a flush behin
                convergence                     a later issue after it                                      cover 30
 =============  ==============================  ==========================================================  ==============  ======
 
-The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5.
+The fetch proof also closes at the full ring index of 12 bits (SIZE 2 to 12) when the formal package sets RING_SIZE_LIMIT to 12, but it then takes several times as long, so ``make formal`` runs it at RING_SIZE_LIMIT 5 (it closed once at 12 in 6.3 minutes, outside CI).
 Its environment posts at most 2^SIZE - 1 entries and lets doorbell numbers rise by 1 to 3, because the other ring also takes numbers.
 The window proof assumes that irb_harq gives a job's go, if any, before it reports the end of the job's sample stage.
 
