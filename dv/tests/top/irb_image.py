@@ -115,7 +115,29 @@ def header(words):
         "offset": words[4] & 0xFF,
         "scale": (words[4] >> 8) & 0x3F,
         "words": words[5] & 0xFFFF,
+        "dmax_qam16": words[6] & 0xFF,
+        "dmax_qam64": (words[6] >> 8) & 0xFF,
     }
+
+
+def dmax_values(words):
+    """The dmax of BPSK, 16-QAM and 64-QAM, where a zero in word 6 stands for BPSK's."""
+    head = header(words)
+    return tuple(value or head["dmax"] for value in (head["dmax"], head["dmax_qam16"], head["dmax_qam64"]))
+
+
+def set_params(words, p=None, dmax=None, dmax_qam16=None, dmax_qam64=None):
+    """A copy of an image with its p, dmax or word 6 replaced."""
+    words = list(words)
+    if p is not None:
+        words[1] = (words[1] & ~0xF00) | p << 8
+    if dmax is not None:
+        words[1] = (words[1] & ~0xFF0000) | dmax << 16
+    if dmax_qam16 is not None:
+        words[6] = (words[6] & ~0xFF) | dmax_qam16
+    if dmax_qam64 is not None:
+        words[6] = (words[6] & ~0xFF00) | dmax_qam64 << 8
+    return words
 
 
 def header_error(words, src_len, lim):
@@ -138,8 +160,9 @@ def header_error(words, src_len, lim):
     if not 1 <= head["dv_max"] <= lim.dv_max:
         return 0x08
     q = 256 if head["field"] else 64
-    p, dmax = head["p"], head["dmax"]
-    if not 1 <= p <= VAL_BITS[q] or not 1 <= dmax <= 145 or 2**p - 1 >= 8 * dmax or head["scale"] > 32:
+    p = head["p"]
+    if (not 1 <= p <= VAL_BITS[q] or any(not 1 <= dmax <= 145 or 2**p - 1 >= 8 * dmax for dmax in dmax_values(words))
+            or head["scale"] > 32):
         return 0x09
     return None
 

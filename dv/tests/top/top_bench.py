@@ -55,6 +55,22 @@ BUILD_CODES = {"small": ["c64_142_small"], "large": ["c64_142_large", "c64_378_l
 
 ARID_NAMES = {0: "descriptor", 1: "table", 2: "samples", 3: "encoder", 4: "urgent"}
 
+# Modulations of the interface specification (Descriptors, Samples): MOD value, bits per dimension b and
+# level unit A_b
+BPSK, QAM16, QAM64, MOD_RESERVED = 0, 1, 2, 3
+MOD_NAMES = {BPSK: "BPSK", QAM16: "16-QAM", QAM64: "64-QAM", MOD_RESERVED: "MOD 3"}
+MOD_BITS = {BPSK: 1, QAM16: 2, QAM64: 3}
+MOD_AMP = {BPSK: 32, QAM16: 24, QAM64: 12}
+MOD_SHIFT = 16
+MOD_MASK = 0x3 << MOD_SHIFT
+FIELD_MOD = 8
+FIELD_MOD_STATE = 9
+
+# The register header gains the field with the feature, and must then agree with the specification
+if "DESC_MOD_MASK" in regs.DEFS:
+    assert (regs.const("DESC_MOD_SHIFT"), regs.const("DESC_MOD_MASK")) == (MOD_SHIFT, MOD_MASK), \
+        "sw/irb_regs.h places MOD elsewhere than word 2 [17:16]"
+
 
 def cases(name):
     return json.loads((CASES / name).read_text())
@@ -159,6 +175,7 @@ class Job:
     in_packet: object = None
     harq: tuple = None
     deadline: int = 0
+    mod: int = BPSK
 
     def __str__(self):
         return self.label
@@ -178,7 +195,7 @@ def descriptor(kind, slot, tag, **fields):
                 | regs.prep("DESC_HARQ_PROC", fields.pop("harq_proc", 0))
                 | regs.prep("DESC_RV", fields.pop("rv", 0)))
     words[1] = regs.prep("DESC_S", fields.pop("S", 0)) | regs.prep("DESC_PN", fields.pop("Pn", 0))
-    words[2] = regs.prep("DESC_E", fields.pop("E", 0))
+    words[2] = regs.prep("DESC_E", fields.pop("E", 0)) | mod_field(fields.pop("mod", BPSK))
     words[3] = fields.pop("deadline", 0)
     words[4] = fields.pop("src", 0)
     words[5] = fields.pop("src_len", 0)
@@ -187,20 +204,108 @@ def descriptor(kind, slot, tag, **fields):
     return words
 
 
-def frame_samples(table, rng, ebn0, S, Pn, rv, E, info=None):
+def mod_field(mod):
+    assert 0 <= mod <= 3
+    return mod << MOD_SHIFT
+
+
+def modulations(q):
+    """The modulations a field takes: GF(256) has no 64-QAM."""
+    return (BPSK, QAM16, QAM64) if q == 64 else (BPSK, QAM16)
+
+
+def mod_valid(q, mod):
+    return mod in modulations(q)
+
+
+def dims(q, mod):
+    """Samples per symbol, D = m / b."""
+    return MBITS[q] // MOD_BITS[mod]
+
+
+def gray_level(label, b):
+    """The level L whose Gray label L XOR (L >> 1) is `label`."""
+    return next(level for level in range(1 << b) if level ^ (level >> 1) == label)
+
+
+def spec_levels(bits, q, mod):
+    """Noiseless transmitted samples of rate-matched bits, as the interface specification (Samples) maps
+    them, kept apart from the model's modulator so that each checks the other."""
+    b, m, amp = MOD_BITS[mod], MBITS[q], MOD_AMP[mod]
+    samples = []
+    for t in range(len(bits) // m):
+        for d in range(m // b):
+            label = sum(bits[t * m + d * b + j] << j for j in range(b))
+            samples.append((2 * gray_level(label, b) - (1 << b) + 1) * amp)
+    return samples
+
+
+def qam_noise_sigma(table, mod, ebn0, S, E):
+    """Noise per dimension in sample units for Eb/N0 over the K - S information symbols of E sent.
+
+    The mean level energy of a b-bit dimension is A_b^2 (4^b - 1) / 3, and b bits ride on it, which gives
+    BPSK's noise for b = 1.
+    """
+    b, amp = MOD_BITS[mod], MOD_AMP[mod]
+    energy = amp * amp * ((1 << 2 * b) - 1) / 3
+    rate = (table.k - S) / E
+    return float(np.sqrt(energy / (2.0 * b * rate * 10.0 ** (ebn0 / 10.0))))
+
+
+def modulate(table, bits, mod, rng, ebn0, S, E):
+    """E D signed samples of the rate-matched bits over AWGN; ebn0 None sends them noiseless."""
+    levels = spec_levels(bits, table.q, mod)
+    modulator = getattr(job_model, "modulate", None)
+    if modulator is not None:
+        clean = modulator(table.q, mod, bits)
+        assert list(clean) == levels, f"the model's {MOD_NAMES[mod]} mapping differs from the specification's"
+    if ebn0 is None:
+        return levels
+    sigma = qam_noise_sigma(table, mod, ebn0, S, E)
+    received = np.asarray(levels, dtype=float) + sigma * rng.standard_normal(len(levels))
+    return [int(v) for v in np.clip(np.rint(received), -128, 127)]
+
+
+def frame_samples(table, rng, ebn0, S, Pn, rv, E, info=None, mod=BPSK):
     """Information symbols, codeword and the E m signed samples of one AWGN frame."""
     if info is None:
         info = [int(x) for x in rng.integers(0, table.q, table.k - S)]
     codeword = encode(table, list(info) + [0] * S)
     bits = rate_match(table, codeword, S, Pn, rv, E)
+    if mod != BPSK:
+        return info, codeword, modulate(table, bits, mod, rng, ebn0, S, E)
+    if ebn0 is None:
+        return info, codeword, spec_levels(bits, table.q, BPSK)
     esn0 = ebn0 + 10.0 * np.log10((table.k - S) / E)
     return info, codeword, awgn_samples(bits, rng, esn0)
 
 
-def model_decode(table, samples, S, Pn, rv, E, max_iter, stored=None):
+def mod_args(mod):
+    """The model's modulation argument, left out for BPSK so that BPSK calls stay as they were."""
+    return {} if mod == BPSK else {"mod": mod}
+
+
+def model_decode(table, samples, S, Pn, rv, E, max_iter, stored=None, mod=BPSK, row_limit=None):
     """The model's result and its ROWS field."""
-    result = job_model.decode_job(table, samples, S, Pn, rv, E, max_iter, stored=stored)
+    result = job_model.decode_job(table, samples, S, Pn, rv, E, max_iter, stored=stored, row_limit=row_limit,
+                                  **mod_args(mod))
     return result, result.rows
+
+
+def process_image(table, sums, counts, mod=BPSK):
+    """A HARQ process in memory, in the record layout of its modulation."""
+    return job_model.harq_image(table, sums, counts, **mod_args(mod))
+
+
+def process_from_image(table, image, mod=BPSK):
+    """The (sums, counts) that a job of modulation `mod` reads from a process image."""
+    from irbmodel import harq as harq_model
+
+    if mod == BPSK:
+        sums, counts = harq_model.unpack_process(table.q, harq_model.process_words(table.q, image))
+    else:
+        sums, counts = harq_model.unpack_process(table.q, harq_model.process_words(table.q, image), mod=mod)
+    return [list(map(int, s)) for s in sums], [int(c) for c in counts]
 
 
 # Port monitor
@@ -471,6 +576,9 @@ class Bench:
         self.sent_packets = deque()
         self.harq_bases = {}
         self.harq_state = {}
+        self.harq_layout = {}
+        self.proc_mod = {}
+        self.covered = {}
         self.done = []
         self.write_pauses = True
 
@@ -534,6 +642,7 @@ class Bench:
         self.stream_jobs_open = 0
         self.sent_packets.clear()
         self.harq_bases.clear()
+        self.proc_mod.clear()
 
     async def cycles(self, count):
         from cocotb.triggers import ClockCycles
@@ -621,6 +730,11 @@ class Bench:
     async def set_harq_base(self, proc, addr):
         await self.write(0x100 + 4 * proc, addr)
         self.harq_bases[proc] = addr
+        self.proc_mod.pop(proc, None)
+
+    def harq_base(self, proc):
+        """HARQ_BASE[proc] as the block holds it, 0 after reset."""
+        return self.harq_bases.get(proc, 0)
 
     def harq_process(self, table):
         """A buffer for one HARQ process, cleared to zero sums and counts."""
@@ -635,7 +749,7 @@ class Bench:
     def check_processes(self):
         """Every HARQ process holds the write-back of the last job on it."""
         for addr, (table, (sums, counts)) in self.harq_state.items():
-            image = job_model.harq_image(table, sums, counts)
+            image = process_image(table, sums, counts, self.harq_layout.get(addr, BPSK))
             seen = self.mem.read(addr, len(image))
             if seen != image:
                 self.fail(f"HARQ process at 0x{addr:08x}: " + self.diff("process", seen, image))
@@ -954,8 +1068,9 @@ class Bench:
             # A cut job is the model decoding exactly the rows the record says were kept
             cut = 1
             self.expect(job, record.rows <= job.rows, f"cut after {record.rows} rows, the whole job has {job.rows}")
-            result = job_model.decode_job(job.table, job.samples, *job.params, job.max_iter, stored=job.stored,
-                                          row_limit=record.rows)
+            result, _ = model_decode(job.table, job.samples, *job.params, job.max_iter, stored=job.stored,
+                                     mod=job.mod if mod_valid(job.table.q, job.mod) else BPSK,
+                                     row_limit=record.rows)
             self.expect(job, not result.converged, f"cut after {record.rows} rows, where the model has converged")
             job.out_bytes = job_model.info_bytes(job.table, result.decisions, job.params[0])
         seen = (record.iterations, record.converged, record.cut, record.weight, record.rows)
@@ -1079,6 +1194,27 @@ class Bench:
                 self.check_output(job)
         for check in job.checks:
             check(self, job)
+        self.cover_job(job)
+
+    def cover_job(self, job):
+        """Bench cover points of decode jobs: field and modulation by source, ring and sink, combining, zero
+        iterations, and each error by field and modulation."""
+        if job.kind != "decode" or job.table is None:
+            return
+        record = job.record
+        q, mod = job.table.q, job.mod
+        if record.error:
+            if (record.error, record.detail) == job.expect_error:
+                self.cover("error", record.error, record.detail, q, mod)
+            return
+        source = "stream" if job.packet is not None else "memory"
+        self.cover("decode", q, mod, source, job.queue, "stream" if job.to_stream else "memory")
+        if job.harq is not None and job.harq[1]:
+            self.cover("combine", q, mod, job.queue)
+        if job.model is not None and max(job.model.counts) == 15:
+            self.cover("count 15", q, mod)
+        if record.cut and not record.iterations:
+            self.cover("cut before first iteration", q, mod, source)
 
     def settle_outputs(self, jobs):
         """Matches stream packets to jobs in each ring's order and finds each output's last beat.
@@ -1219,24 +1355,36 @@ class Bench:
 
     def decode_job(self, label, table, slot, ebn0, max_iter, S=0, Pn=0, rv=0, E=None, to_stream=False,
                    offsets=(None, None), tag=None, queue="bulk", from_stream=False, harq=None, deadline=0,
-                   info=None):
+                   info=None, mod=BPSK, src_len=None):
         """A decode job of one AWGN frame, with its expected result from the model.
 
-        harq is (process, combine), on a process whose base set_harq_base has written. Jobs on one process
-        are expected to combine in the order they are built.
+        harq is (process, combine), on a process whose base set_harq_base has written, or HARQ_BASE's reset
+        value. Jobs on one process are expected to combine in the order they are built. ebn0 None sends the
+        frame noiseless. A MOD the table's field does not take, a combine against a known other modulation
+        and a src_len other than E D give the job its FIELD or LENGTH error.
         """
-        m = MBITS[table.q]
         ncb = table.k - S + table.m - Pn
         E = ncb if E is None else E
-        info, codeword, samples = frame_samples(table, self.np_rng, ebn0, S, Pn, rv, E, info=info)
+        refused = None
+        if not mod_valid(table.q, mod):
+            refused = (regs.const("ERROR_FIELD"), FIELD_MOD)
+        elif harq is not None and harq[1] and self.proc_mod.get(harq[0], mod) != mod:
+            refused = (regs.const("ERROR_FIELD"), FIELD_MOD_STATE)
+        sent_mod = mod if mod_valid(table.q, mod) else BPSK
+        info, codeword, samples = frame_samples(table, self.np_rng, ebn0, S, Pn, rv, E, info=info, mod=sent_mod)
         urgent = queue == "urgent"
-        src = src_len = 0
+        src = 0
         if not from_stream:
-            src_len = E * m
-            src = self.alloc(src_len, offset=offsets[0],
+            exact = len(samples)
+            src_len = exact if src_len is None else src_len
+            if refused is None and src_len != exact:
+                refused = (regs.const("ERROR_LENGTH"), regs.const("LENGTH_SAMPLES"))
+            src = self.alloc(max(src_len, exact), offset=offsets[0],
                              client=regs.const("ARID_URGENT") if urgent else regs.const("ARID_SAMPLES"))
             self.mem.write(src, signed_bytes(samples))
-        out_len = -(-(table.k - S) * m // 8)
+        else:
+            src_len = 0
+        out_len = -(-(table.k - S) * MBITS[table.q] // 8)
         if tag is None:
             tag = self.unique_tag() if urgent else self.rng.randrange(128)
         dst = 0
@@ -1246,21 +1394,27 @@ class Bench:
         harq_fields = {}
         if harq is not None:
             proc, combine = harq
-            base = self.harq_bases[proc]
-            if combine:
-                stored = self.harq_state[base][1]
+            base = self.harq_base(proc)
+            if combine and refused is None:
+                stored = self.stored_process(base, table, sent_mod)
             harq_fields = {"harq_en": 1, "harq_combine": int(combine), "harq_proc": proc}
         words = descriptor("decode", slot, tag, dst_stream=int(to_stream), src_stream=int(from_stream),
                            max_iter=max_iter, rv=rv, S=S, Pn=Pn, E=E, src=src, src_len=src_len, dst=dst,
-                           deadline=deadline, **harq_fields)
+                           deadline=deadline, mod=mod, **harq_fields)
         job = Job("decode", label, slot, tag, words, table=table, to_stream=to_stream, queue=queue,
-                  deadline=deadline)
-        job.model, job.rows = model_decode(table, samples, S, Pn, rv, E, max_iter, stored=stored)
-        if harq is not None:
+                  deadline=deadline, mod=mod)
+        job.model, job.rows = model_decode(table, samples, S, Pn, rv, E, max_iter, stored=stored, mod=sent_mod)
+        if refused is not None:
+            job.expect_error = refused
+            job.checks.append(Bench.check_nothing_read)
+        elif harq is not None:
             self.harq_state[base] = (table, (job.model.sums, job.model.counts))
+            self.harq_layout[base] = mod
+            self.proc_mod[proc] = mod
+        if harq is not None:
             job.harq = (proc, bool(combine), base)
         job.samples, job.params, job.max_iter, job.stored = samples, (S, Pn, rv, E), max_iter, stored
-        job.out_bytes = pack_symbols(job.model.decisions[:table.k - S], m)
+        job.out_bytes = pack_symbols(job.model.decisions[:table.k - S], MBITS[table.q])
         job.info = info
         job.send = True
         if from_stream:
@@ -1269,6 +1423,52 @@ class Bench:
             job.dst = (dst, out_len)
             job.guards = self.guards(dst, out_len)
         return job
+
+    def stored_process(self, base, table, mod):
+        """The sums and counts a combining job of modulation `mod` reads at `base`.
+
+        A record of another layout is read as the job's own layout, which is what the block does when the
+        process's modulation state is unknown.
+        """
+        if self.harq_layout.get(base, BPSK) == mod:
+            return self.harq_state[base][1]
+        old_table, (sums, counts) = self.harq_state[base]
+        image = process_image(old_table, sums, counts, self.harq_layout.get(base, BPSK))
+        return process_from_image(table, image, mod)
+
+    def harq_process_at(self, table, addr, mod=BPSK):
+        """A cleared process at a fixed address, for a HARQ_BASE left at its reset value."""
+        size = table.n * (regs.const("HARQ_RECORD_BYTES_GF64") if table.q == 64
+                          else regs.const("HARQ_RECORD_BYTES_GF256"))
+        self.outputs.append((addr, addr + size))
+        zeros = [[0] * MBITS[table.q] for _ in range(table.n)], [0] * table.n
+        self.mem.write(addr, process_image(table, *zeros, mod))
+        self.harq_state[addr] = (table, zeros)
+        self.harq_layout[addr] = mod
+        return addr
+
+    def check_nothing_read(self, job):
+        """A job refused at its dispatch reads neither its samples nor its HARQ process."""
+        regions = []
+        if job.packet is None and job.words[5]:
+            regions.append(("samples", job.words[4], job.words[4] + job.words[5]))
+        if job.harq is not None:
+            base = job.harq[2]
+            size = len(process_image(job.table, *self.harq_state[base][1], self.harq_layout.get(base, BPSK)))
+            regions.append(("HARQ process", base, base + size))
+        for what, start, end in regions:
+            reads = [c for c, _, addr, beats in self.monitor.ar_log
+                     if addr < end and start < addr + BEAT * beats and c >= job.posted]
+            self.expect(job, not reads, f"refused, but read its {what} in cycle {reads[0] if reads else None}")
+
+    def cover(self, *point):
+        """Counts a bench cover point."""
+        self.covered[point] = self.covered.get(point, 0) + 1
+
+    def require_cover(self, points, what):
+        missing = [point for point in points if not self.covered.get(point)]
+        if missing:
+            self.fail(f"{what}: cover points not reached {missing}")
 
     def encode_job(self, label, table, slot, S=0, Pn=0, rv=0, E=None, info=None, offsets=(None, None), tag=None):
         m = MBITS[table.q]
