@@ -279,6 +279,56 @@ async def urgent_deadline_launch(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def qam_urgent_latency(dut):
+    """The urgent start, output and deadline targets on 16- and 64-QAM jobs of every field, from the stream
+    and from memory, through the check that every urgent job gets. A 64-QAM frame sent twice over from
+    memory brings the most sample beats per symbol, and some jobs carry a deadline that cuts them."""
+    from top_bench import QAM16, QAM64, MOD_NAMES, modulations, qam_bench
+
+    bench, slots = await qam_bench(dut, 606, busy=0.0)
+    assert not bench.write_pauses
+    lines = ["job  iterations  cut  start  output  deadline overrun"]
+    jobs = []
+    for table, slot in slots.values():
+        ncb = table.k + table.m
+        for mod in modulations(table.q):
+            if mod not in (QAM16, QAM64):
+                continue
+            name = f"{table.name} {MOD_NAMES[mod]}"
+            plan = [("stream", "memory", ncb, 0), ("stream", "stream", ncb, 0), ("memory", "memory", ncb, 0),
+                    ("memory", "stream", 2 * ncb, 0), ("stream", "memory", ncb, 1), ("memory", "memory", ncb, 1)]
+            for source, sink, E, with_deadline in plan:
+                deadline = 0
+                if with_deadline:
+                    # Room for the samples and about two iterations of a frame that needs more
+                    cost = top_bench.job_model.iteration_cost(table, bench.pipes)
+                    deadline = (await bench.read("TIMESTAMP") + 400 + 2 * cost) % 2**32 or 1
+                job = bench.decode_job(f"{name} urgent from {source} to {sink}, E {E}"
+                                       + (", deadline" if deadline else ""), table, slot, 1.0 if deadline else 6.0,
+                                       6, E=E, mod=mod, queue="urgent", from_stream=source == "stream",
+                                       to_stream=sink == "stream", deadline=deadline)
+                if deadline:
+                    assert job.model.iterations > 3, f"{job}: decodes within its deadline"
+                await bench.run_jobs([job])
+                jobs.append(job)
+
+    for job in jobs:
+        figures = bench.urgent_figures(job)
+        if not bench.expect(job, figures is not None, "no latency figures"):
+            continue
+        overrun = ts_diff(figures["out"], job.deadline) if job.deadline and ts_later(figures["out"], job.deadline) else 0
+        lines.append(f"{job}  {job.record.iterations}  {job.record.cut}  {figures['start']}  {figures['output']}  "
+                     f"{overrun if job.deadline else '-'}")
+    bench.expect(jobs[0], any(job.record is not None and job.record.cut for job in jobs), "no job was cut")
+    report = "\n".join(lines) + "\n"
+    out = top_bench.ROOT / "build" / "measure" / f"top_qam_urgent_{bench.build}.txt"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(report)
+    bench.log.info("\n%s", report)
+    bench.finish()
+
+
 @pytest.mark.parametrize("test", TESTS)
 @pytest.mark.parametrize("build", top_bench.BUILDS)
 def test_latency(build, test):
@@ -306,3 +356,8 @@ def test_ten_iteration_frame(build):
                                    for build in top_bench.BUILDS])
 def test_urgent_deadline_launch(build):
     top_bench.run_top(build, "test_latency", "urgent_deadline_launch")
+
+
+@pytest.mark.parametrize("build", [pytest.param(build, id=f"{build}-qam_urgent_latency") for build in top_bench.BUILDS])
+def test_qam_urgent_latency(build):
+    top_bench.run_top(build, "test_latency", "qam_urgent_latency")

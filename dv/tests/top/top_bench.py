@@ -1625,3 +1625,40 @@ async def load_codes(bench):
     await bench.run_jobs(jobs)
     assert not bench.failures, "code tables did not load:\n" + "\n".join(bench.failures)
     return slots
+
+
+# QAM jobs
+
+# One table per field, GF(64) on bank 0 and GF(256) on bank 1, which leaves slots 1 and 3 free
+QAM_CODES = {"small": {"c64_142": ("c64_142_small", 0)},
+             "large": {"c64_142": ("c64_142_large", 0), "c256_106": ("c256_106_large", 2)}}
+
+
+async def qam_bench(dut, seed, busy=0.2):
+    """A bench with both rings configured and one code of each field of the build loaded."""
+    bench = Bench(dut, seed)
+    bench.check_end_ts = True
+    bench.collect_limit = 60_000
+    await bench.start(busy=busy)
+    await bench.configure(urgent_log2=5)
+    return bench, await load_qam_codes(bench)
+
+
+async def load_qam_codes(bench):
+    jobs = []
+    slots = {}
+    for shape, (name, slot) in QAM_CODES[bench.build].items():
+        jobs.append(bench.load_job(f"load {name} into slot {slot}", slot, irb_image.read_hex(name)))
+        slots[shape] = (code_table(name), slot)
+    await bench.run_jobs(jobs)
+    assert not bench.failures, "code tables did not load:\n" + "\n".join(bench.failures)
+    return slots
+
+
+def table_of_image(table, words):
+    """The model's table with the decoding parameters of an image of the same code."""
+    import dataclasses
+
+    head = irb_image.header(words)
+    return dataclasses.replace(table, p=head["p"], dmax=head["dmax"], dmax_qam16=head["dmax_qam16"],
+                               dmax_qam64=head["dmax_qam64"])
