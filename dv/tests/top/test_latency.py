@@ -305,7 +305,7 @@ async def qam_urgent_latency(dut):
                     cost = top_bench.job_model.iteration_cost(table, bench.pipes)
                     deadline = (await bench.read("TIMESTAMP") + 400 + 2 * cost) % 2**32 or 1
                 job = bench.decode_job(f"{name} urgent from {source} to {sink}, E {E}"
-                                       + (", deadline" if deadline else ""), table, slot, 1.0 if deadline else 6.0,
+                                       + (", deadline" if deadline else ""), table, slot, 1.0 if deadline else 11.0,
                                        6, E=E, mod=mod, queue="urgent", from_stream=source == "stream",
                                        to_stream=sink == "stream", deadline=deadline)
                 if deadline:

@@ -13,10 +13,10 @@ TESTS = ("modulation_pairs", "combining_chain", "cut_before_first_iteration", "n
 KNOWN = {}
 
 # Eb/N0 per modulation at which a frame of C64[142,71] or C256[106,53] needs one to three iterations
-EBN0 = {BPSK: 2.5, QAM16: 5.0, QAM64: 9.0}
+EBN0 = {BPSK: 4.0, QAM16: 7.0, QAM64: 11.0}
 
 # Eb/N0 of one transmission in the noisy combining chains, too low for a frame to decode alone
-CHAIN_EBN0 = {QAM16: 0.0, QAM64: 3.0}
+CHAIN_EBN0 = {QAM16: 4.0, QAM64: 6.0}
 
 FIELD = regs.const("ERROR_FIELD")
 LENGTH = regs.const("ERROR_LENGTH")

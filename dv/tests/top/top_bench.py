@@ -240,30 +240,18 @@ def spec_levels(bits, q, mod):
     return samples
 
 
-def qam_noise_sigma(table, mod, ebn0, S, E):
-    """Noise per dimension in sample units for Eb/N0 over the K - S information symbols of E sent.
-
-    The mean level energy of a b-bit dimension is A_b^2 (4^b - 1) / 3, and b bits ride on it, which gives
-    BPSK's noise for b = 1.
-    """
-    b, amp = MOD_BITS[mod], MOD_AMP[mod]
-    energy = amp * amp * ((1 << 2 * b) - 1) / 3
-    rate = (table.k - S) / E
-    return float(np.sqrt(energy / (2.0 * b * rate * 10.0 ** (ebn0 / 10.0))))
-
-
 def modulate(table, bits, mod, rng, ebn0, S, E):
-    """E D signed samples of the rate-matched bits over AWGN; ebn0 None sends them noiseless."""
+    """E D signed samples of the rate-matched bits over AWGN from the model's modulator, whose noiseless
+    levels must be the specification's; ebn0 None sends them noiseless."""
+    from irbmodel import ratematch
+
+    symbols = ratematch.symbols_of_bits(bits, table.q)
     levels = spec_levels(bits, table.q, mod)
-    modulator = getattr(job_model, "modulate", None)
-    if modulator is not None:
-        clean = modulator(table.q, mod, bits)
-        assert list(clean) == levels, f"the model's {MOD_NAMES[mod]} mapping differs from the specification's"
+    assert ratematch.modulate(symbols, table.q, mod) == levels, \
+        f"the model's {MOD_NAMES[mod]} levels differ from the specification's"
     if ebn0 is None:
         return levels
-    sigma = qam_noise_sigma(table, mod, ebn0, S, E)
-    received = np.asarray(levels, dtype=float) + sigma * rng.standard_normal(len(levels))
-    return [int(v) for v in np.clip(np.rint(received), -128, 127)]
+    return ratematch.noisy_samples(symbols, table.q, mod, rng, ratematch.dim_snr_db(table, S, E, ebn0, mod))
 
 
 def frame_samples(table, rng, ebn0, S, Pn, rv, E, info=None, mod=BPSK):
@@ -1660,5 +1648,5 @@ def table_of_image(table, words):
     import dataclasses
 
     head = irb_image.header(words)
-    return dataclasses.replace(table, p=head["p"], dmax=head["dmax"], dmax_qam16=head["dmax_qam16"],
-                               dmax_qam64=head["dmax_qam64"])
+    return dataclasses.replace(table, p=head["p"], dmax=head["dmax"], dmax16=head["dmax_qam16"],
+                               dmax64=head["dmax_qam64"])
