@@ -192,7 +192,56 @@ test_corners.py        a table reloaded with jobs for both banks queued, one-ent
                        fifth pending load refused, an urgent job behind 30 bulk jobs and a load of its slot
 test_weights.py        codes of row weight 6, 7 and 8 decoded end to end, and L_row at weight 6 and 8 from
                        one-iteration jobs on tables in natural row order
+test_qam.py            symbol-level demapping, below
 =====================  =========================================================================================
+
+Symbol-level demapping
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test_qam.py`` runs decode jobs from 16- and 64-QAM samples on C64[142,71] in both builds and on C256[106,53] in the large build.
+The samples come from the model's modulator, whose noiseless levels the testbench checks against its own copy of the transmitter mapping of the interface specification (Samples).
+Every job is matched to the model's ``decode_job`` with the job's modulation: decisions, iterations, converged, deadline cut, syndrome weight and ROWS, and, for jobs with HARQ_EN, the stored process in the QAM record layout after each write-back.
+The testbench tracks each process's modulation state as the interface specification (HARQ processes) gives it, and a job that combines against a known other modulation is expected to fail with FIELD (DETAIL 9) and to read neither its samples nor its process.
+
+==========================  ======================================================================================
+Case                        What it runs
+==========================  ======================================================================================
+modulation_pairs            every field and modulation the build takes (GF(64) with BPSK, 16- and 64-QAM, GF(256)
+                            with BPSK and 16-QAM), from memory on the bulk ring and from the stream and from memory
+                            on the urgent ring, each to memory and to the output stream, with the urgent jobs
+                            preempting the bulk jobs so that both contexts hold QAM and BPSK jobs at once; the QAM
+                            bulk jobs shorten 7 and puncture 5 symbols
+combining_chain             one HARQ process through four transmissions at rv 0 to 3, of five, five and a bit,
+                            five and one copy of the circular buffer, so that every symbol reaches count 15 and
+                            some get transmissions past it, which add nothing; noiseless (the sums pass 511) and
+                            noisy, in 64-QAM on C64[142,71] and in 16-QAM on C64[142,71] (small) or C256[106,53]
+                            (large), the last transmission from the urgent stream
+cut_before_first_iteration  for every field and modulation, an urgent stream job whose held last beat is let in
+                            30 cycles before its deadline and a bulk job from memory whose deadline falls 40 cycles
+                            after its calibrated first row, both cut with zero iterations and output matched to
+                            the model's channel hard decisions
+new_errors                  FIELD 8 for MOD 3 on both rings and from the stream, and for 64-QAM and MOD 3 on a
+                            GF(256) table, FIELD 1 reported ahead of FIELD 8 and FIELD 8 ahead of LENGTH, LENGTH 1
+                            for SRC_LEN of E m and E D plus and minus one in 16- and 64-QAM on both rings,
+                            STREAM_LENGTH for 64-QAM packets one beat short and long of ``ceil(E D / 8)`` with a
+                            partial last beat, and a 16-QAM packet of BPSK's length, good jobs between them, and
+                            encode and load jobs with MOD 3 in word 2, which ignore it; JOB_ERR_COUNT and
+                            DROP_COUNT are checked at the end
+modulation_state            a 16-QAM write-back, BPSK and 64-QAM combines refused (FIELD 9) on both rings, a reset
+                            with the process at HARQ_BASE's reset value, a 16-QAM combine accepted, a BPSK combine
+                            refused, a HARQ_BASE write of the same address, a BPSK combine accepted that reads the
+                            16-QAM record as BPSK sums, then a 16-QAM combine refused and a BPSK one accepted
+params_extremes             tables with each modulation's dmax at the smallest and the largest value PARAMS takes
+                            for the table's p, word 6 zero with BPSK's dmax at both ends, the field's largest p
+                            and p = 1, each loaded into slot 3 and decoding a frame of every modulation it changes,
+                            and word 6 values that PARAMS refuses, after which a job on the slot ends with
+                            SLOT_INVALID
+==========================  ======================================================================================
+
+``test_latency.py::qam_urgent_latency`` holds 16- and 64-QAM urgent jobs of every field to the urgent targets through the check that every urgent job gets: from the stream and from memory, to memory and to the stream, a 64-QAM frame sent twice over from memory, which brings the most sample beats per symbol, and jobs whose deadline cuts them, without back-pressure on the write channels and the output stream.
+
+The testbench counts cover points of its own as jobs are checked, and each test fails when one of its points is not reached.
+They are the field and modulation pair by source, ring and sink, combining and count 15 per field and modulation, a cut before the first iteration per field, modulation and source, and each new error by field and modulation.
 
 The bulk span check in ``test_mixed.py`` places each urgent go at the urgent job's START_TS less 7 + START_LAT, which the microarchitecture specification (Scheduler, Urgent start path) gives for a job on an idle context or behind a flushed bulk job, instead of allowing the 64 cycles of the start target.
 An uncut bulk decode that runs alone then has exactly the STOP_TS - START_TS of its plan from empty pipelines, taken as the largest over the pipeline offsets, and each urgent go in its span adds at most D_j = U_j + START_LAT + L_row, with U_j from the flush (go + 3) to the resume launch (urgent STOP_TS + 7).

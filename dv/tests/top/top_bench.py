@@ -1638,8 +1638,9 @@ async def load_qam_codes(bench):
     for shape, (name, slot) in QAM_CODES[bench.build].items():
         jobs.append(bench.load_job(f"load {name} into slot {slot}", slot, irb_image.read_hex(name)))
         slots[shape] = (code_table(name), slot)
+    before = len(bench.failures)
     await bench.run_jobs(jobs)
-    assert not bench.failures, "code tables did not load:\n" + "\n".join(bench.failures)
+    assert len(bench.failures) == before, "code tables did not load:\n" + "\n".join(bench.failures[before:])
     return slots
 
 
