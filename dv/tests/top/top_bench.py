@@ -22,6 +22,7 @@ import numpy as np  # noqa: E402
 
 import irb_image  # noqa: E402
 import irb_regs as regs  # noqa: E402
+from irbmodel import harq as harq_model  # noqa: E402
 from irbmodel import jobs as job_model  # noqa: E402
 from irbmodel.codes import BUILDS as CODE_BUILDS, load_table  # noqa: E402
 from irbmodel.encoder import encode  # noqa: E402
@@ -63,8 +64,8 @@ MOD_BITS = {BPSK: 1, QAM16: 2, QAM64: 3}
 MOD_AMP = {BPSK: 32, QAM16: 24, QAM64: 12}
 MOD_SHIFT = 16
 MOD_MASK = 0x3 << MOD_SHIFT
-FIELD_MOD = 8
-FIELD_MOD_STATE = 9
+FIELD_MOD = job_model.FIELD_MOD
+FIELD_MOD_STATE = job_model.FIELD_MOD_STATE
 
 # The register header gains the field with the feature, and must then agree with the specification
 if "DESC_MOD_MASK" in regs.DEFS:
@@ -287,12 +288,7 @@ def process_image(table, sums, counts, mod=BPSK):
 
 def process_from_image(table, image, mod=BPSK):
     """The (sums, counts) that a job of modulation `mod` reads from a process image."""
-    from irbmodel import harq as harq_model
-
-    if mod == BPSK:
-        sums, counts = harq_model.unpack_process(table.q, harq_model.process_words(table.q, image))
-    else:
-        sums, counts = harq_model.unpack_process(table.q, harq_model.process_words(table.q, image), mod=mod)
+    sums, counts = harq_model.unpack_process(table.q, harq_model.process_words(table.q, image), **mod_args(mod))
     return [list(map(int, s)) for s in sums], [int(c) for c in counts]
 
 
@@ -565,7 +561,7 @@ class Bench:
         self.harq_bases = {}
         self.harq_state = {}
         self.harq_layout = {}
-        self.proc_mod = {}
+        self.mod_states = harq_model.ModulationStates()
         self.covered = {}
         self.done = []
         self.write_pauses = True
@@ -630,7 +626,7 @@ class Bench:
         self.stream_jobs_open = 0
         self.sent_packets.clear()
         self.harq_bases.clear()
-        self.proc_mod.clear()
+        self.mod_states = harq_model.ModulationStates()
 
     async def cycles(self, count):
         from cocotb.triggers import ClockCycles
@@ -718,7 +714,7 @@ class Bench:
     async def set_harq_base(self, proc, addr):
         await self.write(0x100 + 4 * proc, addr)
         self.harq_bases[proc] = addr
-        self.proc_mod.pop(proc, None)
+        self.mod_states.base_written(proc)
 
     def harq_base(self, proc):
         """HARQ_BASE[proc] as the block holds it, 0 after reset."""
@@ -1353,25 +1349,25 @@ class Bench:
         """
         ncb = table.k - S + table.m - Pn
         E = ncb if E is None else E
-        refused = None
-        if not mod_valid(table.q, mod):
-            refused = (regs.const("ERROR_FIELD"), FIELD_MOD)
-        elif harq is not None and harq[1] and self.proc_mod.get(harq[0], mod) != mod:
-            refused = (regs.const("ERROR_FIELD"), FIELD_MOD_STATE)
+
+        # A job refused at dispatch sends BPSK samples when its MOD has none
         sent_mod = mod if mod_valid(table.q, mod) else BPSK
         info, codeword, samples = frame_samples(table, self.np_rng, ebn0, S, Pn, rv, E, info=info, mod=sent_mod)
         urgent = queue == "urgent"
         src = 0
         if not from_stream:
-            exact = len(samples)
-            src_len = exact if src_len is None else src_len
-            if refused is None and src_len != exact:
-                refused = (regs.const("ERROR_LENGTH"), regs.const("LENGTH_SAMPLES"))
-            src = self.alloc(max(src_len, exact), offset=offsets[0],
+            src_len = len(samples) if src_len is None else src_len
+            src = self.alloc(max(src_len, len(samples)), offset=offsets[0],
                              client=regs.const("ARID_URGENT") if urgent else regs.const("ARID_SAMPLES"))
             self.mem.write(src, signed_bytes(samples))
         else:
             src_len = 0
+        proc, combine = harq if harq is not None else (0, False)
+        refused = job_model.decode_check(table, S, Pn, E, max_iter, mod=mod, harq_en=harq is not None,
+                                         combine=combine, src_stream=from_stream, urgent=urgent,
+                                         src_len=None if from_stream else src_len, states=self.mod_states,
+                                         proc=proc)
+        refused = None if refused == (0, 0) else refused
         out_len = -(-(table.k - S) * MBITS[table.q] // 8)
         if tag is None:
             tag = self.unique_tag() if urgent else self.rng.randrange(128)
@@ -1398,7 +1394,7 @@ class Bench:
         elif harq is not None:
             self.harq_state[base] = (table, (job.model.sums, job.model.counts))
             self.harq_layout[base] = mod
-            self.proc_mod[proc] = mod
+            self.mod_states.write_back(proc, mod)
         if harq is not None:
             job.harq = (proc, bool(combine), base)
         job.samples, job.params, job.max_iter, job.stored = samples, (S, Pn, rv, E), max_iter, stored
@@ -1638,9 +1634,9 @@ async def load_qam_codes(bench):
     for shape, (name, slot) in QAM_CODES[bench.build].items():
         jobs.append(bench.load_job(f"load {name} into slot {slot}", slot, irb_image.read_hex(name)))
         slots[shape] = (code_table(name), slot)
-    before = len(bench.failures)
     await bench.run_jobs(jobs)
-    assert len(bench.failures) == before, "code tables did not load:\n" + "\n".join(bench.failures[before:])
+    failed = [f"{job}: {job.record}" for job in jobs if job.record is None or job.record.error]
+    assert not failed, "code tables did not load:\n" + "\n".join(failed)
     return slots
 
 
