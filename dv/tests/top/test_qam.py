@@ -230,10 +230,6 @@ async def new_errors(dut):
                 jobs.append(bench.decode_job(f"{MOD_NAMES[mod]} SRC_LEN {label}, {queue}", table, slot, 5.0, 3,
                                              mod=mod, src_len=length, queue=queue))
         jobs.append(bench.decode_job(f"{MOD_NAMES[mod]} good after them", table, slot, EBN0[mod], 3, mod=mod))
-    for job in jobs:
-        if job.expect_error[0] in (FIELD, LENGTH):
-            job.checks.append(same_timestamps)
-
     # STREAM_LENGTH: 141 64-QAM symbols fill 35 beats and a quarter, so the packet has 36 beats
     E = table.k + table.m - 1
     stream = []
@@ -251,7 +247,8 @@ async def new_errors(dut):
         stream.append(job)
     bpsk_length = bench.decode_job("16-QAM sent with BPSK's packet length", table, slot, 5.0, 3, mod=QAM16,
                                    queue="urgent", from_stream=True)
-    bpsk_length.packet = bpsk_length.packet + bytes(3 * (table.k + table.m))
+    assert len(bpsk_length.packet) == 8 * 54
+    bpsk_length.packet = bpsk_length.packet + bytes(8 * 53)
     bpsk_length.expect_error = (STREAM_LENGTH, regs.const("STREAM_LONG"))
     stream.append(bpsk_length)
     stream.append(bench.decode_job("16-QAM after them", table, slot, EBN0[QAM16], 3, mod=QAM16, queue="urgent",
@@ -264,6 +261,10 @@ async def new_errors(dut):
     load = bench.load_job(f"reload {table.name} with MOD 3 in word 2", slot, irb_image.read_hex(table.name))
     load.words[2] |= top_bench.mod_field(MOD_RESERVED)
     jobs += [encode, load, bench.decode_job("BPSK after the reload", table, slot, EBN0[BPSK], 3)]
+
+    for job in jobs:
+        if job.expect_error[0] in (FIELD, LENGTH, STREAM_LENGTH):
+            job.checks.append(same_timestamps)
 
     errors_before = await bench.read("JOB_ERR_COUNT")
     await bench.run_jobs(jobs, batch=6)
