@@ -53,7 +53,7 @@ module irb_top_decoder
     output logic      [   CTX_N-1:0] o_core_start_ready,
     input  ctx_t                     i_core_start_ctx,
     input  slot_t                    i_core_start_slot,
-    input  mod_e                     i_core_start_mod = MOD_BPSK,
+    input  mod_e                     i_core_start_mod,
     input  code_par_t                i_core_start_par,
     input  iter_t                    i_core_start_max_iter,
     input  ts_t                      i_core_start_deadline,
