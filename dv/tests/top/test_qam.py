@@ -99,7 +99,8 @@ async def modulation_pairs(dut):
 async def chain(bench, table, slot, mod, proc, ebn0, label):
     """One HARQ process through four transmissions: five copies of the buffer at rv 0, five and a bit at rv 1
     and five at rv 2, which takes every symbol to count 15 and some past it, and one more copy at rv 3 from
-    the urgent stream, which adds nothing."""
+    the urgent stream, which adds nothing. Each job runs alone, so that its process is checked after its own
+    write-back."""
     base = bench.harq_process(table)
     await bench.set_harq_base(proc, base)
     ncb = table.k + table.m
@@ -111,6 +112,9 @@ async def chain(bench, table, slot, mod, proc, ebn0, label):
                                mod=mod, harq=(proc, n > 0), info=info, queue=queue, from_stream=queue == "urgent")
         info = job.info
         jobs.append(job)
+        if n == 0 and ebn0 is not None:
+            assert not jobs[0].model.converged or jobs[0].model.iterations > 1, f"{label}: decodes alone"
+        await bench.run_jobs([job])
     counts = [job.model.counts for job in jobs]
     assert min(counts[0]) == 5 and max(counts[1]) == 11 and min(counts[2]) == 15, f"{label}: counts {counts[:3]}"
     assert counts[3] == counts[2] and jobs[3].model.sums == jobs[2].model.sums, f"{label}: count 15 adds"
@@ -131,14 +135,10 @@ async def combining_chain(dut):
             label = f"{name_of(table, mod)} {'noiseless' if ebn0 is None else f'Eb/N0 {ebn0}'} chain"
             jobs = await chain(bench, table, slot, mod, proc, ebn0, label)
             proc += 1
-            if ebn0 is None:
-                # A noiseless outer level summed 15 times passes a 10-bit sum
-                top = max(abs(s) for sums in jobs[2].model.sums for s in sums)
-                assert top > 511, f"{label}: largest sum {top}"
-            else:
-                assert not jobs[0].model.converged or jobs[0].model.iterations > 1, f"{label}: decodes alone"
-            for job in jobs:
-                await bench.run_jobs([job])
+
+            # A noiseless outer level summed 15 times passes a 10-bit sum
+            top = max(abs(s) for sums in jobs[2].model.sums for s in sums)
+            assert top > 511, f"{label}: largest sum {top}"
     for (table, _), mod in chains:
         bench.require_cover([("count 15", table.q, mod), ("combine", table.q, mod, "bulk"),
                              ("combine", table.q, mod, "urgent")], "combining")
@@ -174,8 +174,9 @@ async def cut_before_first_iteration(dut):
             lines.append(f"{job}: {job.record}")
 
             # Bulk from memory: a run without a deadline gives the first row's cycle after the doorbell
+            # Both buffers start on a beat, because a QAM job's paced reads take longer for an unaligned one
             calibration = bench.decode_job(f"{name_of(table, mod)} bulk calibration", table, slot, EBN0[mod] + 3, 2,
-                                           mod=mod)
+                                           mod=mod, offsets=(0, 0))
             await bench.run_jobs([calibration])
             if calibration.record is None or calibration.record.error:
                 continue
@@ -183,9 +184,14 @@ async def cut_before_first_iteration(dut):
             margin = 40
             assert margin < span, f"{table.name}: launch span {span}"
             job = bench.decode_job(f"{name_of(table, mod)} bulk, deadline just after its first row", table, slot,
-                                   EBN0[mod] - 3.0, 5, mod=mod, deadline=(bench.now + first_row + margin) % 2**32)
+                                   EBN0[mod] - 3.0, 5, mod=mod, deadline=(bench.now + first_row + margin) % 2**32,
+                                   offsets=(0, 0))
             await bench.run_jobs([job])
             lines.append(f"{job}: {job.record}")
+            for run in (calibration, job):
+                addr = run.words[4]
+                lines.append(f"  {run}: posted {run.posted}, deadline {run.deadline}, sample requests "
+                             f"{bench.sample_request(run)} to {bench.monitor.last_read_cycle(addr, addr + run.words[5])}")
     bench.log.info("\n%s", "\n".join(lines))
     bench.require_cover([("cut before first iteration", table.q, mod, source) for table, _ in tables(slots)
                          for mod in modulations(table.q) for source in ("stream", "memory")],
