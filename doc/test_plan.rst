@@ -240,6 +240,8 @@ params_extremes             tables with each modulation's dmax at the smallest a
 
 ``test_latency.py::qam_urgent_latency`` holds 16- and 64-QAM urgent jobs of every field to the urgent targets through the check that every urgent job gets: from the stream and from memory, to memory and to the stream, a 64-QAM frame sent twice over from memory, which brings the most sample beats per symbol, and jobs whose deadline cuts them, without back-pressure on the write channels and the output stream.
 
+``modulation_state`` runs on GF(64) alone and checks state kept by irb_host and irb_harq, which is the same in both builds, so it is one of the tests of ``top_bench.REGRESS_ONLY``, which CI runs on the small build only.
+
 The testbench counts cover points of its own as jobs are checked, and each test fails when one of its points is not reached.
 They are the field and modulation pair by source, ring and sink, combining and count 15 per field and modulation, a cut before the first iteration per field, modulation and source, and each new error by field and modulation.
 

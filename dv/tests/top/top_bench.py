@@ -1560,7 +1560,7 @@ REGRESS_ONLY = {
         "deadline_first_beat", "deadline_before_last_full_window", "deadline_middle_full_window_memory_last",
         "deadline_middle_free_slot", "deadline_middle_late_post_same_tag", "deadline_ten_beats_alternating",
         "matched_middle", "matched_first_beat", "never_middle", "never_before_last_full_window",
-        "never_first_beat_same_tag", "harq_first_beat", "harq_middle_full_window",
+        "never_first_beat_same_tag", "harq_first_beat", "harq_middle_full_window", "modulation_state",
     )
 }
 
