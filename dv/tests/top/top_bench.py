@@ -2,6 +2,7 @@
 import json
 import os
 import random
+import re
 import sys
 from collections import deque
 from dataclasses import dataclass, field
@@ -1534,7 +1535,9 @@ def run_top(build, module, test, seed=1):
         hdl_toplevel="irb_top",
         build_dir=build_dir,
         test_dir=build_dir,
-        testcase=test,
+        # The runner's testcase filter takes every test whose name ends in the given one
+        # (qam_urgent_latency for urgent_latency), so the filter names the test exactly
+        test_filter=rf"\.{re.escape(test)}$",
         results_xml=str(build_dir / f"results_{module}_{test}.xml"),
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
