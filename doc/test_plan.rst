@@ -253,7 +253,7 @@ params_extremes             tables with each modulation's dmax at the smallest a
                             SLOT_INVALID
 ==========================  ======================================================================================
 
-``test_latency.py::qam_urgent_latency`` holds 16- and 64-QAM urgent jobs of every field to the urgent targets through the check that every urgent job gets: from the stream and from memory, to memory and to the stream, a 64-QAM frame sent twice over from memory, which brings the most sample beats per symbol, and jobs whose deadline cuts them, without back-pressure on the write channels and the output stream.
+``test_latency.py::qam_urgent_latency`` holds 16- and 64-QAM urgent jobs of every field to the urgent targets through the check that every urgent job gets: from the stream and from memory, to memory and to the stream, a frame sent twice over from memory in each modulation, which brings the most sample beats, and jobs whose deadline cuts them, without back-pressure on the write channels and the output stream.
 
 ``modulation_state`` runs on GF(64) alone and checks state kept by irb_host and irb_harq, which is the same in both builds, so it is one of the tests of ``top_bench.REGRESS_ONLY``, which CI runs on the small build only.
 
