@@ -473,22 +473,19 @@ irb_col_fetch        ``req_idx_r``                                              
 irb_dma_rd           ``split_first_r``, ``slot_drained_r``, ``slot_avail_r``,         a request, a burst grant
                      ``slot_err_r``
 irb_dma_wr_queue     ``first_r``                                                      a request
+irb_code_edge        ``weight_r``, ``wr_pos_r``                                       the clear input
+irb_chan_merge       ``next_b_r``                                                     the input valid (emptied between streams)
+irb_harq_job         ``init_idx_r``, ``wb_idx_r``, ``sent_r``                         the check state
+irb_harq_rd          ``half_r``                                                       the clear input
+irb_host_result      ``res_r`` error and detail fields, ``out_err_r``                 a job's allocation
 ===================  ===============================================================  ============================================
 
-Registers of the same kind remain without reset in these files:
-
-===================  ====  ===================================================================================
-File                 Line  Register
-===================  ====  ===================================================================================
-irb_code_edge.sv     110   ``weight_r``, column weights cleared by the clear input (column checks)
-irb_code_edge.sv     142   ``wr_pos_r``, row write position cleared by the clear input (``o_row_wr_pos``)
-irb_chan_merge.sv    155   ``next_b_r``, flipped head emptied between streams (the merge pick)
-irb_harq_job.sv      370   ``init_idx_r``, ``wb_idx_r``, ``sent_r``, cleared in the check state (the operations)
-irb_harq_rd.sv       80    ``half_r``, record half cleared by the clear input and toggled (``o_rec``)
-irb_host_result.sv   73    ``res_r`` error and detail and ``out_err_r``, cleared at a job's allocation
-===================  ====  ===================================================================================
+``weight_r`` in irb_code_edge holds one weight per column, but it is read and written in the same cycle and cleared whole in one, so it is a register array and not a RAM, and it is reset like the rest.
+In irb_host_result only the error and detail fields and ``out_err_r`` are reset, because every way a job ends writes its timestamps, and the record takes the decoder's statistics only from a decode that the core has reported.
+That module had no reset input, so it now takes ``i_rst_n`` from irb_host_ring.
 
 With the resets in place, ``make lint`` and ``make elab`` pass, and so do the unit tests of the changed units and of the units that hold them (``test_ecn``, ``test_cnu``, ``test_vnu_back``, ``test_sched``, ``test_enc``, ``test_dma`` and ``test_harq``, 8 runs per build, 276 s on the small build and 349 s on the large build on plain models), and CI's run of Coverage below ran every test on this RTL.
+The last five rows of the table were reset after that run, and with them ``make lint`` and ``make elab`` pass on both builds, as do ``test_code``, ``test_chan``, ``test_harq`` and ``test_harq_qam`` (8 runs over both builds, 163 s on plain models) and the small build's ``dv/tests/top/test_host.py`` (3 tests, 150 s).
 The changed units have not been synthesized, laid out or simulated at gate level since, so the figures of Synthesis and timing and Layout (microarchitecture specification) and of the gate-level runs above are those of the RTL before the resets.
 
 Coverage

@@ -191,19 +191,23 @@ module irb_chan_merge
     if (i_valid) begin
       if (32'(in_index_r) < DEPTH) buffer_r[CELL_W'(in_index_r)] <= in_pattern;
       next_a_r      <= next_a_nxt;
-      next_b_r      <= next_b_nxt;
       out_pattern_r <= out_pattern;
     end else begin
-      next_b_r <= '{default: PATTERN_EMPTY};
       step_skip_r[0] <= 1'b1;
       step_cost_r[0] <= '0;
-      step_bit_r[0] <= '0;
+      step_bit_r[0]  <= '0;
       for (int r = 1; r < WAYS; r++) begin
         step_skip_r[r] <= i_step_skip[r];
         step_cost_r[r] <= i_step_cost[r];
         step_bit_r[r]  <= i_step_bit[r];
       end
     end
+  end
+
+  // Heads of the stepped copies, empty between streams
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_valid) next_b_r <= '{default: PATTERN_EMPTY};
+    else next_b_r <= next_b_nxt;
   end
 
   assign o_valid = out_valid_r;

@@ -106,7 +106,7 @@ module irb_code_edge
   assign o_col_weight_bad = e1_valid_r && weight_r[e1_r.col] >= i_dv_max;
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
+    if (!i_rst_n || i_clear) begin
       for (int j = 0; j < N_MAX; j++) weight_r[j] <= '0;
     end else if (e1_valid_r && !o_col_weight_bad) begin
       weight_r[e1_r.col] <= weight_r[e1_r.col] + 1'b1;
@@ -139,7 +139,7 @@ module irb_code_edge
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) wr_pos_r <= '0;
+    if (!i_rst_n || i_clear) wr_pos_r <= '0;
     else if (e3_valid_r) wr_pos_r <= wr_pos_r + 1'b1;
   end
 

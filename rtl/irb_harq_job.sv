@@ -405,7 +405,7 @@ module irb_harq_job
   assign step = add_op ? add_count : '0;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == HQ_CHECK) begin
+    if (!i_rst_n || state_r == HQ_CHECK) begin
       init_idx_r <= '0;
       wb_idx_r   <= '0;
       sent_r     <= '0;

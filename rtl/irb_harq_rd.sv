@@ -118,7 +118,7 @@ module irb_harq_rd
   assign rec_pop_beat = i_rec_pop && i_combine && (i_field == FIELD_GF256 || half_r || i_rec_last);
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) half_r <= 1'b0;
+    if (!i_rst_n || i_clear) half_r <= 1'b0;
     else if (i_rec_pop && i_combine && i_field == FIELD_GF64) half_r <= !half_r;
   end
 

@@ -4,6 +4,7 @@ module irb_host_result
   import irb_host_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
     input ts_t  i_now,
 
     // New entry
@@ -160,6 +161,15 @@ module irb_host_result
     if (i_out_done) begin
       res_r[i_out_idx].end_ts <= i_out_end_ts;
       out_err_r[i_out_idx] <= i_out_err;
+    end
+
+    // Reset comes last so it wins over every event, and the timestamps and statistics need none
+    if (!i_rst_n) begin
+      for (int i = 0; i < JOBS; i++) begin
+        res_r[i].error  <= ERR_NONE;
+        res_r[i].detail <= '0;
+      end
+      out_err_r <= '0;
     end
   end
 

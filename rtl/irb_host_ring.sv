@@ -600,6 +600,7 @@ module irb_host_ring
 
   irb_host_result u_result (
       .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_now              (i_now),
       .i_alloc            (fetch_fire),
       .i_alloc_idx        (alloc_ptr),

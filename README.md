@@ -231,7 +231,6 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
 * `make gls` and `make gls-top` were last run on the RTL before this release's changes, and no gate-level run, synthesis or layout has been made since the resets of Registers without reset (`doc/test_plan.rst`) were added.
-* irb_code_edge, irb_chan_merge, irb_harq_job, irb_harq_rd and irb_host_result still clear some registers that have no reset, so a netlist of these units started from X can keep X there (`doc/test_plan.rst`, Registers without reset).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
 * A stream job's deadline is taken two cycles after a memory job's, because a last beat accepted at D + 1 still goes on to its go and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
 * The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
