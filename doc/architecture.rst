@@ -1255,6 +1255,27 @@ So lists capped at 16 and 24 cost 0.26 dB and 0.51 dB against full lists, and th
 With the requirements' caps the target cannot be met by tuning the out-of-list offsets, as the sweeps above also show for the model.
 The bubble check node, the mu rule, the integer channel values, the widths and the scaling together add only 0.11 dB on C64[142,71] and 0.09 dB on C256[106,53] to the capped decoder.
 
+QAM
+~~~
+
+``make accuracy-qam`` compares the model at 15 layered iterations with a floating-point QSPA at 30 flooding iterations whose channel values are the exact symbol likelihoods (a Gaussian per level in every dimension, multiplied over the dimensions), for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM.
+The requirements set no target for it.
+Eb/N0 counts the information symbols that are sent, and the noise of a dimension is scaled by the mean energy of its levels, which gives exactly the BPSK frames of the runs above for BPSK.
+The channel lists come from the Python model and the rest of the decoder from the compiled kernel, which ``dv/model/tests/test_kernel.py`` holds to the model on QAM frames.
+The run took 511 s on three processes, with at least 50 frame errors at every point.
+
+==============  ==========  =====  ======================  ======================  =======
+Code            Modulation  dmax   QSPA at FER 1e-2        Model at FER 1e-2       Gap
+==============  ==========  =====  ======================  ======================  =======
+C64[142,71]     64-QAM      32     6.16 dB                 6.99 dB                 0.83 dB
+C256[106,53]    16-QAM      64     3.79 dB                 4.53 dB                 0.74 dB
+==============  ==========  =====  ======================  ======================  =======
+
+The points behind the crossings (errors in frames) are 54 in 2,400 at 6.0 dB and 50 in 6,200 at 6.2 dB for the QSPA and 57 in 2,000 at 6.8 dB and 50 in 5,400 at 7.0 dB for the model on C64[142,71], and 57 in 1,200 at 3.6 dB, 51 in 5,400 at 3.8 dB, 52 in 3,000 at 4.4 dB and 52 in 7,000 at 4.6 dB on C256[106,53].
+The dmax values are the smallest that the PARAMS rule accepts for the tables' p (8 and 9), and both were picked from screens of 200 frames (64-QAM at 7 dB: 3, 18, 175 and 200 errors at dmax 32, 40, 60 and 90; 16-QAM at 4.5 dB: 5, 7 and 32 at 64, 90 and 128).
+64-QAM would gain from a smaller dmax than PARAMS allows: a screen of 1,000 frames at 6.6 dB gave 24, 10, 7 and 72 errors at dmax 8, 12, 16 and 32, and a crossing run at dmax 16 with a reciprocal wider than 17 bits, outside the repository, gave 6.60 dB, a gap of 0.44 dB.
+PARAMS ties every modulation's dmax to the table's one p, so a smaller 64-QAM dmax needs a p of its own or a wider reciprocal.
+
 Synthesis and timing
 --------------------
 

@@ -205,4 +205,4 @@ A covering test is named with the make target that runs it. None of them is mark
      - A per-process modulation register reset to BPSK refuses a legitimate 16-QAM retransmission after a reset or a HARQ_BASE rewrite, and passes a BPSK job that combines with a 16-QAM record.
      - low
      - The state is unknown after reset and after each HARQ_BASE write, and a combine against an unknown state is taken. A combine against a known, different modulation fails with FIELD (DETAIL 9).
-     - ``dv/tests/top/test_qam.py::modulation_state``, a combine after reset, after a HARQ_BASE write and a refused mismatch (``make top``)
+     - ``dv/tests/top/test_qam.py::modulation_state``, a combine after reset, after a HARQ_BASE write and a refused mismatch (``make top`` on the small build, ``make regress`` on the large one), and ``dv/tests/unit/test_harq.py::qam_mod_state`` with a failed write-back and a HARQ_BASE write in the cycle of a write-back's end (``make unit``)

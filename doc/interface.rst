@@ -475,6 +475,7 @@ Samples
   How consecutive dimensions pair up as I and Q is the transmitter's choice and does not matter to the block.
   From memory, SRC_LEN must be exactly ``E D``.
   On the input stream the packet has ``ceil(E D / 8)`` beats, sample 8b + j in bits [8j+7:8j] of beat b, and the bytes after the last sample are ignored.
+  A stream job that fails its FIELD check, MOD 3 included, has no packet length and consumes its packet through TLAST, whatever its length.
 
 Information symbols
   The information symbols that are not shortened, columns 0 to K - S - 1, are packed m bits each, least significant bit first.

@@ -48,6 +48,7 @@ Built and tested:
 * GF(64) and GF(256) codes of up to 192 (small) or 384 (large) symbols, loaded at run time into four table slots in two banks, with full validation of each image.
 * Layered mu-EMS decoding with bubble check nodes (four bubbles, exact duplicate removal, streaming forward-backward network), over two or four row pipelines with a column interlock, so the result equals sequential layered decoding in the table's row order. Row weights 3 to 6 (small) or 8 (large).
 * Channel lists by Algorithm 1 in integers with k-fold dmax for HARQ-combined samples, enumerated by flip patterns of the least reliable bits.
+* Symbol-level demapping from 16- and 64-QAM: a decode job's MOD field picks BPSK, 16-QAM or 64-QAM (GF(64) takes all three, GF(256) BPSK and 16-QAM), with one signed 8-bit sample per Gray-labelled PAM dimension. The channel lists come from Algorithm 1 per dimension through D stages of 2^b-way merges in the same generator, at the same latency and rate as BPSK, with a dmax per modulation in the code table. irb_harq combines QAM dimensions in 12-bit sums that stop adding at count 15, decides each dimension by its nearest level, keeps each HARQ process's last modulation and refuses a combine against another one, and paces its QAM sample reads so that the urgent start holds. BPSK results are those of release 1.0 bit for bit.
 * Argmax decisions, per-row syndrome with the run-counter stop rule, max iterations, deadline check before every iteration, final syndrome weight.
 * Two decoding contexts: an urgent job (context 1) preempts the bulk job (context 0) by a flush of every row pipeline, three cycles after its go, and the bulk job replays from its oldest row that had not written back, with the result it has alone. The same flush drops the rows behind a converging row, so the next job of that context starts at once. A new job launches on its table slot's exact first-iteration span, computed when the table loads. The core is started when a job is dispatched to irb_harq, so each context's planner plans while the samples load, and a job that fails in its sample stage is aborted in the core. Started jobs, waiting or suspended, are checked against their deadline every cycle, and a decode job that is still waiting for its dispatch or its go when its deadline comes ends then with DEADLINE_PASSED, a memory-source job's sample stage stopping with it.
 * Staircase encoding with shortening, parity puncturing, four redundancy versions and repetition, with the rate-matching rules in one package shared with the HARQ unit.
@@ -55,7 +56,7 @@ Built and tested:
 * The bulk and urgent descriptor rings with doorbell sequence numbers, the load doorbell and pending-load rule across both rings, the HARQ process lock across both rings, in-order completion records per ring, the coalesced interrupt.
 * Stream jobs on the 64-bit input stream: a queue of four, tag matching on TID, MISSING_PACKET for skipped jobs, dropped and counted packets, short and long packets as job errors, and the held last beat.
 * A 128-bit AXI4 manager with realignment, 4 KB burst splitting, urgent-first writes, a read slot kept for urgent reads and AXI errors turned into job errors, its buffers in register-file RAMs. Urgent packets go first on the output stream.
-* A VERSION register that reads 1.0, and a C header (`sw/irb_regs.h`) checked against the register package and the documented map by a test.
+* A VERSION register that reads 1.1, and a C header (`sw/irb_regs.h`) checked against the register package and the documented map by a test.
 
 ## Build and test
 
@@ -92,6 +93,7 @@ Outside CI:
 * `make coverage` runs every test group of both builds on coverage models, the large decoder-core group included, and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`), with the thresholds of CI.
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
+* `make accuracy-qam` measures the FER 1e-2 crossings of the model and of a floating-point QSPA with exact symbol likelihoods for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, as figures without a target (`dv/accuracy/run.py --qam`; the channel lists come from the Python model and the rest of the decoder from the kernel).
 * `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out the units of `PNR_UNITS` one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
 
@@ -115,6 +117,10 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Second of two back-to-back urgent jobs, first row after the previous urgent stop, decoder core | small 40 after an iteration-limit stop; 47 after the converging write-back on both builds | 64 | `make core`, `make regress` (`test_preempt.py::urgent_back_to_back`, `::urgent_after_converged_urgent`) |
 | Urgent first row after the last stream beat | small 47, also when preempting; large 47 (C64[142,71], C64[378,197]) and 55 (C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Urgent first row after the last sample read, memory source | small 53 to 54 (43 queued behind another urgent job); large 53 to 54, 53 and 61 (C64[142,71], C64[378,197], C256[106,53]), and 43 and 51 queued (C64[142,71], C256[106,53]) | 64 | `make top` (`test_latency.py::urgent_latency`, `::urgent_deadline_launch`) |
+| Urgent QAM jobs, first row after the last stream beat | 16-QAM 47 (C64[142,71], both builds) and 55 (C256[106,53]); 64-QAM 51 | 64 | `make top` (`test_latency.py::qam_urgent_latency`) |
+| Urgent QAM jobs, first row after the last sample read beat, memory source | small 53 to 56 (16-QAM) and 53 to 60 (64-QAM); large 55 to 56 and 56 to 58 (C64[142,71]), 61 to 62 (C256[106,53], 16-QAM) | 64 | `make top` (`test_latency.py::qam_urgent_latency`) |
+| Urgent QAM jobs, output after the stop | 11 to 20 | 64 | `make top` (`test_latency.py::qam_urgent_latency`) |
+| Channel list generator, latency and symbol spacing for BPSK, 16-QAM and 64-QAM | 36 and 18 cycles (GF(64)), 44 and 26 (GF(256)), the same for every modulation | n_m + 20 and T_row | `make unit` (`test_chan.py::qam_latency_and_rate`) |
 | Sample intake of irb_harq, memory and stream beats | one beat per cycle, GF(64) and GF(256); go 6 to 7 cycles after the last beat | one beat per cycle | `make unit` (`test_harq.py::full_rate_intake`) |
 | Urgent output after the stop (last output beat or B response after STOP_TS, at the ports) | small 12 to 21; large 12 to 33 | 64 | `make top` (`test_latency.py::urgent_latency`) |
 | Ten-iteration C64[142,71] urgent frame, last sample beat to last output beat, alone and behind the build's longest rows (c64_w6_small, c256_w8_large) | small 6,625 to the stream and 6,632 to memory; large 3,399 and 3,406 to 3,408; the same alone and behind the bulk rows | 7,500 | `make top` (`test_latency.py::ten_iteration_frame_latency`) |
@@ -122,6 +128,8 @@ Figures from the tests and flows named beside them, on this repository as commit
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
+| Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 32) | Eb/N0 6.99 dB against 6.16 dB (0.83 dB) | no target | `make accuracy-qam` |
+| The same, C256[106,53] on 16-QAM (dmax 64) | Eb/N0 4.53 dB against 3.79 dB (0.74 dB) | no target | `make accuracy-qam` |
 | irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
