@@ -632,10 +632,10 @@ We found no one-line fault that moves the result to the error and still drains t
 p5-07 is the row that the timestamp check itself catches.
 Its table test stops at ``last_beat_at_deadline``, and run alone against ``sample_stage_failure_timestamps`` (``--case``, 70 s) it fails that case too, with neither failed job's timestamps at two cycles after its TLAST handshake.
 
-``make mutants`` runs the 41 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
+``make mutants`` runs the 60 rows caught by unit tests right after the unit groups, so it runs no baselines of its own.
 In CI the same run (``make mutants-ci``) follows the unit groups' coverage runs, which are the same tests on the same RTL with Verilator's coverage counters added.
 The copies themselves build plain models, because ``IRB_COVERAGE`` is set only for the coverage groups.
-The 22 rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
+The 23 rows caught by decoder-core and top-level tests build the whole core or top for each copy, which CI's two cores cannot fit in its time, so they run only with ``make mutants-all``, which runs every row of the units in ``dv/mutants/eligible.txt``.
 
 The last ``make mutants-all`` (``dv/mutants/run.py --eligible --jobs 2`` on the development machine while other work ran) took 2,642 s of wall time for the 56 rows up to p4-04 and their 16 baselines.
 It ran on the RTL with the registered convergence input of irb_sched, irb_top split into its host and decoder sides, and irb_out's write beats held until their request is taken.
@@ -654,6 +654,18 @@ p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p
 The logic that the release added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) has no row, because rows come only from a draw and none was made since, and ``test_mixed.py::cut_while_suspended`` has no row either.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush, the latency rules and the stream deadline also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
+
+Rows d4-01 to d4-20 were drawn over the logic added since release 1.0's timing work began, that is the timing changes and the QAM feature (``draw.py --add 20 --since fff07cc``).
+They ran with ``run.py --ids d4-01,...,d4-20 --jobs 3 --no-baselines``, and 14 were killed.
+d4-14 (the owner record of irb_host_stream) survived ``test_host.py``, and it is killed by ``test_stream_reuse.py::deadline_first_beat`` (``run.py --ids d4-14 --test dv/tests/top/test_stream_reuse.py``, 140 s), which its row now names, so it runs with ``make mutants-all``.
+d4-15 moves the round-robin pointer of irb_harq_load's core writes from bank BANKS - 2 to bank 0, so bank BANKS - 1 is passed over, and no output but the order of the banks changes.
+irb_harq_load now asserts the bound that the round robin gives (``a_round_robin``): a busy bank is passed over by at most (BANKS - 1) / 3 core writes in a row, one on the small build and two on the large.
+The unit tests of irb_harq and ``test_harq_qam.py`` pass with it on both builds, and so do the top-level ``test_harq.py`` and ``test_qam.py`` on the small build.
+d4-15 fails it for bank 5 in the first case of ``test_harq.py`` (``run.py --ids d4-15``, 27 s).
+d4-05, d4-17 and d4-18 (reset values of irb_code_load's has_prev_r, used_r and col_idx_r) and d4-12 (reset value of irb_harq_rd's open_r) still survive.
+Each register is set again before it is read, at LD_BODY_REQ or LD_ROW_HEAD in irb_code_load and at the job's check in irb_harq_rd, so they look equivalent, but no proof of that closed yet.
+A miter of each module with its mutant in the style of ``make equiv`` (both instances from one all-zero power-up state, every output compared after reset) did not finish with abc pdr within 300 s for d4-05 or within 240 s for d4-12 on the small build, so neither is in ``make equiv`` and none of the four has a waiver.
+Until they are killed or proved, ``make mutants`` reports these four unit-test rows as survivors.
 
 =====  ================  ========  ================  ==============================================================================================================
 Row    File              Kind      Runs in           Caught by
@@ -696,6 +708,12 @@ p2-06  irb_code_span     datapath  make mutants      test_code: committed_images
 p2-07  irb_code_span     control   make mutants      test_code: read_errors
 p2-08  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
 p2-09  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
+d4-05  irb_code_load     datapath  make mutants      none (survives, see above)
+d4-12  irb_harq_rd       datapath  make mutants      none (survives, see above)
+d4-14  irb_host_stream   control   make mutants-all  test_stream_reuse: deadline_first_beat
+d4-15  irb_harq_load     datapath  make mutants      test_harq: memory_jobs (a_round_robin) and every later case
+d4-17  irb_code_load     datapath  make mutants      none (survives, see above)
+d4-18  irb_code_load     datapath  make mutants      none (survives, see above)
 p1-01  irb_harq_acc      control   make mutants      test_harq: column_repeats
 p1-02  irb_harq_acc      control   make mutants      test_harq: column_repeats
 p1-03  irb_harq_acc      datapath  make mutants      test_harq: column_repeats

@@ -342,6 +342,30 @@ module irb_harq_load
   a_pick_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_r == pick_heads(busy, next_r));
 
+  // Round robin bound
+  // Every write that passes over a busy bank serves three banks between the pointer and it, so it
+  // is passed over at most (BANKS - 1) / SMP_LANES writes in a row. The count saturates past that.
+  localparam int unsigned PASS_MAX = (BANKS - 1) / SMP_LANES;
+  localparam int unsigned PASS_W = $clog2(PASS_MAX + 2);
+
+  logic [BANKS-1:0][PASS_W-1:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else if (fire) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (!busy[b] || pick_r.pick[b]) passed_r[b] <= '0;
+        else if (32'(passed_r[b]) <= PASS_MAX) passed_r[b] <= passed_r[b] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_fair_check
+    a_round_robin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_r[b]) <= PASS_MAX);
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_queue_check
     a_queue_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(qcount_r[b]) <= QUEUE_DEPTH);
