@@ -660,7 +660,7 @@ They ran with ``run.py --ids d4-01,...,d4-20 --jobs 3 --no-baselines``, and 14 w
 d4-14 (the owner record of irb_host_stream) survived ``test_host.py``, and it is killed by ``test_stream_reuse.py::deadline_first_beat`` (``run.py --ids d4-14 --test dv/tests/top/test_stream_reuse.py``, 140 s), which its row now names, so it runs with ``make mutants-all``.
 d4-15 moves the round-robin pointer of irb_harq_load's core writes from bank BANKS - 2 to bank 0, so bank BANKS - 1 is passed over, and no output but the order of the banks changes.
 irb_harq_load now asserts the bound that the round robin gives (``a_round_robin``): a busy bank is passed over by at most (BANKS - 1) / 3 core writes in a row, one on the small build and two on the large.
-The unit tests of irb_harq and ``test_harq_qam.py`` pass with it on both builds, and so do the top-level ``test_harq.py`` and ``test_qam.py`` on the small build.
+The unit tests ``test_harq.py`` and ``test_harq_qam.py`` pass with it on both builds, and the top-level tests have not yet run with it.
 d4-15 fails it for bank 5 in the first case of ``test_harq.py`` (``run.py --ids d4-15``, 27 s).
 d4-05, d4-17 and d4-18 (reset values of irb_code_load's has_prev_r, used_r and col_idx_r) and d4-12 (reset value of irb_harq_rd's open_r) still survive.
 Each register is set again before it is read, at LD_BODY_REQ or LD_ROW_HEAD in irb_code_load and at the job's check in irb_harq_rd, so they look equivalent, but no proof of that closed yet.
