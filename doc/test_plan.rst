@@ -514,7 +514,17 @@ large    98.1 % (4,702 / 4,791)  99.1 % (1,892 / 1,910)  47 of 47      76
 The thresholds are on each build's total, and single modules can be lower.
 The lowest were irb_cnu at 89.8 % of its lines on the small build, which misses its constant function ``banks_needed`` and its GF(256) output arm there, and irb_host_regs at 85.2 % on the large build, whose register tests are among those of ``top_bench.REGRESS_ONLY``.
 The large build's report has every cover point hit without the large decoder-core group.
-The coverage groups took 4,382 s of wall time in that run (top-large 1,586 s, top-small 903 s, unit-large 697 s, unit-small 617 s, core-small 579 s), about 3.7 times as long as the same groups on plain models in the last CI run before coverage (README, Measured results). This run had no ccache, and whether that one had it is not recorded.
+The coverage groups took 4,382 s of wall time in that run (top-large 1,586 s, top-small 903 s, unit-large 697 s, unit-small 617 s, core-small 579 s), about 3.7 times as long as the same groups on plain models in the last CI run before coverage (README, Measured results).
+Most of that difference is not the counters.
+The run had no ccache, so every model build compiled Verilator's runtime again, which is most of the build of a unit model, and the mutant copies, which build plain models, took five times as long as before too (761 s against 150 s).
+
+The counters themselves cost little, as we measured one model at a time without ccache on the eight-core machine under other work (``IRB_COVERAGE=1`` and ``0`` on the same ``pytest`` selection).
+The coverage model of irb_top on the small build took 221 s to build against 183 s for the plain one, and that of irb_harq 24 s against 20 s.
+The runs take about 1.1 times as long on the unit models (``test_harq``, 16 s against 15 s) and 1.6 times on irb_top (the three ``test_decode`` and six ``test_latency`` tests of the small build, 87 s against 55 s), where even the shortest tests take 1 to 2 s longer.
+Verilator reports no combinational loop (UNOPTFLAT) on the coverage models of irb_top and of every unit top in either build, so the loop warning is no longer waived for them.
+With ccache the runtime is compiled once per cache, and the coverage run of ``test_irb_ecn`` on the small build then takes 8 s instead of 21 s.
+``make coverage-unit-small`` pinned to two cores (``taskset -c 6,7``) with an empty cache took 318 s (394 s of processor time), and 515 s (756 s) without ccache, the machine being a little busier then.
+``make coverage-unit-large`` after it, on the same cache, took 374 s (416 s).
 
 The figures below come from an earlier ``make coverage`` run of every group of both builds, two groups at a time on a machine shared with other work, in 83 minutes (core-large 3,174 s, top-large 3,303 s, top-small 1,368 s, core-small 1,231 s, unit-large 457 s, unit-small 396 s).
 Every test of the run passed.
