@@ -19,10 +19,15 @@ sys.path.insert(0, str(HERE.parent))
 from run import locate, read_table  # noqa: E402
 
 # Rows with a miter, the RTL each miter reads besides the row's own file, and the parameter
-# override that drops a rule of the contract for the control run
+# override that drops a rule of the contract for the control run. A miter that asserts the state
+# of both instances as well proves by k-induction to its depth; the others prove with abc pdr.
 MITERS = {
     "d1-08": dict(miter="irb_enc_stair_miter.sv", files=("rtl/irb_pkg.sv", "rtl/irb_gf_mul.sv"),
                   control="ROW0_RULE=0", control_depth=12),
+    "d4-12": dict(miter="irb_harq_rd_miter.sv",
+                  files=("rtl/irb_pkg.sv", "rtl/irb_dma_pkg.sv", "rtl/irb_host_pkg.sv",
+                         "rtl/irb_rm_pkg.sv"),
+                  control="CLEAR_RULE=0", control_depth=8, induction_depth=4),
 }
 
 
@@ -59,14 +64,20 @@ def write_sby(row, build, dest, mutant, control):
     files += [ROOT / row["file"], mutant, miter]
     names = " ".join(f.name for f in files)
     override = f" -G {spec['control']}" if control else ""
-    options = ["mode bmc", f"depth {spec['control_depth']}"] if control else ["mode prove"]
+    induction = spec.get("induction_depth")
+    if control:
+        options = ["mode bmc", f"depth {spec['control_depth']}"]
+    elif induction:
+        options = ["mode prove", f"depth {induction}"]
+    else:
+        options = ["mode prove"]
     sby = dest / ("control.sby" if control else "proof.sby")
     sby.write_text("\n".join([
         "[options]",
         *options,
         "",
         "[engines]",
-        "smtbmc yices" if control else "abc pdr",
+        "smtbmc yices" if control or induction else "abc pdr",
         "",
         "[script]",
         f"read_slang {names} --top {miter.stem}{override}",
