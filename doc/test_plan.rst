@@ -659,10 +659,15 @@ d4-15 moves the round-robin pointer of irb_harq_load's core writes from bank BAN
 irb_harq_load now asserts the bound that the round robin gives (``a_round_robin``): a busy bank is passed over by at most (BANKS - 1) / 3 core writes in a row, one on the small build and two on the large.
 The unit tests ``test_harq.py`` and ``test_harq_qam.py`` pass with it on both builds, and the top-level tests have not yet run with it.
 d4-15 fails it for bank 5 in the first case of ``test_harq.py`` (``run.py --ids d4-15``, 27 s).
-d4-05, d4-17 and d4-18 (reset values of irb_code_load's has_prev_r, used_r and col_idx_r) and d4-12 (reset value of irb_harq_rd's open_r) still survive.
-Each register is set again before it is read, at LD_BODY_REQ or LD_ROW_HEAD in irb_code_load and at the job's check in irb_harq_rd, so they look equivalent, but no proof of that closed yet.
-A miter of each module with its mutant in the style of ``make equiv`` (both instances from one all-zero power-up state, every output compared after reset) did not finish with abc pdr within 300 s for d4-05 or within 240 s for d4-12 on the small build, so neither is in ``make equiv`` and none of the four has a waiver.
-Until they are killed or proved, ``make mutants`` reports these four unit-test rows as survivors.
+d4-12 (reset value of irb_harq_rd's open_r) and d4-05, d4-17 and d4-18 (reset values of irb_code_load's has_prev_r, used_r and col_idx_r) survive the unit tests.
+Each register is set again before it is read, at the job's check in irb_harq_rd and at LD_BODY_REQ or a row header word in irb_code_load.
+A miter that compares only the outputs did not finish with abc pdr within 300 s for d4-05 or within 240 s for d4-12 on the small build.
+d4-12 is now proved equivalent on both builds by ``make equiv`` with k-induction (smtbmc with yices, depth 4, about 2 s per build).
+Its miter asserts, besides equal outputs, that every register of the two instances is equal, next_addr_r only while paced_r is set and open_r only once i_clear has been seen, and that paced_r stays low until then.
+Its control run drops the contract that i_clear comes before the first request and must find an output difference, which it does at step 2.
+The same approach for irb_code_load (its registers and those of irb_code_edge, irb_code_span with both RAMs and irb_recip_div, from one power-up state) passes the base case, but its induction step did not finish within 150 s with yices or bitwuzla, nor abc pdr within 150 s, so d4-05, d4-17 and d4-18 are not in ``make equiv`` and have no waiver.
+Note that a proof of d4-18 must compare o_colmap_wr_col only while o_colmap_wr is high, because it shows col_idx_r and so differs in the mutant until LD_BODY_REQ.
+Until they are killed or proved, ``make mutants`` reports these three unit-test rows as survivors.
 
 =====  ================  ========  ================  ==============================================================================================================
 Row    File              Kind      Runs in           Caught by
@@ -706,7 +711,7 @@ p2-07  irb_code_span     control   make mutants      test_code: read_errors
 p2-08  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
 p2-09  irb_dma_wr_queue  control   make mutants      test_dma: edges_on_every_port, random_traffic_with_errors and more
 d4-05  irb_code_load     datapath  make mutants      none (survives, see above)
-d4-12  irb_harq_rd       datapath  make mutants      none (survives, see above)
+d4-12  irb_harq_rd       datapath  make mutants      none (proved equivalent, make equiv)
 d4-14  irb_host_stream   control   make mutants-all  test_stream_reuse: deadline_first_beat
 d4-15  irb_harq_load     datapath  make mutants      test_harq: memory_jobs (a_round_robin) and every later case
 d4-17  irb_code_load     datapath  make mutants      none (survives, see above)

@@ -8,7 +8,9 @@ contract dropped, and bounded model checking must find the difference there, so 
 miter can fail and that the copy carries the change. Any other outcome exits nonzero.
 """
 import argparse
+import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -94,11 +96,16 @@ def run_sby(sby, timeout):
     """PASS, FAIL, ERROR, UNKNOWN or TIMEOUT, from the run's status file."""
     work = sby.with_suffix("")
     command = ["sby", "-f", "-d", str(work), str(sby)]
+    # In its own session, so that a time-out also ends the solvers that sby started
+    proc = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
     try:
-        proc = subprocess.run(command, cwd=sby.parent, capture_output=True, text=True, timeout=timeout)
+        output, _ = proc.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return "TIMEOUT"
-    sby.with_suffix(".log").write_text(proc.stdout + proc.stderr)
+    sby.with_suffix(".log").write_text(output)
     status = work / "status"
     return status.read_text().split()[0] if status.is_file() else "ERROR"
 
