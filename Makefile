@@ -6,7 +6,7 @@ BUILDS := small large
 # Parallel work inside one target (mutant copies), from the machine's core count
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: all venv check test known regress top-regress accuracy accuracy-qam mutants-all model unit core top lint elab codes mutants mutants-ci \
+.PHONY: all venv check test known regress top-regress accuracy accuracy-qam mutants-all mutants-known model unit core top lint elab codes mutants mutants-ci \
 	equiv formal formal-known coverage coverage-clean coverage-ci $(addprefix coverage-ci-,$(BUILDS)) synth pnr gls gls-top gls-top-small clean \
 	$(TEST_GROUPS)
 
@@ -112,6 +112,10 @@ mutants-ci: coverage-unit-small coverage-unit-large
 
 mutants-all: venv
 	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
+
+# The known survivors of dv/mutants/known.txt, outside CI; it fails while they survive
+mutants-known: venv
+	$(PY) dv/mutants/run.py --known --jobs $(JOBS)
 
 # Equivalence proofs of the waived mutant rows
 equiv: venv

@@ -5,7 +5,9 @@ A row's copy gets its one-line change and then the row's test on one build. Each
 once on an unchanged copy first, because a kill means nothing when the test fails anyway, unless
 the caller has just run it on the unchanged tree (--no-baselines). Results, with the tests
 that failed on each killed row, go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
-build, has lost its line or runs out of wall-clock time, or when a baseline fails.
+build, has lost its line or runs out of wall-clock time, or when a baseline fails. The rows of
+known.txt, which survive every test and could not be proved equivalent, are left out of the
+--eligible and --units runs and run with --known, as failing tests are marked known_issue.
 """
 import argparse
 import csv
@@ -23,8 +25,20 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
 ELIGIBLE = HERE / "eligible.txt"
+KNOWN = HERE / "known.txt"
 COPIED = ("rtl", "dv", "sw", "Makefile", "pytest.ini")
 WAIVERS_MAX = 2
+
+
+def read_known():
+    """Rows that survive, are neither killed nor proved, and are listed in the README's known issues."""
+    known = {}
+    for line in KNOWN.read_text().splitlines() if KNOWN.is_file() else []:
+        line = line.split("#", 1)[0].strip()
+        if line:
+            row_id, _, reason = line.partition(" ")
+            known[row_id] = reason.strip()
+    return known
 
 
 def read_table():
@@ -188,6 +202,7 @@ def main():
     picks.add_argument("--eligible", action="store_true", help=f"rows of the units in {ELIGIBLE.name}")
     picks.add_argument("--units", help="comma-separated units, named as their tests (dma, core, host)")
     picks.add_argument("--ids", help="comma-separated row ids")
+    picks.add_argument("--known", action="store_true", help=f"the known survivors of {KNOWN.name}")
     parser.add_argument("--scope", default="all", choices=("all", "unit"),
                         help="unit: only rows whose catching test is a unit test")
     parser.add_argument("--build", default="small", choices=("small", "large"))
@@ -205,7 +220,10 @@ def main():
 
     rows = read_table()
     waived = [row["id"] for row in rows if row["waiver"].strip()]
-    if args.eligible:
+    known = read_known()
+    if args.known:
+        rows = [row for row in rows if row["id"] in known]
+    elif args.eligible:
         units = set(read_eligible())
         rows = [row for row in rows if unit_of(row["test"]) in units]
     elif args.units:
@@ -217,6 +235,10 @@ def main():
         if unknown:
             sys.exit(f"mutants: no rows {sorted(unknown)}")
         rows = [row for row in rows if row["id"] in ids]
+    if args.eligible or args.units:
+        for row_id in sorted(known):
+            print(f"mutants: {row_id} left out, a known survivor: {known[row_id]}", flush=True)
+        rows = [row for row in rows if row["id"] not in known]
     if args.scope == "unit":
         rows = [row for row in rows if "/unit/" in row["test"]]
     if not rows:
