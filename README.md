@@ -198,6 +198,18 @@ With urgent jobs closer than that, every row the bulk job issues between them is
 
 ## Release notes
 
+### 1.1
+
+Release 1.1 adds symbol-level demapping from 16- and 64-QAM, the first item of the requirements' later work, and VERSION reads 0x00010001 on both builds.
+A decode descriptor's MOD field (word 2, bits 17 to 16) chooses BPSK, 16-QAM or 64-QAM, and the sample count, stream packet length, HARQ record layout, FIELD details 8 and 9 and the table header's dmax per modulation (word 6) follow from it (`doc/interface.rst`).
+irb_chan runs Algorithm 1 per PAM dimension and merges 2^b copies per stage in its existing chain at the same latency and rate, irb_code computes the reciprocals of every modulation at load, irb_prep picks them per context, and irb_harq sums QAM dimensions in 12 bits, stops adding at count 15, decides by nearest level, keeps each HARQ process's modulation and paces its QAM sample reads (`doc/architecture.rst`, Symbol-level demapping).
+The review of the change found five faults, which the design carries as design review rows 33 to 37, each with its covering test.
+Every BPSK test of release 1.0 passes unchanged, and the QAM tests run every field and modulation pair on both builds against the model, with the urgent targets met on QAM jobs (`make top`, `make unit`, Measured results).
+
+The release also resets every register that some event clears without a reset (`doc/test_plan.rst`, Registers without reset), runs CI's test groups once on coverage models with the coverage thresholds in `make check`, and draws twenty mutant rows over the logic added since release 1.0's timing work, of which sixteen are killed, one is proved equivalent and three are known survivors (Known issues).
+The README's known issues are one line each, with the detail in the documents they name.
+
+
 ### 1.0
 
 Release 1.0 is the first complete version of the block, and VERSION reads 0x00010000 on both builds.
@@ -245,8 +257,12 @@ Each issue is given with its reason, and the documents named hold the details.
 * Coverage counts procedural lines, branch arms and cover properties only, because Verilator measures no continuous assignments, expressions or toggles (`doc/test_plan.rst`, Coverage).
 * CI's coverage of the large build has no large decoder-core runs and none of `top_bench.REGRESS_ONLY`, because those groups run outside CI for time (`doc/test_plan.rst`, Coverage).
 * The fetch proof runs at rings of at most 2^5 entries in CI and the scheduler's proofs at T_row 2, L_row 5 and START_LAT 3 with cut points, because larger settings take several times as long (`doc/test_plan.rst`, Formal proofs).
-* CI runs only the 41 mutant rows caught by unit tests, because each of the other 22 builds the whole core or top, and those run with `make mutants-all` (`doc/test_plan.rst`, Mutants).
-* The last full mutant run predates this release's timing changes, and the logic that the release added has no row, because rows come only from a draw and none was made since (`doc/test_plan.rst`, Mutants).
+* CI runs only the 57 mutant rows caught by unit tests, because each of the other 22 builds the whole core or top, and those run with `make mutants-all` (`doc/test_plan.rst`, Mutants).
+* The last full mutant run (`make mutants-all`) predates release 1.0's timing changes, and only the rows of the fourth draw and the unit-test rows ran on this release, because a full run takes hours (`doc/test_plan.rst`, Mutants).
+* Mutant rows d4-05, d4-17 and d4-18 (reset values of irb_code_load's has_prev_r, used_r and col_idx_r) survive every test and are left out of the runs (`dv/mutants/known.txt`, `make mutants-known`), because the body parse writes them again before any use and their equivalence proof did not finish (`doc/test_plan.rst`, Mutants).
+* The model is 0.83 dB from the exact-likelihood QSPA on 64-QAM (C64[142,71]) and 0.74 dB on 16-QAM (C256[106,53]) (`make accuracy-qam`, no target), and 64-QAM would gain about 0.4 dB from a dmax below 32, which PARAMS refuses because it ties every modulation's dmax to the table's one p (`doc/architecture.rst`, Decoding accuracy, QAM).
+* A QAM job from memory takes its samples at about half the engine's rate (a 142-symbol 64-QAM job takes its 19 read beats over 70 cycles), because irb_harq paces its reads so that the urgent start holds from the last read beat (`doc/architecture.rst`, irb_harq, Sample pacing).
+* irb_prep takes the QAM constants of every slot as inputs (5,040 more port bits), so its pin-limited layout of release 1.0 was not repeated on this RTL (`doc/architecture.rst`, Layout).
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration (`make codes`), close to the 1,000-cycle target, which is set for the C64[378,197] shape only.
 * irb_code parses one image word per cycle, so a table load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring refuses a doorbell write while 16 earlier ones still have entries to request, because it keeps at most 16 sequence numbers (`doc/interface.rst`, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
