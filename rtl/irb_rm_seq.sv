@@ -79,8 +79,19 @@ module irb_rm_seq
       ncb_r  <= rm_ncb_of(i_k, i_m, i_s, i_pn);
       rv_r   <= i_rv;
     end
-    pos_r <= pos_nxt;
-    col_r <= col_nxt;
+  end
+
+  // Every job loads the position in SEQ_START, but we reset it anyway. Left unreset, it stays X
+  // through every start in a gate-level simulation, because the synthesized next-state logic does
+  // not mask the old position.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r <= '0;
+      col_r <= '0;
+    end else begin
+      pos_r <= pos_nxt;
+      col_r <= col_nxt;
+    end
   end
 
   assign o_ready = state_r == SEQ_RUN && !i_init;
