@@ -478,6 +478,8 @@ irb_chan_merge       ``next_b_r``                                               
 irb_harq_job         ``init_idx_r``, ``wb_idx_r``, ``sent_r``                         the check state
 irb_harq_rd          ``half_r``                                                       the clear input
 irb_host_result      ``res_r`` error and detail fields, ``out_err_r``                 a job's allocation
+irb_rm_seq           ``pos_r``, ``col_r``                                             the start state (found by ``make gls``)
+irb_harq_walk        ``pos_r``, ``cols_r``, ``run_r``                                 the start state
 ===================  ===============================================================  ============================================
 
 ``weight_r`` in irb_code_edge holds one weight per column, but it is read and written in the same cycle and cleared whole in one, so it is a register array and not a RAM, and it is reset like the rest.

@@ -108,13 +108,21 @@ module irb_harq_walk
       ncb_r  <= rm_ncb_of(i_k, i_m, i_s, i_pn);
       rv_r   <= i_rv;
     end
-    if (state_r == WALK_START) begin
-      pos_r <= rm_start_of(ncb_r, rv_r);
+  end
+
+  // Every job loads the position in WALK_START, but we reset the walk anyway, because the
+  // synthesized next-state logic does not mask the old position and a netlist would keep it X
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r  <= '0;
+      cols_r <= '0;
+      run_r  <= '0;
     end else begin
-      pos_r <= ahead[i_step];
+      if (state_r == WALK_START) pos_r <= rm_start_of(ncb_r, rv_r);
+      else pos_r <= ahead[i_step];
+      for (int l = 0; l < SMP_LANES; l++) cols_r[l] <= ahead_col[32'(i_step)+l];
+      run_r <= run_at[i_step];
     end
-    for (int l = 0; l < SMP_LANES; l++) cols_r[l] <= ahead_col[32'(i_step)+l];
-    run_r <= run_at[i_step];
   end
 
   assign o_ready = state_r == WALK_RUN && !i_init;
