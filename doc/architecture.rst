@@ -1625,3 +1625,10 @@ irb_ecn ran on three cores and is laid out at the large build's default paramete
 irb_out and irb_enc ran on three and four cores.
 irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine, and was stopped by hand when the machine's free memory fell to 1 GB, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).
+
+The rows are those of release 1.0's RTL.
+Since then the QAM change has grown irb_chan to 84,913 cells in the large build, past what this machine routes, and to 55,201 in the small build.
+``make pnr PNR_UNITS=irb_chan:small`` on the QAM RTL (before the last resets) placed it at 40 % utilization and finished the clock tree and global routing, and its detailed routing ended its first pass with 11,206 violations and stood at 11,673 half-way through its second pass after 55 minutes of the flow, at 15.4 GB, when it was stopped to free the memory for the gate-level runs.
+So irb_chan has no layout on the current RTL, and it is signed off on its synthesis slack like the units above.
+irb_prep takes the QAM constants of every table slot as 5,040 more input bits, which its pin-limited layout above does not have, and it was not laid out again.
+The resets of Registers without reset (test plan) also postdate every row.

@@ -146,6 +146,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
 
+The layout rows are runs on release 1.0's RTL. Since then irb_chan and irb_prep have changed for QAM, and irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
@@ -246,6 +247,7 @@ None of these is a data corruption or a hang.
 Each issue is given with its reason, and the documents named hold the details.
 
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`), because the list caps of 16 and 24 that the requirements fix cost more than the target on their own (`doc/architecture.rst`, Decoding accuracy).
+* irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed with the units as black boxes (`doc/architecture.rst`, Synthesis and timing).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
