@@ -96,6 +96,7 @@ Outside CI:
 * `make accuracy-qam` measures the FER 1e-2 crossings of the model and of a floating-point QSPA with exact symbol likelihoods for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, as figures without a target (`dv/accuracy/run.py --qam`; the channel lists come from the Python model and the rest of the decoder from the kernel).
 * `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out the units of `PNR_UNITS` one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
+* `make mutants-known` runs the known survivors of `dv/mutants/known.txt`, which the other mutant runs leave out, and fails while they survive.
 
 ## Measured results
 
