@@ -33,8 +33,8 @@ UNITS = {
     "irb_chan": Unit(
         control=("o_valid",),
         test_module="test_chan",
-        test_filter=r"test_chan\.(gf64_reset_in_flight|flush_in_flight)$",
-        test_count=2,
+        test_filter=r"test_chan\.(gf64_reset_in_flight|flush_in_flight|qam_flush_in_flight)$",
+        test_count=3,
     ),
     "irb_vnu_front": Unit(
         control=("o_valid",),
