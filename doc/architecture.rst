@@ -1305,6 +1305,9 @@ irb_ecn's row is the unit at its default parameters (BANKS 2), as it is laid out
 irb_cnu has two rows, before its level-copy change (the ring) and after it.
 irb_harq has four: before its engines took three symbols a cycle, after that with its running sums in flip-flops (``wide``), with them in register-file RAMs (``RAMs``), and last with its stream ready and core write taken from registers.
 irb_code has a row before and after its register-file RAMs and the first-iteration span.
+irb_chan, irb_prep, irb_harq and irb_code have a row for release 1.0 (``1.0``) and one for the QAM RTL with every reset of Registers without reset (test plan), run with ``SYNTH_TOPS="irb_chan irb_prep irb_harq irb_code" make synth BUILDS=large``.
+irb_chan grows by its QAM front and its wider merge stages, irb_prep by the QAM constants it selects, irb_harq by its QAM sums, decisions and paced reads, and irb_code by the constants of two more modulations, and all four keep more than the 500 ps floor of Slack floor.
+On the QAM RTL the lowest port-to-port path of irb_harq is +567.0 ps (``i_rst_n`` to ``o_done_detail`` and ``o_done_error``) and of irb_code +668.4 ps (``i_rst_n`` to ``o_load_ready``), and irb_chan and irb_prep have none. The table of Port-to-port paths is from release 1.0's RTL, and both figures are above its lowest path (+543.6 ps).
 irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
@@ -1313,7 +1316,8 @@ A register-file macro counts as one cell with its Liberty area, and the flip-flo
 ==================  =======  =========  ===========  ==========  =============================================
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
 ==================  =======  =========  ===========  ==========  =============================================
-irb_chan            31,568   4,209      +1,060.0 ps  +27.3 ps    hard-decision distance square (``square_r``)
+irb_chan (1.0)      31,568   4,209      +1,060.0 ps  +27.3 ps    hard-decision distance square (``square_r``)
+irb_chan            83,942   10,337     +711.0 ps    +21.1 ps    hard-decision distance square (``square_r``)
 irb_vnu_front       24,240   3,185      +619.8 ps    +27.4 ps    largest raw value (``top_r``)
 irb_vnu_back        18,315   2,580      +1,257.4 ps  +34.8 ps    sorter candidate key (``cand_key_r``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
@@ -1326,14 +1330,17 @@ irb_dma (RAMs)      52,946   8,214      +335.4 ps    -2.3 ps     write request r
 irb_dma             54,866   8,471      +550.4 ps    -2.3 ps     AR valid (output) from the reset (input)
 irb_out             28,029   3,972      +546.9 ps    +25.3 ps    beat ready (output) from the beat context (input)
 irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
-irb_prep            24,288   3,635      +1,163.5 ps  +21.1 ps    parity output register (``o_par``)
+irb_prep (1.0)      24,288   3,635      +1,163.5 ps  +21.1 ps    parity output register (``o_par``)
+irb_prep            42,996   5,238      +991.7 ps    +21.1 ps    parity output register (``o_par``)
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
-irb_harq            169,978  24,724     +543.6 ps    +3.7 ps     result detail (output) from the reset (input)
+irb_harq (1.0)      169,978  24,724     +543.6 ps    +3.7 ps     result detail (output) from the reset (input)
+irb_harq            187,903  26,575     +567.0 ps    +3.7 ps     result detail (output) from the reset (input)
 irb_enc             67,500   9,298      +709.8 ps    +2.6 ps     job ready (output) from the reset (input)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
-irb_code            159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
+irb_code (1.0)      159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
+irb_code            180,511  38,888     +584.2 ps    +1.4 ps     column map RAM read data
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
