@@ -315,7 +315,9 @@ irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: re
                o_wr_req_valid, o_wr_data_valid, o_busy
 =============  ===============================================  ==========================================  ======
 
-In the last run, on the RTL before this release's changes, every unit passed both checks in 606 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
+In the last run, on release 1.1's RTL with the resets of Registers without reset, every unit passed both checks in 604 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
+The run before it failed irb_enc's test on the netlist: the rate-matching position of irb_rm_seq had no reset and stayed X through every start in the netlist, so every beat of the job after the reset in mid-job was X, and irb_rm_seq and irb_harq_walk, which has the same position, are now reset.
+irb_chan's netlist also passes ``qam_flush_in_flight``, with 16- and 64-QAM symbols and a flush at every cycle of a row's flight (380 s for its three cases).
 The times above are the two checks of each unit in that run, without its synthesis, and irb_out's includes its RTL run.
 None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.
 
@@ -446,8 +448,8 @@ Then the six C64[142,71] frames of ``test_decode.py``'s awgn_frames (``dv/gls/te
 The netlists' flip-flops must take ``i_clk`` with no buffer in front, as the RTL's do, so that both update on the same edge.
 irb_ecn's netlist from ``make gls`` is at BANKS = 2, and every ECN of the large check node has BANKS = 3, so ``dv/gls/top.py --units irb_ecn`` synthesizes two more variants (BANKS 3, SCALED 0 and 1) and a wrapper picks one per instance; that path has been linted inside irb_cnu but not simulated.
 
-In its last run, on the RTL before this release's changes, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
-The Verilator build took 1,014 s and the ten runs about a minute, with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
+In its last run, on release 1.1's RTL, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
+The Verilator build took 839 s and the ten runs about a minute (1,293 s for the whole target), with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
 
 Registers without reset
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -488,7 +490,8 @@ That module had no reset input, so it now takes ``i_rst_n`` from irb_host_ring.
 
 With the resets in place, ``make lint`` and ``make elab`` pass, and so do the unit tests of the changed units and of the units that hold them (``test_ecn``, ``test_cnu``, ``test_vnu_back``, ``test_sched``, ``test_enc``, ``test_dma`` and ``test_harq``, 8 runs per build, 276 s on the small build and 349 s on the large build on plain models), and CI's run of Coverage below ran every test on this RTL.
 The last five rows of the table were reset after that run, and with them ``make lint`` and ``make elab`` pass on both builds, as do ``test_code``, ``test_chan``, ``test_harq`` and ``test_harq_qam`` (8 runs over both builds, 163 s on plain models) and the small build's ``dv/tests/top/test_host.py`` (3 tests, 150 s).
-The changed units have not been synthesized, laid out or simulated at gate level since, so the figures of Synthesis and timing and Layout (microarchitecture specification) and of the gate-level runs above are those of the RTL before the resets.
+The last two rows came from the gate-level run below.
+Since the resets, ``make gls`` and ``make gls-top`` have run and passed, and irb_chan, irb_prep, irb_harq and irb_code have been synthesized again (microarchitecture specification, Synthesis and timing), while the layouts of Layout and the other units' synthesis rows are those of the RTL before the resets.
 
 Coverage
 --------

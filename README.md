@@ -143,8 +143,8 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group) | small 98.9 %, 99.3 %, 43 of 43; large 98.1 %, 99.1 %, 47 of 47 | 90 %, 90 %, all | `make check` (`make coverage-ci`) |
 | Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Small build's whole irb_top as a synthesized netlist (2,101,275 cells) in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | pass (3,141 cycles in 687 s) | | `make gls-top-small` |
-| Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist | all pass | | `make gls` |
-| Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 1,014 s) | | `make gls-top` |
+| Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass | | `make gls` |
+| Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
 
 The layout rows are runs on release 1.0's RTL. Since then irb_chan and irb_prep have changed for QAM, and irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`).
