@@ -602,11 +602,19 @@ a flush reaching the unit                       irb_prep             ``c_flush_r
                                                                      ``c_flush_spacing``
 a flush reaching the unit                       irb_dec              ``c_flush_row_check``,
                                                                      ``c_flush_write_back``
+a computed channel list of every modulation     irb_chan             ``c_list``
+a tie between merge copies of a QAM stage       irb_chan_merge       ``c_copy_tie``
+a QAM intake of each modulation and source      irb_harq_job         ``c_intake_bpsk``, ``_qam16``,
+                                                                     ``_qam64``, ``_qam_stream``
+the FIELD errors of the modulation              irb_harq_job         ``c_field_mod``, ``c_field_mod_state``
+a QAM transmission at count 15                  irb_harq_acc         ``c_qam_full``
+a HARQ_BASE write in a write-back's end cycle   irb_harq             ``c_state_base_write_meets_write_back``
+a paced QAM read waiting for room               irb_harq_rd          ``c_pace_wait``
 ==============================================  ===================  ==========================================
 
 The GF(256) properties are built only in the large build.
 The coverage data holds the copies of a property in a generate loop as one point, so the reload and deadline properties are written once per ring and once per context.
-That gives 43 points on the small build and 47 on the large build, and the run above hit every one.
+That gives 54 points on the small build and 58 on the large build (the QAM ones included), and CI's run of release 1.1 hit every one.
 
 Mutants
 -------

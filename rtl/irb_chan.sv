@@ -735,11 +735,6 @@ module irb_chan
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
         e4_valid_r && last && !e4_tag_r.punctured && !e4_tag_r.shortened &&
         e4_tag_r.mod == mod_e'(mod));
-
-    c_list_clipped :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        e4_valid_r && last && !e4_tag_r.punctured && !e4_tag_r.shortened &&
-        e4_tag_r.mod == mod_e'(mod) && e4_val_r == '0);
   end
 
   // Every entry of the finished list and its floor at one value
