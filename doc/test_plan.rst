@@ -338,6 +338,9 @@ The small top's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gls-top-small`` (``dv/gls/top_small.py``) simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13, starting from X.
+On release 1.1's RTL (``make gls-top-small``, 3,186 s) the 17 netlists assemble into 2,570,328 cells with 105 macros, and the top leaves a one-cycle reset from X with every control output known (101 cycles), but the decode test fails.
+The code loads without error, and about 1,700 ns later m_axis_tvalid is X at the port, so the bench stops.
+The cause has not been traced. It is listed in the README's known issues, and the release 1.0 run below passed both tests.
 A flattened synthesis of the whole top does not finish here, so the netlist is assembled from runs of the flow that each finish in minutes (``dv/gls/top_synth.py``).
 The levels of ``syn/synth_runs.txt`` (irb_top with irb_top_host and irb_top_decoder, irb_core and irb_pipe) are synthesized flattened with the units below them as black boxes, top first.
 A black box keeps the parameter values of its instance, so each level's netlist gives the parameters of the units and levels under it, and every unit is then synthesized on its own with them (``VERILOG_TOP_PARAMS``, a flow variant per parameter set).

@@ -140,9 +140,9 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +711 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +992 ps, irb_harq +567 ps, irb_enc +710 ps, irb_code +584 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
-| Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group) | small 98.9 %, 99.3 %, 43 of 43; large 98.1 %, 99.1 %, 47 of 47 | 90 %, 90 %, all | `make check` (`make coverage-ci`) |
+| Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
 | Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
-| Small build's whole irb_top as a synthesized netlist (2,101,275 cells) in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | pass (3,141 cycles in 687 s) | | `make gls-top-small` |
+| Small build's whole irb_top as a synthesized netlist in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | release 1.1 (2,570,328 cells): reset passes, the decode fails with m_axis_tvalid at X (Known issues); release 1.0 (2,101,275 cells): both pass | | `make gls-top-small` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
 | Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
@@ -154,7 +154,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time with coverage: `make -k -j2 check` on this RTL, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while other work used the others, passed in 3,341 s. It ran in a worktree whose build folder held only the Python environment, not through `.ci/run` on a clean clone, and without ccache, which this machine does not have, so every model build and every mutant copy compiled Verilator's runtime again. Its groups took, in wall time: coverage-top-large 1,586 s, coverage-top-small 903 s, mutants 761 s (40 killed, 1 waived), coverage-unit-large 697 s, coverage-unit-small 617 s, coverage-core-small 579 s, elab-large 154 s, model 117 s, equiv 88 s, the 17 proofs 75 s or less each (formal-stream_owner the longest), lint 57 and 28 s, elab-small 34 s and the two coverage reports 5 and 3 s. The five coverage groups took 4,382 s against 1,192 s for the same groups on plain models in the run below, about 3.7 times as long, and CI is no longer within the half hour.
+CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run passed the 60 minute mark before its mutants, so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
 
 CI time before coverage: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text in the line number of one mutant row (d1-21), which the runner finds by its text, and in a reflowed comment of irb_sched_record. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
 
@@ -253,7 +253,8 @@ Each issue is given with its reason, and the documents named hold the details.
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed with the units as black boxes (`doc/architecture.rst`, Synthesis and timing).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
-* `make gls` and `make gls-top` were last run on the RTL before this release's changes, and no gate-level run, synthesis or layout has been made since the resets of Registers without reset (`doc/test_plan.rst`) were added.
+* `make gls-top-small` fails its decode test on release 1.1's RTL: the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
+* The layouts and most synthesis rows predate the resets of Registers without reset, and only irb_chan, irb_prep, irb_harq and irb_code were synthesized again (`doc/architecture.rst`, Synthesis and timing).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
 * A stream job's deadline is taken two cycles after a memory job's, because a last beat accepted at D + 1 still goes on to its go and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
 * The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
@@ -272,5 +273,5 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_host_ring.sv is at the house limit of about 600 lines of logic, with 560 to 600 (blank lines, comments and assertions not counted) depending on how its declarations are counted.
 * irb_harq_src keeps its own byte buffer, because it needs a different ready rule and a variable take from those of irb_gearbox, whose shape it has.
 * The decision store of irb_dec stays in flip-flops, because its passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle (`doc/architecture.rst`, Decision store).
-* CI on two cores takes 56 minutes with its test groups on coverage models (3,341 s, Measured results), against 997 s on plain models before, because its test groups take about 3.7 times as long on coverage models (measured without ccache), and the groups left out of it for time passed on the release RTL in 424 s (`make core-large`) and 174 s (`make top-regress`).
+* CI on two cores took over an hour in its last run (coverage-top-large alone 2,946 s, Measured results), against the half hour the requirements aim at, because the test groups run on coverage models and that machine was loaded with gate-level runs; with ccache and no other load the estimate is about 21 minutes (`doc/test_plan.rst`, Coverage), which was not measured.
 * CI's time depends much on the load, and earlier runs of it on plain models took 48 to 52 minutes on a machine busier with layouts (Measured results).
