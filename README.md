@@ -211,6 +211,9 @@ Every BPSK test of release 1.0 passes unchanged, and the QAM tests run every fie
 The release also resets every register that some event clears without a reset (`doc/test_plan.rst`, Registers without reset), runs CI's test groups once on coverage models with the coverage thresholds in `make check`, and draws twenty mutant rows over the logic added since release 1.0's timing work, of which sixteen are killed, one is proved equivalent and three are known survivors (Known issues).
 The README's known issues are one line each, with the detail in the documents they name.
 
+The release checks do not all pass on this RTL, so 1.1 is not tagged: `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`, not yet traced), and irb_chan, now 83,942 cells, is not laid out (`make pnr`).
+irb_chan, irb_prep, irb_harq and irb_code keep more than the 500 ps floor in `make synth` (+711.0, +991.7, +567.0 and +584.2 ps).
+
 
 ### 1.0
 
