@@ -154,7 +154,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
 
-CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run passed the 60 minute mark before its mutants, so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
+CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run took 3,973 s in all, with mutants-ci 547 s (55 killed, 2 waived, the three known survivors left out), so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
 
 CI time before coverage: `.ci/run` on a clean clone of the release RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while a layout and a gate-level simulation used the others, passed in 997 s. Its groups took, in wall time: top-large 545 s, top-small 256 s, core-small 159 s, mutants 150 s (40 killed, 1 waived), unit-large 131 s, unit-small 101 s, elab-large 97 s, equiv 78 s, model 55 s, the 17 proofs 49 s or less each (formal-stream_owner the longest), lint 35 and 16 s and elab-small 23 s. The tree differs from the tagged release only in README and document text in the line number of one mutant row (d1-21), which the runner finds by its text, and in a reflowed comment of irb_sched_record. Earlier runs of the same CI took 48 to 52 minutes on a machine busier with layouts, so the time depends much on the load.
 
@@ -276,5 +276,5 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_host_ring.sv is at the house limit of about 600 lines of logic, with 560 to 600 (blank lines, comments and assertions not counted) depending on how its declarations are counted.
 * irb_harq_src keeps its own byte buffer, because it needs a different ready rule and a variable take from those of irb_gearbox, whose shape it has.
 * The decision store of irb_dec stays in flip-flops, because its passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle (`doc/architecture.rst`, Decision store).
-* CI on two cores took over an hour in its last run (coverage-top-large alone 2,946 s, Measured results), against the half hour the requirements aim at, because the test groups run on coverage models and that machine was loaded with gate-level runs; with ccache and no other load the estimate is about 21 minutes (`doc/test_plan.rst`, Coverage), which was not measured.
+* CI on two cores took 3,973 s in its last run (coverage-top-large alone 2,946 s, Measured results), against the half hour the requirements aim at, because the test groups run on coverage models and that machine was loaded with gate-level runs; with ccache and no other load the estimate is about 21 minutes (`doc/test_plan.rst`, Coverage), which was not measured.
 * CI's time depends much on the load, and earlier runs of it on plain models took 48 to 52 minutes on a machine busier with layouts (Measured results).
