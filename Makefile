@@ -22,7 +22,23 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # collect the groups listed in it and the short proofs.
 CI_GROUPS := top-large top-small core-small unit-large unit-small
 
-CHECK_ORDER := $(addprefix coverage-,$(CI_GROUPS)) \
+# Each coverage group runs as shards, pytest processes that each take every N-th test of the group
+# (dv/tests/conftest.py), so that the long groups spread over the cores. The counts keep a shard near
+# ten minutes or less on a loaded machine, from the last run's per-shard times (README, Measured results).
+SHARDS_top-large := 12
+SHARDS_top-small := 6
+SHARDS_core-small := 3
+SHARDS_unit-large := 3
+SHARDS_unit-small := 2
+SHARDS_core-large := 4
+NUMBERS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+shards = $(foreach k,$(wordlist 1,$(SHARDS_$(1)),$(NUMBERS)),coverage-$(1)-$(k)-of-$(SHARDS_$(1)))
+
+# The shards of the groups dealt out in turn, so that the first jobs build every group's model at once and
+# the later ones find them built
+CI_SHARDS := $(foreach k,$(NUMBERS),$(foreach g,$(CI_GROUPS),$(word $(k),$(call shards,$(g)))))
+
+CHECK_ORDER := $(CI_SHARDS) \
 	mutants-ci elab-large model equiv $(filter formal-stream formal-stream_owner formal-sched_record,$(FORMAL_TARGETS)) \
 	$(filter formal-pick_bulk_other formal-pick_urg_other formal-sched_cover formal-fetch,$(FORMAL_TARGETS)) \
 	lint-large elab-small lint-small coverage-ci-small coverage-ci-large
@@ -151,29 +167,41 @@ COVERAGE_SINCE := $(shell date +%s)
 REPORT = $(PY) dv/coverage/report.py --since $(COVERAGE_SINCE)
 
 coverage: $(addprefix coverage-,$(COVERAGE_GROUPS))
-	status=0; for build in $(BUILDS); do \
-	  $(REPORT) --build $$build --expect unit core top || status=1; \
-	done; exit $$status
+	status=0; \
+	$(REPORT) --build small --expect unit core top --shards $(call shard_counts,small,$(COVERAGE_GROUPS)) || status=1; \
+	$(REPORT) --build large --expect unit core top --shards $(call shard_counts,large,$(COVERAGE_GROUPS)) || status=1; \
+	exit $$status
 
 coverage-ci: $(addprefix coverage-ci-,$(BUILDS))
 
+# The report checks that every shard of each group ran, with the test count of the whole group, and that
+# every test of every shard left coverage data
+shard_counts = $(foreach g,$(filter %-$(1),$(2)),$(g)=$(SHARDS_$(g)))
+
 coverage-ci-small: $(addprefix coverage-,$(filter %-small,$(CI_GROUPS)))
-	$(TIMED) $(REPORT) --build small --expect $(patsubst %-small,%,$(filter %-small,$(CI_GROUPS)))
+	$(TIMED) $(REPORT) --build small --expect $(patsubst %-small,%,$(filter %-small,$(CI_GROUPS))) \
+	  --shards $(call shard_counts,small,$(CI_GROUPS))
 
 coverage-ci-large: $(addprefix coverage-,$(filter %-large,$(CI_GROUPS)))
-	$(TIMED) $(REPORT) --build large --expect $(patsubst %-large,%,$(filter %-large,$(CI_GROUPS)))
+	$(TIMED) $(REPORT) --build large --expect $(patsubst %-large,%,$(filter %-large,$(CI_GROUPS))) \
+	  --shards $(call shard_counts,large,$(CI_GROUPS))
 
 coverage-clean:
-	rm -rf build/coverage/data
+	rm -rf build/coverage/data build/coverage/shards
 
-coverage-unit-%: venv
-	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/unit -k "[$*]"
+# A group's tests, by the group's name (unit-small, core-large, top-small)
+group_tests = $(if $(filter unit-%,$(1)),dv/tests/unit -k "[$(patsubst unit-%,%,$(1))]",dv/tests/$(firstword $(subst -, ,$(1))) -k "$(lastword $(subst -, ,$(1)))-")
 
-coverage-core-%: venv
-	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/core -k "$*-"
+# A group is the sum of its shards, and each shard is one pytest process: $(1) group, $(2) shard, $(3) count
+define shard_rule
+.PHONY: coverage-$(1)-$(2)-of-$(3)
+coverage-$(1)-$(2)-of-$(3): venv
+	$$(TIMED) IRB_COVERAGE=1 $$(PY) -m pytest -q $(call group_tests,$(1)) --shard $(2)/$(3) --shard-name $(1)
+endef
 
-coverage-top-%: venv
-	$(TIMED) IRB_COVERAGE=1 $(PY) -m pytest -q dv/tests/top -k "$*-"
+$(foreach g,$(COVERAGE_GROUPS),$(eval coverage-$(g): $(call shards,$(g))))
+$(foreach g,$(COVERAGE_GROUPS),$(foreach k,$(wordlist 1,$(SHARDS_$(g)),$(NUMBERS)),\
+	$(eval $(call shard_rule,$(g),$(k),$(SHARDS_$(g))))))
 
 lint: $(addprefix lint-,$(BUILDS))
 

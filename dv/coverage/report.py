@@ -246,6 +246,36 @@ def write_summary(path, figures, in_scope, excluded, sources, returns, build=Non
     return total
 
 
+def check_shards(groups, folder, since):
+    """Every shard of each GROUP=N ended and passed, and together the shards ran the group's whole selection.
+
+    A test that runs a simulation fails on its own when the simulation writes no coverage data.
+    """
+    for entry in groups:
+        group, _, count = entry.partition("=")
+        if not count.isdigit() or int(count) < 1:
+            raise CoverageError(f"--shards takes GROUP=N, not {entry!r}")
+        count = int(count)
+        totals = set()
+        tests = []
+        for index in range(1, count + 1):
+            path = folder / f"{group}.{index}-of-{count}.txt"
+            if not path.is_file() or (since is not None and path.stat().st_mtime < since):
+                raise CoverageError(f"shard {index} of {count} of the {group} tests did not end ({path.name})")
+            lines = path.read_text().splitlines()
+            if len(lines) < 2 or not re.fullmatch(r"tests \d+", lines[0]) or not re.fullmatch(r"status \d+", lines[1]):
+                raise CoverageError(f"{path.name} does not begin with the group's test count and the shard's status")
+            if lines[1] != "status 0":
+                raise CoverageError(f"shard {index} of {count} of the {group} tests failed ({lines[1]}), "
+                                    "so the group's coverage is incomplete")
+            totals.add(int(lines[0].split()[1]))
+            tests += lines[2:]
+        if len(totals) != 1 or len(tests) != totals.pop() or len(set(tests)) != len(tests):
+            raise CoverageError(f"the {count} shards of the {group} tests do not split one selection exactly")
+        if not tests:
+            raise CoverageError(f"the shards of the {group} tests selected no test")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", type=Path, default=ROOT / "build" / "coverage" / "data",
@@ -261,8 +291,13 @@ def main():
                         help="only the data files written at or after this time (seconds since the epoch)")
     parser.add_argument("--expect", nargs="+", choices=GROUPS, default=[],
                         help="test groups (unit, core, top) that must have left data for the build")
+    parser.add_argument("--shards", nargs="+", default=[], metavar="GROUP=N",
+                        help="test groups run as N shards (top-large=12), each of which must have ended, passed and "
+                             "recorded its tests in build/coverage/shards")
     parser.add_argument("--without-top", action="store_true",
                         help="the top-level tests did not run, so the modules only they reach leave the scope")
+    parser.add_argument("--shard-dir", type=Path, default=ROOT / "build" / "coverage" / "shards",
+                        help="folder of the shards' test lists (default build/coverage/shards)")
     args = parser.parse_args()
     here = Path(__file__).resolve().parent
     args.exclude = (args.exclude or [here / "exclude.txt"]) + ([here / "top_only.txt"] if args.without_top else [])
@@ -284,6 +319,7 @@ def main():
         if absent:
             raise CoverageError(f"no coverage data from the {', '.join(absent)} tests"
                                 + (f" of the {args.build} build" if args.build else ""))
+        check_shards(args.shards, args.shard_dir, args.since)
         in_scope, excluded = modules_in_scope(args.exclude, (args.build,) if args.build else BUILDS)
 
         # Each run is read here, because the point numbers of one source line differ between builds, so

@@ -451,6 +451,27 @@ def _coverage_file(build_dir):
     return COVERAGE_DIR / "data" / f"{name}.{_coverage_runs[name]}.dat"
 
 
+BUILD_STAMP = "irb_build.key"
+
+
+def _build_key(commands, build_dir):
+    """A digest of a model's build commands and of every source file they can read."""
+    import hashlib
+
+    digest = hashlib.sha256()
+    for command in commands:
+        digest.update("\0".join(map(str, command)).encode())
+        digest.update(b"\n")
+    files = {Path(arg) for command in commands for arg in map(str, command)
+             if arg.endswith((".sv", ".svh", ".v", ".vlt")) and Path(arg).is_file()}
+    files |= {path for path in RTL.rglob("*") if path.suffix in (".sv", ".svh", ".v")}
+    files |= {path for path in build_dir.glob("*.vlt")}
+    for path in sorted(files):
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
 def verilator(public=(), ports_only=True):
     """A cocotb Verilator runner that shows the bench the top's ports and the (module, signal) pairs in public.
 
@@ -484,12 +505,35 @@ def verilator(public=(), ports_only=True):
             make = make + [f"OPT_FAST={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
             if shutil.which("ccache"):
                 make.append("OBJCACHE=ccache")
-            return [verilate, make]
+            commands = [verilate, make]
+
+            # A model that another test process has already built from the same sources and options is
+            # taken as it is (see build below)
+            self._build_key = _build_key(commands, Path(self.build_dir))
+            stamp = Path(self.build_dir) / BUILD_STAMP
+            binary = Path(self.build_dir) / self.hdl_toplevel
+            if binary.is_file() and stamp.is_file() and stamp.read_text() == self._build_key:
+                self.log.info("model in %s is up to date", self.build_dir)
+                return []
+            stamp.unlink(missing_ok=True)
+            return commands
 
         def build(self, *args, build_dir="sim_build", **kwargs):
+            import fcntl
+
             if coverage_on():
                 build_dir = _coverage_path(build_dir)
-            return super().build(*args, build_dir=build_dir, **kwargs)
+
+            # Test groups run in several processes at once (make's shards), and those of one group build
+            # the same models. The lock lets one process build a model while the others wait, and the
+            # stamp lets them take it afterwards instead of building it again.
+            lock_path = Path(build_dir).resolve().with_suffix(".lock")
+            lock_path.parent.mkdir(parents=True, exist_ok=True)
+            with open(lock_path, "w") as lock:
+                fcntl.flock(lock, fcntl.LOCK_EX)
+                result = super().build(*args, build_dir=build_dir, **kwargs)
+                (Path(self.build_dir) / BUILD_STAMP).write_text(self._build_key)
+            return result
 
         def test(self, *args, build_dir=None, test_dir=None, results_xml=None, plusargs=(), **kwargs):
             if coverage_on():
