@@ -426,7 +426,9 @@ async def stream_flush(dut, items, cycles, flushes, drive, idle, check):
 # is most of the build: the coverage run of test_irb_ecn on the small build took 21 s without ccache
 # and 8 s with the runtime cached.
 CXX_OPT = "-O1"
-BUILD_JOBS = 2
+# Half the cores the process may run on, at least two. Under make -j the first shard of each group builds
+# its model while the group's other shards wait for it, so the builds can take the spare cores.
+BUILD_JOBS = max(2, len(os.sched_getaffinity(0)) // 2)
 
 # Coverage builds (IRB_COVERAGE=1) live under build/coverage/sim, apart from the normal models, and
 # each simulation writes its own data file into build/coverage/data for dv/coverage/report.py.
