@@ -113,11 +113,12 @@ mutants-ci: coverage-unit-small coverage-unit-large
 mutants-all: venv
 	$(PY) dv/mutants/run.py --eligible --jobs $(JOBS)
 
-# The known survivors of dv/mutants/known.txt, outside CI; it fails while they survive
+# The known survivors of dv/mutants/known.txt, outside CI. It fails while they survive, and passes
+# with a message when the list is empty.
 mutants-known: venv
 	$(PY) dv/mutants/run.py --known --jobs $(JOBS)
 
-# Equivalence proofs of the waived mutant rows
+# Equivalence proofs of the mutant rows that survive because no output can tell them apart
 equiv: venv
 	$(TIMED) $(PY) dv/mutants/equiv/prove.py
 

@@ -5,9 +5,10 @@ A row's copy gets its one-line change and then the row's test on one build. Each
 once on an unchanged copy first, because a kill means nothing when the test fails anyway, unless
 the caller has just run it on the unchanged tree (--no-baselines). Results, with the tests
 that failed on each killed row, go to <out>/results.csv. The exit code is nonzero when a row survives without a waiver, does not
-build, has lost its line or runs out of wall-clock time, or when a baseline fails. The rows of
-known.txt, which survive every test and could not be proved equivalent, are left out of the
---eligible and --units runs and run with --known, as failing tests are marked known_issue.
+build, has lost its line or runs out of wall-clock time, or when a baseline fails. A survivor whose
+note says it is proved equivalent (make equiv) is reported as proved and is not counted as waived.
+The rows of known.txt, which survive every test and could not be proved equivalent, are left out
+of the --eligible and --units runs and run with --known, as failing tests are marked known_issue.
 """
 import argparse
 import csv
@@ -39,6 +40,11 @@ def read_known():
             row_id, _, reason = line.partition(" ")
             known[row_id] = reason.strip()
     return known
+
+
+def proved(row):
+    """A survivor whose note gives its equivalence proof, which make equiv runs; it is no waiver."""
+    return row["waiver"].strip().startswith("proved equivalent")
 
 
 def read_table():
@@ -219,8 +225,11 @@ def main():
     args = parser.parse_args()
 
     rows = read_table()
-    waived = [row["id"] for row in rows if row["waiver"].strip()]
+    waived = [row["id"] for row in rows if row["waiver"].strip() and not proved(row)]
     known = read_known()
+    if args.known and not known:
+        print(f"mutants: {KNOWN.name} lists no known survivor, so there is nothing to run", flush=True)
+        sys.exit(0)
     if args.known:
         rows = [row for row in rows if row["id"] in known]
     elif args.eligible:
@@ -282,7 +291,7 @@ def main():
             outcome, seconds = run_test(dest, *test_and_build(row["test"], args.build), args.timeout, args.case)
             result = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
             if result == "survived" and row["waiver"].strip():
-                result = "waived"
+                result = "proved" if proved(row) else "waived"
             tidy(dest, args.keep)
         caught = caught_by(dest) if result == "killed" else ""
         print(f"  {row['id']:6} {unit_of(row['test']):10} {result:12} {seconds:7.0f} s  "
@@ -311,7 +320,7 @@ def main():
           + f" in {wall:.0f} s wall; results in {(out / 'results.csv').relative_to(ROOT)}")
 
     problems = [f"{test}: baseline {outcome}" for test, outcome, _ in bases if outcome != "passed"]
-    problems += [f"{row['id']}: {result}" for row, result, _, _ in results if result not in ("killed", "waived")]
+    problems += [f"{row['id']}: {result}" for row, result, _, _ in results if result not in ("killed", "waived", "proved")]
     if len(waived) > WAIVERS_MAX:
         problems.append(f"{len(waived)} rows waived, at most {WAIVERS_MAX} may be")
     for problem in problems:
