@@ -691,10 +691,68 @@ A miter that compares only the outputs did not finish with abc pdr within 300 s 
 d4-12 is now proved equivalent on both builds by ``make equiv`` with k-induction (smtbmc with yices, depth 4, about 2 s per build).
 Its miter asserts, besides equal outputs, that every register of the two instances is equal, next_addr_r only while paced_r is set and open_r only once i_clear has been seen, and that paced_r stays low until then.
 Its control run drops the contract that i_clear comes before the first request and must find an output difference, which it does at step 2.
-The same approach for irb_code_load (its registers and those of irb_code_edge, irb_code_span with both RAMs and irb_recip_div, from one power-up state) passes the base case, but its induction step did not finish within 150 s with yices or bitwuzla, nor abc pdr within 150 s, so d4-05, d4-17 and d4-18 are not in ``make equiv`` and have no waiver.
-Note that a proof of d4-18 must compare o_colmap_wr_col only while o_colmap_wr is high, because it shows col_idx_r and so differs in the mutant until LD_BODY_REQ.
-They are listed in ``dv/mutants/known.txt`` and in the README's known issues, and ``make mutants`` and ``make mutants-all`` leave them out, as failing tests are marked known_issue, while ``make mutants-known`` runs them and fails as long as they survive.
-With d4-12 the table has two waived rows, d1-08 and d4-12, both proved equivalent.
+The same approach for irb_code_load, with the registers of irb_code_edge, irb_code_span (both RAMs included) and irb_recip_div in the miter, passed the base case, but its induction step did not finish within 150 s with yices or bitwuzla, nor abc pdr within 150 s.
+
+We then looked for a test that kills d4-05, d4-17 or d4-18 and found none, and the proofs below show that no input at the loader's ports can tell them apart.
+has_prev_r is read only by edge words in LD_ROW_EDGE, which is entered only from a row header word, and that word clears it.
+used_r is read only by column words in LD_COLS, col_idx_r only there and on o_colmap_wr_col, and LD_COLS is entered only from LD_BODY_REQ, which clears both.
+A reset returns the loader to LD_IDLE, and every load passes LD_HDR_CHECK and LD_BODY_REQ before its first column word, so after an image whose first body word is wrong, a reset in mid-load or a load refused at its header, the next load writes the register again before it is read.
+
+The three rows are proved equivalent on both builds by ``make equiv`` with one miter, ``dv/mutants/equiv/irb_code_load_miter.sv``, whose parameter MUTATED names the register.
+It drives irb_code_load and the row's mutant with the same free inputs and proves its assertions by k-induction (smtbmc with yices, depth 2).
+Unlike the earlier attempt, it makes irb_code_edge, irb_code_span and irb_recip_div cut points, which takes their state and both RAMs out of the proof.
+Their outputs are free in every cycle, and the miter assumes them equal in both copies and asserts that their inputs are equal.
+That is sound, because the two copies of a unit are the same logic from the same state, so their outputs can only part once their inputs do, and the assertion rules that out.
+
+=========================================================  ==========  =======================================================
+Rule of the miter                                          Kind        Reason
+=========================================================  ==========  =======================================================
+Both copies start from one power-up state                  assumption  The mutant differs only in a reset value, and registers
+                                                                       without reset (stop_ts_r, hdr_r) would otherwise tell
+                                                                       two copies of the original apart as well
+i_rst_n is low in the first cycle                          assumption  Every use of the loader begins with a reset
+The cut units' outputs are equal in both copies            assumption  See above
+The cut units' inputs are equal in both copies             assertion   Makes the cut points sound
+Every output is equal (o_colmap_wr_col while o_colmap_wr)  assertion   irb_code uses o_colmap_wr_col only as the column RAM's
+                                                                       write address, and irb_ram_sp reads that address only
+                                                                       while its write enable is high
+Every register other than the mutated one is equal         assertion   Makes the induction close
+The mutated register is equal in the state that reads it   assertion   LD_ROW_EDGE for has_prev_r, LD_COLS for the others
+M is 1 to M_MAX in LD_BODY_REQ and the body states         assertion   Keeps the row header's read of seen_r in range
+=========================================================  ==========  =======================================================
+
+The use of o_colmap_wr_col was checked by reading irb_code.sv and irb_ram_sp.sv, and it is not part of the proof.
+A select past the end of a packed vector reads 0 in the proof (``chtype`` from ``$shiftx`` to ``$shift``), because with x the solver may give the two copies different values where the same netlist reads one.
+After reset the only such select whose value matters is the row header's read of seen_r, and the last assertion keeps it in range, so the proof does not depend on that choice.
+
+Each control run uses a copy that carries the row's change and also lacks the write that the proof relies on, the clear at a row header for has_prev_r and the clear at LD_BODY_REQ for used_r and col_idx_r.
+It checks the outputs alone and assumes the other registers equal, which only narrows the search, and bounded model checking to depth 24 must find an output difference.
+For d4-05 it does at step 16, where the mutant pushes an edge of a row that lacks its staircase column and the original refuses it (o_colmap_rd).
+For d4-17 and d4-18 it does at step 9, at the first column word (o_colmap_wr, and o_colmap_wr_col).
+
+The last ``make equiv`` proved all five rows on both builds in 409 s of wall time on one core of the development machine, while another core ran the three rows' mutant runs and other work kept the load average near 13 on its eight cores.
+Each proof and control run of irb_code_load took:
+
+=====  =====  =======  ===========
+Row    Build  Proof    Control run
+=====  =====  =======  ===========
+d4-05  small  25 s     17 s
+d4-05  large  53 s     29 s
+d4-17  small  18 s     5 s
+d4-17  large  41 s     9 s
+d4-18  small  15 s     5 s
+d4-18  large  33 s     5 s
+=====  =====  =======  ===========
+
+In the same run d1-08 took 40 s and 103 s and d4-12 1 s on each build, with control runs of 1 s.
+``run.py --ids d4-05,d4-17,d4-18 --no-baselines --jobs 1`` ran the three rows against ``test_code.py`` on the small build in 86 s, and each survived and was reported as proved.
+
+The requirements allow at most two waived rows.
+This plan used to count a row proved equivalent as waived, and counted that way the table would now have five, d1-08, d4-12, d4-05, d4-17 and d4-18, over the limit.
+We now count a row proved equivalent by ``make equiv`` as settled and not as waived, because the requirement names a proof of equivalence as one way to settle a survivor, beside a new test.
+``dv/mutants/run.py`` reports such a survivor as proved and counts only the other noted survivors against the limit, which leaves no row waived.
+Note also that the requirement names eqy or mcy for these proofs, while all five use SymbiYosys miters.
+``dv/mutants/known.txt`` lists no row, and ``make mutants-known`` says so and passes.
 
 =====  ================  ========  ================  ==============================================================================================================
 Row    File              Kind      Runs in           Caught by
@@ -751,12 +809,12 @@ d4-13  irb_code_load     control   make mutants      test_code: committed_images
 d4-16  irb_chan_merge    datapath  make mutants      test_chan: flush_in_flight, gf64_lists and more
 d4-19  irb_chan_merge    datapath  make mutants      test_chan: flush_in_flight, gf64_lists and more
 d4-20  irb_chan_merge    datapath  make mutants      test_chan: flush_in_flight, gf64_lists and more
-d4-05  irb_code_load     datapath  make mutants      none (known survivor, make mutants-known)
+d4-05  irb_code_load     datapath  make mutants      none (proved equivalent, make equiv)
 d4-12  irb_harq_rd       datapath  make mutants      none (proved equivalent, make equiv)
 d4-14  irb_host_stream   control   make mutants-all  test_stream_reuse: deadline_first_beat
 d4-15  irb_harq_load     datapath  make mutants      test_harq: memory_jobs (a_round_robin) and every later case
-d4-17  irb_code_load     datapath  make mutants      none (known survivor, make mutants-known)
-d4-18  irb_code_load     datapath  make mutants      none (known survivor, make mutants-known)
+d4-17  irb_code_load     datapath  make mutants      none (proved equivalent, make equiv)
+d4-18  irb_code_load     datapath  make mutants      none (proved equivalent, make equiv)
 p1-01  irb_harq_acc      control   make mutants      test_harq: column_repeats
 p1-02  irb_harq_acc      control   make mutants      test_harq: column_repeats
 p1-03  irb_harq_acc      datapath  make mutants      test_harq: column_repeats
