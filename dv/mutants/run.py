@@ -320,7 +320,8 @@ def main():
           + f" in {wall:.0f} s wall; results in {(out / 'results.csv').relative_to(ROOT)}")
 
     problems = [f"{test}: baseline {outcome}" for test, outcome, _ in bases if outcome != "passed"]
-    problems += [f"{row['id']}: {result}" for row, result, _, _ in results if result not in ("killed", "waived", "proved")]
+    problems += [f"{row['id']}: {result}" for row, result, _, _ in results
+                 if result not in ("killed", "waived", "proved")]
     if len(waived) > WAIVERS_MAX:
         problems.append(f"{len(waived)} rows waived, at most {WAIVERS_MAX} may be")
     for problem in problems:

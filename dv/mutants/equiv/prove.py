@@ -81,7 +81,10 @@ def change(lines, row):
 
 
 def mutant_copy(row, dest, edit=None):
-    """The row's file with its change, and the edit if given, and its module renamed; None when a line is gone."""
+    """The row's file with its change (and the edit, if given) and its module renamed.
+
+    None when a line is gone.
+    """
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
     if not change(lines, row) or (edit and not change(lines, edit)):
@@ -186,7 +189,8 @@ def prove(row, build, out, timeout):
     if control != "FAIL":
         return False, (f"proved in {proof_seconds:.0f} s, but the control run gave {control.lower()} "
                        "where a difference was due")
-    return True, f"proved in {proof_seconds:.0f} s, and the control run found a difference in {control_seconds:.0f} s"
+    return True, (f"proved in {proof_seconds:.0f} s, and the control run found a difference in "
+                  f"{control_seconds:.0f} s")
 
 
 def main():
@@ -195,7 +199,8 @@ def main():
                         help="comma-separated row ids (default: every row with a miter)")
     parser.add_argument("--builds", default="small,large", help="comma-separated builds (default small,large)")
     parser.add_argument("--out", default="build/equiv", help="work directories (default build/equiv)")
-    parser.add_argument("--timeout", type=float, default=600, help="wall-clock seconds per proof (default 600)")
+    parser.add_argument("--timeout", type=float, default=600,
+                        help="wall-clock seconds per proof (default 600)")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_table()}
