@@ -721,7 +721,11 @@ The mutated register is equal in the state that reads it   assertion   LD_ROW_ED
 M is 1 to M_MAX in LD_BODY_REQ and the body states         assertion   Keeps the row header's read of seen_r in range
 =========================================================  ==========  =======================================================
 
-The use of o_colmap_wr_col was checked by reading irb_code.sv and irb_ram_sp.sv, and it is not part of the proof.
+That irb_code takes o_colmap_wr_col only as the column RAM's write address, with o_colmap_wr in the write enable, was checked by reading irb_code.sv.
+That irb_ram_sp then ignores the address while its write enable is low is proved for d4-18 by a second miter, ``irb_ram_sp_addr_miter.sv``.
+It holds two copies of irb_ram_sp at the column RAM's size (N_MAX entries), whose write addresses may differ while the enable is low, and asserts their read data and state equal (k-induction, depth 2).
+It runs on the small build only, because at the large build's 384 entries it took about 270 s alone.
+Its control run lets the addresses differ under a write too and must find a difference in the read data, which it does at step 3.
 A select past the end of a packed vector reads 0 in the proof (``chtype`` from ``$shiftx`` to ``$shift``), because with x the solver may give the two copies different values where the same netlist reads one.
 After reset the only such select whose value matters is the row header's read of seen_r, and the last assertion keeps it in range, so the proof does not depend on that choice.
 
@@ -730,21 +734,22 @@ It checks the outputs alone and assumes the other registers equal, which only na
 For d4-05 it does at step 16, where the mutant pushes an edge of a row that lacks its staircase column and the original refuses it (o_colmap_rd).
 For d4-17 and d4-18 it does at step 9, at the first column word (o_colmap_wr, and o_colmap_wr_col).
 
-The last ``make equiv`` proved all five rows on both builds in 409 s of wall time on one core of the development machine, while another core ran the three rows' mutant runs and other work kept the load average near 13 on its eight cores.
+The last ``make equiv``, on the committed state, proved all five rows on both builds in 467 s of wall time on one core of the development machine, while other work kept its load average near 10 on eight cores.
 Each proof and control run of irb_code_load took:
 
 =====  =====  =======  ===========
 Row    Build  Proof    Control run
 =====  =====  =======  ===========
-d4-05  small  25 s     17 s
-d4-05  large  53 s     29 s
-d4-17  small  18 s     5 s
-d4-17  large  41 s     9 s
-d4-18  small  15 s     5 s
-d4-18  large  33 s     5 s
+d4-05  small  27 s     17 s
+d4-05  large  44 s     29 s
+d4-17  small  16 s     5 s
+d4-17  large  38 s     10 s
+d4-18  small  21 s     7 s
+d4-18  large  53 s     9 s
 =====  =====  =======  ===========
 
-In the same run d1-08 took 40 s and 103 s and d4-12 1 s on each build, with control runs of 1 s.
+The column RAM's proof and control run took 42 s together, d1-08 37 s and 103 s, and d4-12 1 s and 2 s, each with a control run of 1 s.
+An earlier run of the same proofs, while a mutant run used a second core, took 409 s without the column RAM, with each irb_code_load proof within 53 s.
 ``run.py --ids d4-05,d4-17,d4-18 --no-baselines --jobs 1`` ran the three rows against ``test_code.py`` on the small build in 86 s, and each survived and was reported as proved.
 
 The requirements allow at most two waived rows.

@@ -37,6 +37,18 @@ LOADER = dict(
     control="STATE_RULES=0", control_depth=24, induction_depth=2,
 )
 
+# The loader's miter compares o_colmap_wr_col only while o_colmap_wr is high, because irb_code
+# takes it only as the column RAM's write address. This proves that irb_ram_sp at that RAM's size
+# ignores its write address while the write enable is low. The large build's size takes about
+# 270 s, over a third of the time limit, so it runs on the small build only.
+COLUMN_RAM = dict(
+    name="column RAM",
+    miter="irb_ram_sp_addr_miter.sv",
+    files=("rtl/irb_pkg.sv", "rtl/irb_ram_pkg.sv", "rtl/models/*.sv", "rtl/irb_ram_macro_tile.sv",
+           "rtl/irb_ram_array.sv", "rtl/irb_ram_sp.sv"),
+    control="ADDR_RULE=0", control_depth=8, induction_depth=2, builds=("small",),
+)
+
 # Rows with a miter, the RTL each miter reads besides the row's own file, and the parameter
 # override that drops a rule of the contract for the control run. A control edit is a second
 # change to the control run's copy, found as a row's line is. A miter that asserts the state of
@@ -55,7 +67,7 @@ MITERS = {
     "d4-17": dict(LOADER, params="MUTATED=1",
                   control_edit=dict(old="used_r      <= '0;", new="used_r      <= used_r;", line="567",
                                     above="rec_count_r <= '0;", below="seen_r      <= '0;")),
-    "d4-18": dict(LOADER, params="MUTATED=2",
+    "d4-18": dict(LOADER, params="MUTATED=2", support=COLUMN_RAM,
                   control_edit=dict(old="col_idx_r   <= '0;", new="col_idx_r   <= col_idx_r;", line="565",
                                     above="end else if (state_r == LD_BODY_REQ) begin",
                                     below="rec_count_r <= '0;")),
@@ -109,11 +121,10 @@ def rtl_files(patterns):
     return files
 
 
-def write_sby(row, build, dest, mutant, control):
-    spec = MITERS[row["id"]]
+def write_sby(spec, build, where, sources, control):
+    """A proof, or its control run, of the miter of spec over the given RTL, in the folder where."""
     miter = HERE / spec["miter"]
-    files = [ROOT / config_package(build)] + rtl_files(spec["files"])
-    files += [ROOT / row["file"], mutant, miter]
+    files = [ROOT / config_package(build)] + rtl_files(spec["files"]) + sources + [miter]
     names = " ".join(f.name for f in files)
     overrides = [spec["params"]] if "params" in spec else []
     if control:
@@ -127,7 +138,7 @@ def write_sby(row, build, dest, mutant, control):
         options = ["mode prove", f"depth {induction}"]
     else:
         options = ["mode prove"]
-    sby = mutant.parent / ("control.sby" if control else "proof.sby")
+    sby = where / ("control.sby" if control else "proof.sby")
     sby.write_text("\n".join([
         "[options]",
         *options,
@@ -173,24 +184,41 @@ def prove(row, build, out, timeout):
     mutant = mutant_copy(row, dest)
     if mutant is None:
         return False, "line gone"
+    spec = MITERS[row["id"]]
     began = time.time()
-    proof = run_sby(write_sby(row, build, dest, mutant, False), timeout)
+    proof = run_sby(write_sby(spec, build, dest, [ROOT / row["file"], mutant], False), timeout)
     proof_seconds = time.time() - began
     if proof != "PASS":
         return False, f"proof {proof.lower()} in {proof_seconds:.0f} s"
-    edit = MITERS[row["id"]].get("control_edit")
+    edit = spec.get("control_edit")
     if edit:
         mutant = mutant_copy(row, dest / "control", edit)
         if mutant is None:
             return False, f"proved in {proof_seconds:.0f} s, but the control edit's line is gone"
     began = time.time()
-    control = run_sby(write_sby(row, build, dest, mutant, True), timeout)
+    sources = [ROOT / row["file"], mutant]
+    control = run_sby(write_sby(spec, build, mutant.parent, sources, True), timeout)
     control_seconds = time.time() - began
     if control != "FAIL":
         return False, (f"proved in {proof_seconds:.0f} s, but the control run gave {control.lower()} "
                        "where a difference was due")
-    return True, (f"proved in {proof_seconds:.0f} s, and the control run found a difference in "
-                  f"{control_seconds:.0f} s")
+    result = (f"proved in {proof_seconds:.0f} s, and the control run found a difference in "
+              f"{control_seconds:.0f} s")
+
+    support = spec.get("support")
+    if support and build in support["builds"]:
+        where = dest / "support"
+        where.mkdir()
+        began = time.time()
+        proof = run_sby(write_sby(support, build, where, [], False), timeout)
+        if proof != "PASS":
+            return False, f"{result}, but the {support['name']} proof gave {proof.lower()}"
+        control = run_sby(write_sby(support, build, where, [], True), timeout)
+        if control != "FAIL":
+            return False, (f"{result}, but the {support['name']} control run gave {control.lower()} "
+                           "where a difference was due")
+        result += f", {support['name']} proved with its control run in {time.time() - began:.0f} s"
+    return True, result
 
 
 def main():

@@ -76,7 +76,7 @@ A test that fails is marked `known_issue`, listed below, left out of `make test`
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test, unless the row is proved equivalent by `make equiv`.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 In CI the same run (`make mutants-ci`) follows the unit groups' coverage runs, which are the same tests on the same RTL with counters added, and its copies build plain models.
-`make equiv` proves the surviving rows d1-08, d4-12, d4-05, d4-17 and d4-18 equivalent to the RTL with SymbiYosys miters (`dv/mutants/equiv/prove.py`), each with a control run that must find a difference. The three rows on irb_code_load's parse registers share one miter, in which the loader's edge unit, span unit and divider are cut points, and each proof closes by k-induction in under a minute (`doc/test_plan.rst`, Mutants). A row proved equivalent is not counted as waived, so no row is waived today.
+`make equiv` proves the surviving rows d1-08, d4-12, d4-05, d4-17 and d4-18 equivalent to the RTL with SymbiYosys miters (`dv/mutants/equiv/prove.py`), each with a control run that must find a difference. The three rows on irb_code_load's parse registers share one miter, in which the loader's edge unit, span unit and divider are cut points, and each proof closes by k-induction in under a minute. For d4-18 a second miter proves, on the small build, that the column RAM ignores its write address while its write enable is low (`doc/test_plan.rst`, Mutants). A row proved equivalent is not counted as waived, so no row is waived today.
 `make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring (three proofs per ring) and where stream samples enter, the stream matcher's ownership of a packet through TLAST, the completion ring, and the scheduler's T_row spacing, room, write-back record and column interlock with convergence as a free input, all by induction, and a cover run that reaches the flush behind a converging row (`dv/formal/run.sh`, see `doc/test_plan.rst`). Each proof takes under 60 s alone and at most 134 s on two loaded cores, against the 600 s limit of `dv/formal/run.sh`.
 CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile starts the groups longest first (`CHECK_ORDER`) and runs every formal proof as a job of its own (`make formal-sched_record` and so on), so that both cores stay busy to the end, and each group or proof prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
