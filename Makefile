@@ -39,7 +39,7 @@ shards = $(foreach k,$(wordlist 1,$(SHARDS_$(1)),$(NUMBERS)),coverage-$(1)-$(k)-
 CI_SHARDS := $(foreach k,$(NUMBERS),$(foreach g,$(CI_GROUPS),$(word $(k),$(call shards,$(g)))))
 
 CHECK_ORDER := $(CI_SHARDS) \
-	mutants-ci elab-large model equiv $(filter formal-stream formal-stream_owner formal-sched_record,$(FORMAL_TARGETS)) \
+	mutants-ci elab-large model $(EQUIV_TARGETS) $(filter formal-stream formal-stream_owner formal-sched_record,$(FORMAL_TARGETS)) \
 	$(filter formal-pick_bulk_other formal-pick_urg_other formal-sched_cover formal-fetch,$(FORMAL_TARGETS)) \
 	lint-large elab-small lint-small coverage-ci-small coverage-ci-large
 
@@ -135,8 +135,16 @@ mutants-known: venv
 	$(PY) dv/mutants/run.py --known --jobs $(JOBS)
 
 # Equivalence proofs of the mutant rows that survive because no output can tell them apart
-equiv: venv
-	$(TIMED) $(PY) dv/mutants/equiv/prove.py
+# Each row is a make job of its own (equiv-<row>), so that make -j spreads them over the cores
+EQUIV_ROWS := $(shell python3 dv/mutants/equiv/prove.py --list 2>/dev/null)
+EQUIV_TARGETS := $(addprefix equiv-,$(EQUIV_ROWS))
+.PHONY: $(EQUIV_TARGETS)
+
+equiv: $(EQUIV_TARGETS)
+	@[ -n "$(EQUIV_ROWS)" ] || { echo "equiv: dv/mutants/equiv/prove.py --list names no row" >&2; exit 1; }
+
+$(EQUIV_TARGETS): equiv-%: venv
+	$(TIMED) $(PY) dv/mutants/equiv/prove.py --ids $*
 
 # SymbiYosys proofs of the descriptor fetch, doorbells, job window, pending-load rule (at dispatch and at the
 # input stream), completion ring and the scheduler's interlock and T_row spacing. formal-known runs the proofs

@@ -229,7 +229,11 @@ def main():
     parser.add_argument("--out", default="build/equiv", help="work directories (default build/equiv)")
     parser.add_argument("--timeout", type=float, default=600,
                         help="wall-clock seconds per proof (default 600)")
+    parser.add_argument("--list", action="store_true", help="print the ids of the rows with a miter and stop")
     args = parser.parse_args()
+    if args.list:
+        print("\n".join(MITERS))
+        return
 
     rows = {row["id"]: row for row in read_table()}
     unbacked = sorted(i for i, row in rows.items() if proved(row) and i not in MITERS)
