@@ -501,6 +501,8 @@ Coverage
 
 With ``IRB_COVERAGE=1`` the testbench models are built with Verilator's line and user coverage in their own folders (``build/coverage/sim``), and every simulation writes its own data file into ``build/coverage/data``, or its test fails.
 ``make check`` runs the test groups of CI this way, each once (unit-small, unit-large, core-small, top-small and top-large), and reports each build when its groups are done (``make coverage-ci-small`` and ``make coverage-ci-large``).
+Each group runs as N shards, pytest processes that each take the tests whose place in the group's selection, sorted by name, is K - 1 modulo N (``dv/tests/conftest.py``, ``--shard K/N``), so that tests of one file land in different shards.
+A shard writes its tests, the size of the whole selection and its exit status to ``build/coverage/shards`` when it ends, and the report (``--shards top-large=12``) fails unless every shard of the group ended in this run with status 0 and the shards together hold the selection exactly once.
 ``make coverage`` runs every group of both builds this way, the large decoder-core group included, and then reports both builds.
 A report (``dv/coverage/report.py --build``) merges one build's runs into a table per module with annotated sources (``build/coverage/small/summary.txt`` and ``build/coverage/large/summary.txt``), so that each build is held to the targets on its own.
 The summary also lists every cover point with its hits.

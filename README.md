@@ -69,6 +69,9 @@ make check
 which runs `make lint` (Verible formatting of every RTL file, Verilator -Wall and slang on every unit and on irb_top of each build), `make elab` (Yosys elaboration of irb_top, which holds every unit at the parameters of the build, and of the simulation checkers irb_trow_check and irb_flush_check, with no latch, loop, undriven or multiply driven net), the model's own tests (`make model`), the test groups of CI with coverage (`make coverage-ci`), the unit-test mutants, `make equiv` and `make formal`.
 The test groups of CI are the unit tests on both builds (`make unit`), the decoder-core tests on the small build (`make core-small`) and the top-level tests on both builds (`make top`).
 CI runs each of them once, on models built with Verilator's line and user coverage (`make coverage-unit-small` and so on, under `build/coverage/sim`), and then reports each build's coverage once its groups are done (`make coverage-ci-small` and `make coverage-ci-large`, `dv/coverage/report.py`).
+Each coverage group runs as shards, separate pytest processes that each take every N-th test of the group in the order of the test names (`make coverage-top-large-3-of-12`, with N set per group by `SHARDS_<group>` in the Makefile), so that make spreads a group over the cores.
+The first shard of a group to start builds the group's models while the others wait for it, and a model built from the same sources and options is then taken as it is (`dv/tests/unit/irb_unit.py`, a lock and a digest beside each model).
+Every shard records its tests and its outcome, and a report fails when a shard of one of its groups did not end, failed, or did not run its share of the group's tests.
 A report fails below 90 % of the build's procedural lines or branch arms, on a cover property of `doc/test_plan.rst` (Coverage) that was not hit or that the RTL does not declare, and when a group or a module in scope left no data, and every module left out of its scope is listed with a reason in `dv/coverage/exclude.txt`.
 `make test` runs the same groups and the model's tests on plain models, outside CI.
 Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL in 424 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build. CI's coverage of the large build therefore comes without them.
@@ -78,7 +81,7 @@ It runs after the unit groups, which have just run every row's test on the same 
 In CI the same run (`make mutants-ci`) follows the unit groups' coverage runs, which are the same tests on the same RTL with counters added, and its copies build plain models.
 `make equiv` proves the surviving rows d1-08, d4-12, d4-05, d4-17 and d4-18 equivalent to the RTL with SymbiYosys miters (`dv/mutants/equiv/prove.py`), each with a control run that must find a difference. The three rows on irb_code_load's parse registers share one miter, in which the loader's edge unit, span unit and divider are cut points, and each proof closes by k-induction in under a minute. For d4-18 a second miter proves, on the small build, that the column RAM ignores its write address while its write enable is low (`doc/test_plan.rst`, Mutants). A row proved equivalent is not counted as waived, so no row is waived today.
 `make formal` runs the SymbiYosys proofs of the descriptor fetch, the doorbell refusal, the job window, the pending-load rule at the first dispatch stage of each ring (three proofs per ring) and where stream samples enter, the stream matcher's ownership of a packet through TLAST, the completion ring, and the scheduler's T_row spacing, room, write-back record and column interlock with convergence as a free input, all by induction, and a cover run that reaches the flush behind a converging row (`dv/formal/run.sh`, see `doc/test_plan.rst`). Each proof takes under 60 s alone and at most 134 s on two loaded cores, against the 600 s limit of `dv/formal/run.sh`.
-CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile starts the groups longest first (`CHECK_ORDER`) and runs every formal proof as a job of its own (`make formal-sched_record` and so on), so that both cores stay busy to the end, and each group or proof prints its wall time and its user and system time.
+CI (`.ci/run`) runs `make -k -j$(nproc) check`. The Makefile deals out the shards of the test groups first, one of each group in turn (`CHECK_ORDER`), and runs every formal proof and every equivalence proof as a job of its own (`make formal-sched_record`, `make equiv-d4-05` and so on), so that every core stays busy to the end, and each shard or proof prints its wall time and its user and system time.
 The mutant runner also takes as many copies at once as there are cores.
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla and ABC, g++ and Python 3.11 on PATH, and installs the Python packages of `dv/requirements.txt` into `build/venv` (and ccache, when apt can install it, to share the Verilator runtime objects between builds).
 The testbench models are built at -O1 with only the top's ports public (the decoder-core bench also reads three scheduler signals), which runs the top-level tests several times faster than cocotb's default of every signal public.
