@@ -85,9 +85,11 @@ Distances
 
 k-fold dmax and reciprocal
   For count k the clipping distance is ``dmax_k = k^2 * dmax * A^2`` (dmax is the table's integer dmax, 40 or 70).
-  Its reciprocal is ``recip_k = floor((2^p - 1) * 2^24 / dmax_k)``, held in 17 bits, where p is the table's p (8 or 9).
+  Its reciprocal is ``recip_k = floor((2^p - 1) * 2^24 / dmax_k)``, held in ``RECIP_W`` = 19 bits, where p is the table's p (8 or 9).
   irb_code computes both for k = 1 to 15 with a sequential divider when a table is loaded.
-  The loader accepts p from 1 to the field's VAL bits and dmax from 1 to 145 with ``2^p - 1 < 8 * dmax``, which keeps ``recip_1`` within 17 bits and ``dmax_15`` within the 25-bit distance.
+  The loader accepts p from 1 to the field's VAL bits and dmax from 1 to 145 with ``2^p - 1 < 32 * dmax``, which keeps ``recip_1`` within 19 bits and ``dmax_15`` within the 25-bit distance.
+  For example, p = 8 takes a dmax of 8 (255 < 256) but not 7, and p = 9 takes 16 but not 15.
+  The largest reciprocal of GF(64) is ``floor(511 * 2^14 / 16)`` = 523,264 (p 9, dmax 16, k 1), and GF(256) with p = 10 and dmax 32 reaches ``floor(1023 * 2^14 / 32)`` = 523,776, both below 2^19.
 
 Possibility
   ``L(x) = ((dmax_k - min(d(x), dmax_k)) * recip_k) >> 24``, a value from 0 to 2^p - 1.
@@ -166,7 +168,8 @@ Distance and clipping
   A candidate symbol x takes the level ``L_d(x)`` in each dimension, and its distance is ``d(x) = min(sum over d of c_d(L_d(x)), dmax_k,b)``.
   The clipping distance is ``dmax_k,b = k^2 dmax_b 1,024``, where ``dmax_b`` is the table's dmax for the modulation (Code table image), always in units of BPSK's ``A_1^2 = 1,024``.
   Its reciprocal is ``recip_k,b = floor((2^p - 1) 2^24 / dmax_k,b)``.
-  The loader's PARAMS rule holds for every ``dmax_b``, so every reciprocal fits in 17 bits and every clipping distance in 25 bits, as for BPSK.
+  The loader's PARAMS rule holds for every ``dmax_b``, so every reciprocal fits in 19 bits and every clipping distance in 25 bits, as for BPSK.
+  Because each modulation has its own dmax under the one p of the table, a GF(64) table with p = 8 can give 64-QAM a dmax as small as 8 while BPSK keeps 40.
   irb_code computes both for every modulation and every count 1 to 15 when a table loads.
   The sum of the level costs can pass 25 bits for D = 4, so the RTL saturates each partial sum at ``dmax_k,b``, which gives the same ``d(x)``.
   Possibility, normalization against entry 0 and the floor follow the channel lists above unchanged.
@@ -997,13 +1000,13 @@ o_slot_chan_qam  out  ``chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0]``  16-QA
 ===============  ===  ===================================================  ==================================================================
 
 The loader takes the three dmax values from words 1 and 6 (a QAM field of 0 gives BPSK's dmax) and checks the PARAMS rule on each of them.
-Once the header passes, ``irb_recip_div`` divides one dmax at a time, 15 counts of 18 cycles each (a load step and 17 quotient bits).
+Once the header passes, ``irb_recip_div`` divides one dmax at a time, 15 counts of 20 cycles each (a load step and 19 quotient bits).
 Each result is written to every modulation with that dmax, so we divide once for a table whose QAM fields are 0 or equal to BPSK's, twice for two distinct values and three times for three.
-The divider therefore runs for 271, 541 or 811 cycles from the header check.
-It runs beside the body parse and the loader's done waits for it, so a load of a table with distinct QAM dmax values can end up to 540 cycles later than one without, and only when its body takes fewer cycles than the divider.
+The divider therefore runs for 301, 601 or 901 cycles from the header check.
+It runs beside the body parse and the loader's done waits for it, so a load of a table with distinct QAM dmax values can end up to 600 cycles later than one without, and only when its body takes fewer cycles than the divider.
 ``dv/tests/unit/test_recip_div.py`` checks every written constant against the formula and the run lengths, for shared and distinct dmax values and the PARAMS extremes.
 
-The QAM constants (15 counts of 42 bits for each slot and QAM modulation) add 5,040 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
+The QAM constants (15 counts of 44 bits for each slot and QAM modulation) add 5,280 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
 We keep them as flip-flops rather than a RAM, because irb_prep reads any slot's constants for every lane in every cycle.
 
 First-iteration span

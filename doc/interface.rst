@@ -533,7 +533,7 @@ Sub-code  Name             The load fails when
 0x07      DC_MAX           the header's dc_max is outside 3 to DC_MAX
 0x08      DV_MAX           the header's column weight is outside 1 to DV_MAX
 0x09      PARAMS           p is outside 1 to the field's value width (9 bits for GF(64), 10 for GF(256)),
-                           a dmax is outside 1 to 145, ``2^p - 1`` is not below ``8 dmax`` for a dmax, or
+                           a dmax is outside 1 to 145, ``2^p - 1`` is not below ``32 dmax`` for a dmax, or
                            s is above 32
 0x10      ROW_WEIGHT       a row's weight is outside 3 to the header's dc_max
 0x11      COLUMN           an edge names a column at or above N, or a row names one column twice
@@ -550,7 +550,8 @@ Sub-code  Name             The load fails when
 ========  ===============  =================================================================================
 
 The PARAMS rules apply to each of the three dmax values, BPSK's in word 1 and the 16-QAM and 64-QAM values in word 6, where 0 stands for BPSK's value (microarchitecture specification, Code table image).
-They keep the k-fold clipping distance within 25 bits for k up to 15 and the reciprocal within 17 bits for every modulation (microarchitecture specification, Channel lists and Symbol-level demapping).
+They keep the k-fold clipping distance within 25 bits for k up to 15 and the reciprocal within 19 bits for every modulation (microarchitecture specification, Channel lists and Symbol-level demapping).
+For example, a table with p = 8 passes with a dmax of 8 (255 is below 256) and fails with 7, and one with p = 9 passes with 16 and fails with 15.
 The edge total needs no rule of its own, because M_MAX x DC_MAX equals E_MAX on both builds.
 
 Errors
