@@ -725,6 +725,11 @@ module irb_chan
       i_field, i_mod
   ));
 
+  // PARAMS keeps every possibility within 2^p - 1, and p within the field's values
+  a_possibility_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e3_valid_r |-> e3_poss_r <= poss_t'(vmax));
+
   // Entry 0 is the hard decision, also of the fixed lists
   a_hd_first_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_hd == o_list.entry[0].sym);

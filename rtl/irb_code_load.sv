@@ -96,6 +96,10 @@ module irb_code_load
   // Largest dmax whose 15-fold distance still fits DIST_W bits
   localparam int unsigned DMAX_LIMIT = (1 << DIST_W) / (COUNT_MAX * COUNT_MAX * CHAN_AMP * CHAN_AMP);
 
+  // recip_1 = floor((2^p - 1) 2^RECIP_FRAC / (dmax A^2)) fits RECIP_W bits exactly when
+  // 2^p - 1 < dmax 2^DMAX_SHIFT
+  localparam int unsigned DMAX_SHIFT = RECIP_W + 2 * $clog2(CHAN_AMP) - RECIP_FRAC;
+
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [15:0] half_t;
   typedef logic [LANE_W-1:0] lane_t;
@@ -271,7 +275,7 @@ module irb_code_load
   always_comb begin
     for (int b = 0; b < MODS; b++) begin
       mod_dmax_bad[b] = mod_dmax[b] == '0 || 32'(mod_dmax[b]) > DMAX_LIMIT ||
-          (32'(1) << hdr_p) - 1 >= 32'(mod_dmax[b]) << 3;
+          (32'(1) << hdr_p) - 1 >= 32'(mod_dmax[b]) << DMAX_SHIFT;
     end
   end
 

@@ -56,7 +56,7 @@ package irb_pkg;
   localparam int unsigned COUNT_MAX = 15;
   localparam int unsigned CHAN_AMP = 32;
   localparam int unsigned DIST_W = 25;
-  localparam int unsigned RECIP_W = 17;
+  localparam int unsigned RECIP_W = 19;
   localparam int unsigned RECIP_FRAC = 24;
   localparam int unsigned PBITS_W = 4;
   localparam int unsigned DMAX_W = 8;
