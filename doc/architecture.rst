@@ -670,6 +670,10 @@ So every head is at or behind the input as in the two-way stage, and the head of
 It forms ``k A_b t`` for t = 1 to 7 and the offsets ``Y[d] - k A_b t`` for t = -7 to 7, whose signs give the nearest level and the rank of every level (a level below L comes first when Y is at or below their midpoint).
 The merge stages carry the excess cost divided by ``4 k A_b``, which is ``|L* - L| |Y[d] - k A_b (L* + L - 2^b + 1)|``, an integer of at most 7 x 2,048, so a sum over the dimensions fits in 16 bits.
 The back end multiplies the sum by k for BPSK and by 3 k for QAM and shifts it left by 7, 5 (16-QAM) or 4 (64-QAM), adds the nearest-level distance and clips the exact 27-bit result at ``dmax_k,b``.
+The margin ``dmax_k,b - d(x)`` (25 bits) is then multiplied by the 19-bit reciprocal in two partial products, one with its upper 10 bits and one with its lower 9, which are registered and added in the next cycle.
+Bits 24 and up of the sum give ``L(x)``.
+The split keeps each product within one cycle at 450 MHz.
+``L(x)`` never exceeds 2^p - 1, and an assertion holds it to the field's VMAX.
 The nearest-level terms ``Y[d] - k A_b a*`` go through the serial squarer of the BPSK distance from cycle 5 after ``i_valid``.
 The steps are ready 7 cycles after ``i_valid`` and the first QAM stage takes its step 12 - D cycles after it, so the stream and the back end keep the BPSK timing and ``CHAN_LAT`` for every modulation.
 
@@ -1311,6 +1315,9 @@ irb_code has a row before and after its register-file RAMs and the first-iterati
 irb_chan, irb_prep, irb_harq and irb_code have a row for release 1.0 (``1.0``) and one for the QAM RTL with every reset of Registers without reset (test plan), run with ``SYNTH_TOPS="irb_chan irb_prep irb_harq irb_code" make synth BUILDS=large``.
 irb_chan grows by its QAM front and its wider merge stages, irb_prep by the QAM constants it selects, irb_harq by its QAM sums, decisions and paced reads, and irb_code by the constants of two more modulations, and all four keep more than the 500 ps floor of Slack floor.
 On the QAM RTL the lowest port-to-port path of irb_harq is +567.0 ps (``i_rst_n`` to ``o_done_detail`` and ``o_done_error``) and of irb_code +668.4 ps (``i_rst_n`` to ``o_load_ready``), and irb_chan and irb_prep have none. The table of Port-to-port paths is from release 1.0's RTL, and both figures are above its lowest path (+543.6 ps).
+The rows of irb_chan and irb_code were run again with the 19-bit reciprocal (``SYNTH_TOPS="irb_chan irb_code" make synth BUILDS=large``, 17 minutes for both).
+irb_chan went from 83,942 to 84,285 cells and its worst slack from +711.0 to +633.9 ps, on the same squarer path, which the change does not touch, and its wider reciprocal multiply (``e2_prod_hi_r``) has +750.3 ps.
+irb_code went from 180,511 to 181,573 cells with 360 more constant flip-flops and its worst slack from +584.2 to +582.4 ps, and its lowest port-to-port path is now +717.5 ps (``i_rst_n`` to ``o_rd_req_valid``).
 irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
@@ -1320,7 +1327,7 @@ A register-file macro counts as one cell with its Liberty area, and the flip-flo
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
 ==================  =======  =========  ===========  ==========  =============================================
 irb_chan (1.0)      31,568   4,209      +1,060.0 ps  +27.3 ps    hard-decision distance square (``square_r``)
-irb_chan            83,942   10,337     +711.0 ps    +21.1 ps    hard-decision distance square (``square_r``)
+irb_chan            84,285   10,376     +633.9 ps    +21.1 ps    hard-decision distance square (``square_r``)
 irb_vnu_front       24,240   3,185      +619.8 ps    +27.4 ps    largest raw value (``top_r``)
 irb_vnu_back        18,315   2,580      +1,257.4 ps  +34.8 ps    sorter candidate key (``cand_key_r``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
@@ -1343,7 +1350,7 @@ irb_harq            187,903  26,575     +567.0 ps    +3.7 ps     result detail (
 irb_enc             67,500   9,298      +709.8 ps    +2.6 ps     job ready (output) from the reset (input)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_code (1.0)      159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
-irb_code            180,511  38,888     +584.2 ps    +1.4 ps     column map RAM read data
+irb_code            181,573  39,068     +582.4 ps    +1.4 ps     column map RAM read data
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
