@@ -80,7 +80,7 @@ def mod_dmax(table, mod):
 
 def params_ok(q, p, dmax):
     """The loader's PARAMS rule for p and one dmax (s is checked apart)."""
-    return 1 <= p <= VAL_BITS[q] and 1 <= dmax <= 145 and (1 << p) - 1 < 8 * dmax
+    return 1 <= p <= VAL_BITS[q] and 1 <= dmax <= 145 and (1 << p) - 1 < 32 * dmax
 
 
 def table_params_ok(table):

@@ -61,7 +61,7 @@ def test_chan_par():
             dmax_k, recip = chan_par(p, dmax, k)
             assert dmax_k == k * k * dmax * 1024
             assert recip == reference_recip(p, dmax, k)
-            assert 0 < recip < 2 ** 17
+            assert 0 < recip < 2 ** 19
     assert chan_par(8, 40, 1) == (40960, 104448)
 
 

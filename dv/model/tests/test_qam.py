@@ -176,12 +176,17 @@ def test_two_level_example():
 
 
 def test_chan_par_fits_for_every_allowed_dmax():
-    # Every dmax_b the loader's PARAMS rule accepts keeps recip_k in 17 bits and dmax_k in 25 bits
+    # Every dmax_b the loader's PARAMS rule accepts keeps recip_k in 19 bits and dmax_k in 25 bits
+    largest = {}
     for p in range(1, 11):
         for dmax in range(1, 146):
-            if (1 << p) - 1 >= 8 * dmax:
+            if (1 << p) - 1 >= 32 * dmax:
                 continue
             for k in (1, 15):
                 dmax_k, recip = chan_par(p, dmax, k)
                 assert dmax_k == k * k * dmax * 1024 and dmax_k < 1 << 25
-                assert 0 <= recip < 1 << 17 and recip == ((1 << p) - 1) * (1 << 24) // dmax_k
+                assert 0 <= recip < 1 << 19 and recip == ((1 << p) - 1) * (1 << 24) // dmax_k
+                largest[p] = max(largest.get(p, 0), recip)
+    assert largest[8] == chan_par(8, 8, 1)[1] == 522_240
+    assert largest[9] == chan_par(9, 16, 1)[1] == 523_264
+    assert largest[10] == chan_par(10, 32, 1)[1] == 523_776

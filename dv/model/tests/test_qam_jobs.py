@@ -166,8 +166,12 @@ def test_image_word6():
     assert image[6] == 40 | 60 << 8
     assert image[:6] == table_image(table)[:6] and image[7:] == table_image(table)[7:]
     assert (mod_dmax(qam, BPSK), mod_dmax(qam, QAM16), mod_dmax(qam, QAM64)) == (table.dmax, 40, 60)
-    assert params_ok(64, 8, 32) and not params_ok(64, 8, 31) and not params_ok(64, 8, 146)
-    assert not params_ok(64, 10, 145) and params_ok(256, 10, 128)
+    assert params_ok(64, 8, 8) and not params_ok(64, 8, 7) and not params_ok(64, 8, 146)
+    assert params_ok(64, 9, 16) and not params_ok(64, 9, 15) and params_ok(64, 9, 145)
+    assert params_ok(256, 9, 16) and not params_ok(256, 9, 15)
+    assert params_ok(256, 10, 32) and not params_ok(256, 10, 31)
+    assert not params_ok(64, 10, 145) and not params_ok(64, 0, 40) and not params_ok(64, 8, 0)
+    assert params_ok(64, 1, 1) and params_ok(64, 5, 1) and not params_ok(64, 6, 1)
 
 
 def qam_frame(table, mod, seed, snr_db=None, S=0, Pn=0, rv=0, E=None):
