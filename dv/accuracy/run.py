@@ -210,13 +210,16 @@ def curve(pool, processes, code, decoder, min_errors, max_frames, log, start=Non
     return sorted(points.values(), key=lambda point: point["ebn0_db"])
 
 
-def fixed_point(args, log):
+def fixed_point(args, log, initargs=None):
     """FER of every decoder on one fixed set of frames, which gives no crossing and so never passes."""
     began = time.time()
     chunks = -(-args.frames // CHUNK)
     results = {"processes": args.processes, "ebn0_db": args.fixed_db, "frames": chunks * CHUNK, "codes": {}}
     log(f"fixed-point comparison: {chunks * CHUNK} frames at {args.fixed_db:.2f} dB, not a FER 1e-2 crossing")
-    with multiprocessing.Pool(args.processes) as pool:
+    if initargs is not None:
+        results["qam_dmax"] = initargs[1]
+    initializer = set_modulation if initargs is not None else None
+    with multiprocessing.Pool(args.processes, initializer=initializer, initargs=initargs or ()) as pool:
         for code in args.codes:
             results["codes"][code] = {}
             for decoder in args.decoders:
@@ -320,6 +323,10 @@ def qam_mode(args, log, began, results):
         dmax[code] = int(value)
     dmax = {code: dmax[code] for code in args.codes}
     set_modulation(mods, dmax)
+    if args.fixed_db is not None:
+        for code in args.codes:
+            log(f"{code} on {MOD_NAMES[mods[code]]}, dmax_b {dmax[code]}")
+        return fixed_point(args, log, (mods, dmax))
     results["qam_dmax"] = dmax
     if args.min_errors < 50:
         log(f"screening run: {args.min_errors} frame errors per point, below the required 50")
