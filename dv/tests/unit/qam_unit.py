@@ -27,14 +27,14 @@ def dims(q, mod):
 
 def params_ok(q, p, dmax):
     """The loader's PARAMS rule for one dmax."""
-    return 1 <= p <= VAL_BITS[q] and 1 <= dmax <= DMAX_LIMIT and (1 << p) - 1 < 8 * dmax
+    return 1 <= p <= VAL_BITS[q] and 1 <= dmax <= DMAX_LIMIT and (1 << p) - 1 < 32 * dmax
 
 
 def random_params(rng, q):
     """A (p, dmax) pair that the loader accepts, often at an end of its range."""
     while True:
         p = rng.choice([VAL_BITS[q], VAL_BITS[q] - 1, 8, 1, rng.randint(1, VAL_BITS[q])])
-        low = ((1 << p) - 1) // 8 + 1
+        low = ((1 << p) - 1) // 32 + 1
         dmax = rng.choice([low, DMAX_LIMIT, rng.randint(low, DMAX_LIMIT), 40, 70])
         if params_ok(q, p, dmax):
             return p, dmax

@@ -372,6 +372,53 @@ async def qam_flush_in_flight(dut):
     dut._log.info("%d symbols, %d flushes, %d symbols dropped", len(items), len(flushes), len(dropped))
 
 
+# PARAMS extremes: the least dmax of each p gives the largest reciprocals, 145 the smallest
+EXTREME_PARAMS = {64: [(8, 8), (9, 16), (5, 1), (7, 4), (8, 145), (1, 1)],
+                  256: [(9, 16), (10, 32), (8, 8), (10, 145)]}
+
+
+def extreme_items(rng, q, mod, p, dmax):
+    """Two symbols of every count 0 to 15 and a shortened one, at one (p, dmax)."""
+    if mod == qam_unit.BPSK:
+        items = bpsk_items(rng, q, 36)
+        for n, item in enumerate(items):
+            if not item["shortened"]:
+                item["count"] = n % 16
+    else:
+        kinds = ["noisy", "zero", "extreme", "weak", "threshold", "noisy"]
+        items = [qam_unit.qam_symbol(rng, q, mod, kinds[(count + n) % len(kinds)], count)
+                 for count in range(16) for n in range(2)]
+        items.append(qam_unit.qam_symbol(rng, q, mod, "shortened"))
+    for item in items:
+        assert qam_unit.params_ok(q, p, dmax), (q, p, dmax)
+        item["p"], item["dmax"] = p, dmax
+    return items
+
+
+@cocotb.test()
+async def params_extremes(dut):
+    """Every modulation of the build's fields at the PARAMS extremes, with the widest reciprocals."""
+    rng = random.Random(1919)
+    driver = QamDriver(dut, rng)
+    await irb_unit.start(dut)
+    widest = 0
+    for q in irb_unit.sim_fields():
+        items = []
+        for mod in qam_unit.mods_of(q):
+            for p, dmax in EXTREME_PARAMS[q]:
+                items += extreme_items(rng, q, mod, p, dmax)
+        rng.shuffle(items)
+        driver.prepare(items)
+        widest = max([widest] + [chan_par(item["p"], item["dmax"], item["count"])[1] for item in items])
+        dut.i_field.value = irb_unit.FIELD_CODE[q]
+        cycles = irb_unit.schedule(rng, len(items), T_ROW[q])
+        await irb_unit.stream(dut, items, cycles, irb_unit.chan_lat(q), driver.drive, driver.idle, driver.check)
+    kinds = {(q, mod) for q, mod in driver.seen}
+    assert len(kinds) == sum(len(qam_unit.mods_of(q)) for q in irb_unit.sim_fields()), kinds
+    assert widest == max(chan_par(p, dmax, 1)[1] for q in irb_unit.sim_fields() for p, dmax in EXTREME_PARAMS[q])
+    dut._log.info("%d symbols, widest reciprocal %d", len(driver.seen), widest)
+
+
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
 def test_irb_chan(build):
     irb_unit.run("irb_chan", build, "test_chan")

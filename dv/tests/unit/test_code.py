@@ -117,7 +117,7 @@ def validate(words, src_len, limits):
         (DC_MAX, not 3 <= dc_max <= limits["dc_max"]),
         (DV_MAX, not 1 <= dv_max <= limits["dv_max"]),
         (PARAMS, not 1 <= p <= val_bits or scale > 32
-         or any(not 1 <= d <= 145 or (1 << p) - 1 >= 8 * d for d in dmaxes)),
+         or any(not 1 <= d <= 145 or (1 << p) - 1 >= 32 * d for d in dmaxes)),
     ]
     for code, broken in header:
         if broken:
@@ -214,7 +214,8 @@ def corrupted_cases(table, lay, rng):
     yield plain("params_p_above_value_width", variant(p=11 if base.q == 256 else 10, dmax=145))
     yield plain("params_dmax_zero", variant(dmax=0))
     yield plain("params_dmax_above_145", variant(dmax=146))
-    yield plain("params_clip_too_small", variant(p=8, dmax=31))
+    yield plain("params_clip_too_small", variant(p=8, dmax=7))
+    yield plain("params_clip_too_small_p9", variant(p=9, dmax=15))
     yield plain("params_scale_above_32", variant(scale=33))
     yield "header_only", words[:5] + [8, 0, 0], 32
 
@@ -627,7 +628,8 @@ class CodeBench:
                 dmax_k, recip_k = chan_par(table.p, table.dmax, k)
                 want_word = irb_unit.pack_chan_par(dmax_k, recip_k)
                 assert word == want_word, (
-                    f"slot {slot} chan_par[{k}] ({word >> 17}, {word & 0x1FFFF}), expected ({dmax_k}, {recip_k})")
+                    f"slot {slot} chan_par[{k}] ({word >> irb_unit.RECIP_W}, {word & ((1 << irb_unit.RECIP_W) - 1)}), "
+                    f"expected ({dmax_k}, {recip_k})")
 
     async def read_back(self, cycles):
         before = dict(self.reader.checked)
@@ -877,14 +879,17 @@ def qam_param_cases(lay):
     cases = []
     for q in lay.fields:
         top = qam_unit.VAL_BITS[q]
-        least = (1 << top) // 8
+        least = (1 << top) // 32
         cases += [
             ("both_bpsk", q, 8, 40, 0, 0),
             ("p1_dmax_1_and_145", q, 1, 1, 1, 145),
             ("p1_dmax_145_and_1", q, 1, 145, 145, 1),
             ("p1_16qam_only", q, 1, 7, 145, 0),
-            ("p8_at_bound", q, 8, 145, 32, 32),
-            ("p8_64qam_only", q, 8, 32, 0, 145),
+            ("p8_at_bound", q, 8, 145, 8, 8),
+            ("p8_64qam_only", q, 8, 8, 0, 145),
+            ("p8_former_bound_minus_one", q, 8, 31, 31, 31),
+            ("p9_at_bound", q, 9, 16, 16, 16),
+            ("p9_16qam_at_bound", q, 9, 145, 16, 0),
             ("ptop_at_bound", q, top, least, least, 145),
             ("ptop_at_bound_64qam", q, top, 145, 145, least),
             ("ptop_bpsk_for_both", q, top, least + 1, 0, 0),
@@ -892,13 +897,17 @@ def qam_param_cases(lay):
             ("refused_64qam_146", q, 8, 40, 40, 146),
             ("refused_16qam_255", q, 1, 40, 255, 0),
             ("refused_64qam_255", q, 1, 40, 0, 255),
-            ("refused_p8_16qam_below_bound", q, 8, 40, 31, 40),
-            ("refused_p8_64qam_below_bound", q, 8, 40, 0, 31),
+            ("refused_p8_bpsk_below_bound", q, 8, 7, 8, 8),
+            ("refused_p8_16qam_below_bound", q, 8, 40, 7, 40),
+            ("refused_p8_64qam_below_bound", q, 8, 40, 0, 7),
+            ("refused_p9_bpsk_below_bound", q, 9, 15, 16, 0),
+            ("refused_p9_16qam_below_bound", q, 9, 16, 15, 16),
+            ("refused_p9_64qam_below_bound", q, 9, 145, 0, 15),
             ("refused_ptop_16qam_below_bound", q, top, 145, least - 1, 0),
             ("refused_ptop_64qam_below_bound", q, top, least, least, least - 1),
-            ("p3_64qam_1", q, 3, 40, 40, 1),
-            ("refused_p4_64qam_1", q, 4, 40, 40, 1),
-            ("refused_p4_16qam_1", q, 4, 145, 1, 145),
+            ("p5_64qam_1", q, 5, 40, 40, 1),
+            ("refused_p6_64qam_1", q, 6, 40, 40, 1),
+            ("refused_p6_16qam_1", q, 6, 145, 1, 145),
         ]
     return cases
 

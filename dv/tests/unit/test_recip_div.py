@@ -7,11 +7,13 @@ import irb_unit
 
 MODS = 3
 COUNT_MAX = 15
-STEPS = 18
 AMP_SQ = 1024
 RECIP_FRAC = 24
-RECIP_W = 17
+RECIP_W = 19
 DMAX_W = 8
+
+# A load step and one step per quotient bit
+STEPS = RECIP_W + 1
 
 # (p, dmax of BPSK, 16-QAM, 64-QAM): shared and distinct values, and the PARAMS extremes
 CASES = [
@@ -24,7 +26,18 @@ CASES = [
     (1, (145, 1, 145)),
     (9, (64, 145, 97)),
     (3, (1, 2, 3)),
+    (8, (8, 8, 8)),
+    (9, (16, 16, 16)),
+    (10, (32, 32, 32)),
+    (8, (8, 31, 145)),
+    (9, (145, 16, 17)),
+    (10, (33, 145, 32)),
+    (5, (1, 1, 1)),
+    (7, (4, 5, 145)),
 ]
+
+# The largest reciprocal of each p, at count 1 and its least dmax
+LARGEST = {8: 522_240, 9: 523_264, 10: 523_776}
 
 
 def expected(p, dmax, k):
@@ -72,6 +85,8 @@ async def every_modulation(dut):
                 assert got.get((b, k)) == want, \
                     f"p {p} dmax {dmaxes}: modulation {b} count {k} expected {want}, seen {got.get((b, k))}"
         # One run of 15 divisions per distinct dmax
+        if dmaxes[0] == (1 << p) // 32 and p in LARGEST:
+            assert got[(0, 1)][1] == LARGEST[p], f"p {p} dmax {dmaxes[0]}: largest reciprocal {got[(0, 1)]}"
         runs = len(set(dmaxes))
         assert len(writes) == runs * COUNT_MAX
         assert cycles == runs * COUNT_MAX * STEPS + 1, f"p {p} dmax {dmaxes}: busy {cycles} cycles"
