@@ -161,7 +161,7 @@ def header_error(words, src_len, lim):
         return 0x08
     q = 256 if head["field"] else 64
     p = head["p"]
-    if (not 1 <= p <= VAL_BITS[q] or any(not 1 <= dmax <= 145 or 2**p - 1 >= 8 * dmax for dmax in dmax_values(words))
+    if (not 1 <= p <= VAL_BITS[q] or any(not 1 <= dmax <= 145 or 2**p - 1 >= 32 * dmax for dmax in dmax_values(words))
             or head["scale"] > 32):
         return 0x09
     return None

@@ -5,10 +5,12 @@ import pytest
 import irb_image
 import irb_regs as regs
 import top_bench
+from irbmodel.chan import chan_par
+from irbmodel.codes import mod_dmax
 from top_bench import BPSK, MOD_NAMES, MOD_RESERVED, QAM16, QAM64, dims, modulations, qam_bench, ts_diff
 
 TESTS = ("modulation_pairs", "combining_chain", "cut_before_first_iteration", "new_errors", "modulation_state",
-         "params_extremes")
+         "params_extremes", "screened_dmax")
 
 KNOWN = {}
 
@@ -22,8 +24,12 @@ FIELD = regs.const("ERROR_FIELD")
 LENGTH = regs.const("ERROR_LENGTH")
 STREAM_LENGTH = regs.const("ERROR_STREAM_LENGTH")
 
-# A free slot on bank 1 for the tables of params_extremes
+# A free slot on bank 1 for the tables of params_extremes and screened_dmax
 PARAMS_SLOT = 3
+
+# The dmax_b of the accuracy measurement (Decoding accuracy, QAM), the dmax_b used before it, and the
+# Eb/N0 points of screened_dmax, one where most frames take three to five iterations and one near failure
+SCREENED = {QAM64: ("c64_142", 16, 32, (8.0, 6.5)), QAM16: ("c256_106", 48, 64, (5.0, 4.0))}
 
 
 def name_of(table, mod):
@@ -345,16 +351,16 @@ async def modulation_state(dut):
 def params_variants(table):
     """Images of one code at the PARAMS extremes, with the modulations each one decodes.
 
-    A dmax must exceed (2^p - 1) / 8 and be at most 145, so p = 8 takes 32 to 145, p = 9 takes 64 to 145
-    and p = 10 takes 128 to 145.
+    A dmax must exceed (2^p - 1) / 32 and be at most 145, so p = 8 takes 8 to 145, p = 9 takes 16 to 145
+    and p = 10 takes 32 to 145.
     """
     words = irb_image.read_hex(table.name)
     mods = modulations(table.q)
     qam = tuple(mod for mod in mods if mod != BPSK)
     p = irb_image.header(words)["p"]
-    low = -(-(2**p) // 8)
+    low = (2**p - 1) // 32 + 1
     top_p = irb_image.VAL_BITS[table.q]
-    top_low = -(-(2**top_p) // 8)
+    top_low = (2**top_p - 1) // 32 + 1
     accepted = [
         (f"p {p}, 16-QAM dmax {low}, 64-QAM dmax 145", dict(dmax_qam16=low, dmax_qam64=145), qam),
         (f"p {p}, 16-QAM dmax 145, 64-QAM dmax {low}", dict(dmax_qam16=145, dmax_qam64=low), qam),
@@ -366,6 +372,7 @@ def params_variants(table):
     ]
     refused = [
         (f"p {p}, 16-QAM dmax {low - 1}", dict(dmax_qam16=low - 1)),
+        (f"p {p}, BPSK dmax {low - 1}, word 6 zero", dict(dmax=low - 1, dmax_qam16=0, dmax_qam64=0)),
         (f"p {p}, 64-QAM dmax 146", dict(dmax_qam64=146)),
         (f"p {top_p}, BPSK dmax {top_low}, word 6 zero, 64-QAM dmax {top_low - 1}",
          dict(p=top_p, dmax=top_low, dmax_qam16=0, dmax_qam64=top_low - 1)),
@@ -401,6 +408,50 @@ async def params_extremes(dut):
             after.expect_error = (regs.const("ERROR_SLOT_INVALID"), PARAMS_SLOT)
             await bench.run_jobs([load, after])
             lines += [f"{job}: {job.record}" for job in (load, after)]
+    bench.log.info("\n%s", "\n".join(lines))
+    bench.finish()
+
+
+@cocotb.test()
+async def screened_dmax(dut):
+    """64-QAM on C64[142,71] and, on the large build, 16-QAM on C256[106,53] with the QAM dmax_b of the
+    accuracy measurement, whose reciprocals need more than 17 bits: bulk jobs from memory and urgent jobs
+    from the stream and from memory, to memory and to the stream, at 10 iterations."""
+    bench, slots = await qam_bench(dut, 1107)
+    lines = []
+    for mod, (shape, dmax_b, former, points) in SCREENED.items():
+        if shape not in slots:
+            continue
+        table, _ = slots[shape]
+        field_name = "dmax_qam64" if mod == QAM64 else "dmax_qam16"
+        words = irb_image.set_params(irb_image.read_hex(table.name), **{field_name: dmax_b})
+        assert irb_image.accepted(words, bench.build), f"{table.name}: the bench's own rules refuse dmax {dmax_b}"
+        variant = top_bench.table_of_image(table, words)
+        assert mod_dmax(variant, mod) == dmax_b and mod_dmax(variant, BPSK) == table.dmax
+        assert chan_par(variant.p, dmax_b, 1)[1] >= 1 << 17, f"dmax {dmax_b} keeps recip_1 within 17 bits"
+        jobs = [bench.load_job(f"{table.name} with {MOD_NAMES[mod]} dmax {dmax_b}", PARAMS_SLOT, words)]
+        for ebn0 in points:
+            for queue, from_stream, to_stream in (("bulk", False, False), ("bulk", False, True),
+                                                  ("urgent", True, False), ("urgent", False, True)):
+                source = "stream" if from_stream else "memory"
+                sink = "stream" if to_stream else "memory"
+                jobs.append(bench.decode_job(f"{name_of(table, mod)} dmax {dmax_b} at {ebn0} dB, {queue} from "
+                                             f"{source} to {sink}", variant, PARAMS_SLOT, ebn0, 10, mod=mod,
+                                             queue=queue, from_stream=from_stream, to_stream=to_stream))
+        decodes = jobs[1:]
+
+        # The stimulus needs iterations, and the former dmax_b would decode some frames otherwise
+        assert any(job.model.iterations > 2 for job in decodes), f"{table.name}: every frame decodes at once"
+        before = top_bench.table_of_image(table, irb_image.set_params(words, **{field_name: former}))
+        differ = []
+        for job in decodes:
+            other, _ = top_bench.model_decode(before, job.samples, *job.params, 10, mod=mod)
+            if (other.decisions, other.iterations) != (job.model.decisions, job.model.iterations):
+                differ.append(job)
+        assert differ, f"{table.name}: dmax {former} gives the same result for every frame"
+        await bench.run_jobs(jobs)
+        lines += [f"{job}: {job.record}, model {job.model.iterations} iterations" for job in jobs]
+        lines.append(f"{len(differ)} of {len(decodes)} decodes differ at dmax {former}")
     bench.log.info("\n%s", "\n".join(lines))
     bench.finish()
 
