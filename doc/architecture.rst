@@ -85,9 +85,11 @@ Distances
 
 k-fold dmax and reciprocal
   For count k the clipping distance is ``dmax_k = k^2 * dmax * A^2`` (dmax is the table's integer dmax, 40 or 70).
-  Its reciprocal is ``recip_k = floor((2^p - 1) * 2^24 / dmax_k)``, held in 17 bits, where p is the table's p (8 or 9).
+  Its reciprocal is ``recip_k = floor((2^p - 1) * 2^24 / dmax_k)``, held in ``RECIP_W`` = 19 bits, where p is the table's p (8 or 9).
   irb_code computes both for k = 1 to 15 with a sequential divider when a table is loaded.
-  The loader accepts p from 1 to the field's VAL bits and dmax from 1 to 145 with ``2^p - 1 < 8 * dmax``, which keeps ``recip_1`` within 17 bits and ``dmax_15`` within the 25-bit distance.
+  The loader accepts p from 1 to the field's VAL bits and dmax from 1 to 145 with ``2^p - 1 < 32 * dmax``, which keeps ``recip_1`` within 19 bits and ``dmax_15`` within the 25-bit distance.
+  For example, p = 8 takes a dmax of 8 (255 < 256) but not 7, and p = 9 takes 16 but not 15.
+  The largest reciprocal of GF(64) is ``floor(511 * 2^14 / 16)`` = 523,264 (p 9, dmax 16, k 1), and GF(256) with p = 10 and dmax 32 reaches ``floor(1023 * 2^14 / 32)`` = 523,776, both below 2^19.
 
 Possibility
   ``L(x) = ((dmax_k - min(d(x), dmax_k)) * recip_k) >> 24``, a value from 0 to 2^p - 1.
@@ -166,7 +168,8 @@ Distance and clipping
   A candidate symbol x takes the level ``L_d(x)`` in each dimension, and its distance is ``d(x) = min(sum over d of c_d(L_d(x)), dmax_k,b)``.
   The clipping distance is ``dmax_k,b = k^2 dmax_b 1,024``, where ``dmax_b`` is the table's dmax for the modulation (Code table image), always in units of BPSK's ``A_1^2 = 1,024``.
   Its reciprocal is ``recip_k,b = floor((2^p - 1) 2^24 / dmax_k,b)``.
-  The loader's PARAMS rule holds for every ``dmax_b``, so every reciprocal fits in 17 bits and every clipping distance in 25 bits, as for BPSK.
+  The loader's PARAMS rule holds for every ``dmax_b``, so every reciprocal fits in 19 bits and every clipping distance in 25 bits, as for BPSK.
+  Because each modulation has its own dmax under the one p of the table, a GF(64) table with p = 8 can give 64-QAM a dmax as small as 8 while BPSK keeps 40.
   irb_code computes both for every modulation and every count 1 to 15 when a table loads.
   The sum of the level costs can pass 25 bits for D = 4, so the RTL saturates each partial sum at ``dmax_k,b``, which gives the same ``d(x)``.
   Possibility, normalization against entry 0 and the floor follow the channel lists above unchanged.
@@ -667,6 +670,10 @@ So every head is at or behind the input as in the two-way stage, and the head of
 It forms ``k A_b t`` for t = 1 to 7 and the offsets ``Y[d] - k A_b t`` for t = -7 to 7, whose signs give the nearest level and the rank of every level (a level below L comes first when Y is at or below their midpoint).
 The merge stages carry the excess cost divided by ``4 k A_b``, which is ``|L* - L| |Y[d] - k A_b (L* + L - 2^b + 1)|``, an integer of at most 7 x 2,048, so a sum over the dimensions fits in 16 bits.
 The back end multiplies the sum by k for BPSK and by 3 k for QAM and shifts it left by 7, 5 (16-QAM) or 4 (64-QAM), adds the nearest-level distance and clips the exact 27-bit result at ``dmax_k,b``.
+The margin ``dmax_k,b - d(x)`` (25 bits) is then multiplied by the 19-bit reciprocal in two partial products, one with its upper 10 bits and one with its lower 9, which are registered and added in the next cycle.
+Bits 24 and up of the sum give ``L(x)``.
+The split keeps each product within one cycle at 450 MHz.
+``L(x)`` never exceeds 2^p - 1, and an assertion holds it to the field's VMAX.
 The nearest-level terms ``Y[d] - k A_b a*`` go through the serial squarer of the BPSK distance from cycle 5 after ``i_valid``.
 The steps are ready 7 cycles after ``i_valid`` and the first QAM stage takes its step 12 - D cycles after it, so the stream and the back end keep the BPSK timing and ``CHAN_LAT`` for every modulation.
 
@@ -997,13 +1004,13 @@ o_slot_chan_qam  out  ``chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0]``  16-QA
 ===============  ===  ===================================================  ==================================================================
 
 The loader takes the three dmax values from words 1 and 6 (a QAM field of 0 gives BPSK's dmax) and checks the PARAMS rule on each of them.
-Once the header passes, ``irb_recip_div`` divides one dmax at a time, 15 counts of 18 cycles each (a load step and 17 quotient bits).
+Once the header passes, ``irb_recip_div`` divides one dmax at a time, 15 counts of 20 cycles each (a load step and 19 quotient bits).
 Each result is written to every modulation with that dmax, so we divide once for a table whose QAM fields are 0 or equal to BPSK's, twice for two distinct values and three times for three.
-The divider therefore runs for 271, 541 or 811 cycles from the header check.
-It runs beside the body parse and the loader's done waits for it, so a load of a table with distinct QAM dmax values can end up to 540 cycles later than one without, and only when its body takes fewer cycles than the divider.
+The divider therefore runs for 301, 601 or 901 cycles from the header check.
+It runs beside the body parse and the loader's done waits for it, so a load of a table with distinct QAM dmax values can end up to 600 cycles later than one without, and only when its body takes fewer cycles than the divider.
 ``dv/tests/unit/test_recip_div.py`` checks every written constant against the formula and the run lengths, for shared and distinct dmax values and the PARAMS extremes.
 
-The QAM constants (15 counts of 42 bits for each slot and QAM modulation) add 5,040 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
+The QAM constants (15 counts of 44 bits for each slot and QAM modulation) add 5,280 flip-flops to irb_code in both builds, which is small beside its row and column RAMs.
 We keep them as flip-flops rather than a RAM, because irb_prep reads any slot's constants for every lane in every cycle.
 
 First-iteration span
@@ -1308,6 +1315,9 @@ irb_code has a row before and after its register-file RAMs and the first-iterati
 irb_chan, irb_prep, irb_harq and irb_code have a row for release 1.0 (``1.0``) and one for the QAM RTL with every reset of Registers without reset (test plan), run with ``SYNTH_TOPS="irb_chan irb_prep irb_harq irb_code" make synth BUILDS=large``.
 irb_chan grows by its QAM front and its wider merge stages, irb_prep by the QAM constants it selects, irb_harq by its QAM sums, decisions and paced reads, and irb_code by the constants of two more modulations, and all four keep more than the 500 ps floor of Slack floor.
 On the QAM RTL the lowest port-to-port path of irb_harq is +567.0 ps (``i_rst_n`` to ``o_done_detail`` and ``o_done_error``) and of irb_code +668.4 ps (``i_rst_n`` to ``o_load_ready``), and irb_chan and irb_prep have none. The table of Port-to-port paths is from release 1.0's RTL, and both figures are above its lowest path (+543.6 ps).
+The rows of irb_chan and irb_code were run again with the 19-bit reciprocal (``SYNTH_TOPS="irb_chan irb_code" make synth BUILDS=large``, 17 minutes for both).
+irb_chan went from 83,942 to 84,285 cells and its worst slack from +711.0 to +633.9 ps, on the same squarer path, which the change does not touch, and its wider reciprocal multiply (``e2_prod_hi_r``) has +750.3 ps.
+irb_code went from 180,511 to 181,573 cells with 360 more constant flip-flops and its worst slack from +584.2 to +582.4 ps, and its lowest port-to-port path is now +717.5 ps (``i_rst_n`` to ``o_rd_req_valid``).
 irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
@@ -1317,7 +1327,7 @@ A register-file macro counts as one cell with its Liberty area, and the flip-flo
 Unit                Cells    Area um2   Setup slack  Hold slack  Worst setup endpoint
 ==================  =======  =========  ===========  ==========  =============================================
 irb_chan (1.0)      31,568   4,209      +1,060.0 ps  +27.3 ps    hard-decision distance square (``square_r``)
-irb_chan            83,942   10,337     +711.0 ps    +21.1 ps    hard-decision distance square (``square_r``)
+irb_chan            84,285   10,376     +633.9 ps    +21.1 ps    hard-decision distance square (``square_r``)
 irb_vnu_front       24,240   3,185      +619.8 ps    +27.4 ps    largest raw value (``top_r``)
 irb_vnu_back        18,315   2,580      +1,257.4 ps  +34.8 ps    sorter candidate key (``cand_key_r``)
 irb_cnu (ring)      505,543  60,507     +785.8 ps    +2.6 ps     bubble candidate of the last forward ECN
@@ -1340,7 +1350,7 @@ irb_harq            187,903  26,575     +567.0 ps    +3.7 ps     result detail (
 irb_enc             67,500   9,298      +709.8 ps    +2.6 ps     job ready (output) from the reset (input)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_code (1.0)      159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
-irb_code            180,511  38,888     +584.2 ps    +1.4 ps     column map RAM read data
+irb_code            181,573  39,068     +582.4 ps    +1.4 ps     column map RAM read data
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
