@@ -194,7 +194,7 @@ Timing
   The generator keeps ``CHAN_LAT = n_m + 20`` cycles and one symbol every T_row cycles for every modulation, so T_row, L_row, START_LAT, the cycle figures and the urgent start path are those of BPSK.
   ``dv/tests/unit/test_chan.py`` measures the latency and the rate of every modulation.
 
-The modulation of each context's job reaches irb_prep with the job's start (``i_start_mod`` of irb_core), and irb_prep passes it to the generators with each symbol and picks the constants of the modulation and the count.
+The modulation of each context's job reaches irb_prep with the job's launch (from ``i_start_mod`` of irb_core), together with the constants that irb_core picks for the job's slot and modulation, and irb_prep passes both to the generators with each symbol.
 irb_harq writes the hard decision of every column into the decision store with the rule above, so the store and the first list agree for every modulation.
 
 VNU front: extrinsic, mu rule and permutation
@@ -620,6 +620,62 @@ i_a, i_b     in     sym_t        operands (upper bits zero for GF(64))
 o_p          out    sym_t        product, two cycles later
 ===========  =====  ===========  =======================================
 
+irb_prep
+~~~~~~~~
+
+irb_prep turns the scheduler's prepare events into generator starts.
+For each event it reads the row's samples from the sample buffer, gives every lane the constants of its symbol's receive count, and starts the generators of the row's pipeline five cycles after the event.
+It holds one set of channel constants per context, the ``CHAN_PARS`` (16) entries of the job's table slot for the job's modulation, indexed by receive count.
+irb_core picks that set from irb_code's slot tables at every launch and writes it in the cycle after, so the unit never sees the other slots or modulations.
+
+================  ===  =========================================  ==============================================================
+Port              Dir  Type                                       Meaning
+================  ===  =========================================  ==============================================================
+i_flush           in   logic                                      drop every event, sample read and held start (see Flush)
+i_start_valid     in   logic                                      launch of a job (``o_launch_valid`` of irb_sched)
+i_start_ctx       in   ctx_t                                      context of the launch
+i_start_field     in   field_e                                    field of the launched job, which sets the T_row spacing
+i_start_mod       in   mod_e                                      modulation of the launched job, held per context
+i_chan_valid      in   logic                                      write one context's set of channel constants
+i_chan_ctx        in   ctx_t                                      context written
+i_chan            in   ``chan_par_t [CHAN_PARS-1:0]``             dmax and reciprocal of the job's slot and modulation, by count
+i_prep_valid      in   logic                                      prepare event
+i_prep_pipe       in   pipe_t                                     pipeline of the row
+i_prep_ctx        in   ctx_t                                      context of the row
+i_prep_row        in   row_t                                      the row, passed on to the sample buffer
+o_smp_rd_valid    out  logic                                      sample read, one cycle after the event
+o_smp_rd_ctx      out  ctx_t
+o_smp_rd_row      out  row_t
+i_smp_rd_valid    in   logic                                      samples back, three cycles after the read
+i_smp_rd_samples  in   ``sym_samples_t [DC_MAX-1:0]``             sums, count and shortened flag of every lane
+o_pipe_valid      out  ``logic [PIPES-1:0]``                      generator start, five cycles after the event
+o_samples         out  ``sym_samples_t [PIPES-1:0][DC_MAX-1:0]``  each lane's samples, held until the pipeline's next start
+o_par             out  ``chan_par_t [PIPES-1:0][DC_MAX-1:0]``     each lane's constants, entry ``count`` of the context's set
+o_mod             out  ``mod_e [PIPES-1:0]``                      modulation of the row's context
+================  ===  =========================================  ==============================================================
+
+With a prepare event in cycle P, the sample read leaves in P + 1, the samples arrive in P + 4, and the lane outputs change at the end of that cycle, with ``o_pipe_valid`` high in P + 5.
+The scheduler announces a row to a pipeline only once its generators are free, so a start never waits, and irb_prep still keeps T_row between two starts of one pipeline.
+
+Constants
+  The sets are written only through ``i_chan_valid`` and are read when the samples arrive.
+  An event of context c in cycle P uses the set last written for c in a cycle up to and including P.
+  A write for c in P + 1 to P + 3 would reach that event's lookup, so it is not allowed (asserted by ``a_chan_quiet``).
+  A launch of c (``i_start_valid``) makes c's set stale until its next write, which may come in the same cycle, and an event of c that arrives with a stale set fails ``a_chan_ready``.
+  Both sets are stale after a reset.
+  A flush leaves them as they are, because every launch writes its own set again.
+  The modulation is still taken at the launch itself, into a per-context register, and the field sets the start spacing of every pipeline from the launch on.
+
+Pick in irb_core
+  irb_core registers the launch context's set every cycle: it selects the slot (``job_slot_r``) among the four of ``i_slot_chan`` and ``i_slot_chan_qam`` and then the modulation (``job_mod_r``), 16 entries of ``chan_par_t`` wide.
+  With the launch in cycle L, that register holds the launched job's set in L + 1, when irb_core raises ``i_chan_valid`` with the launch context.
+  The launch's first prepare event is in L + 1 as well (see Channel list preparation), so the set is written in the cycle of the first event that uses it and is read at its arrival in L + 5.
+  A bulk job that resumes after a preemption launches again and gets its set again, equal to the first one because a slot is never loaded while a job that uses it runs, and the urgent job in between writes only context 1's set.
+  The pick reads irb_code's tables once per launch rather than for every row, which keeps the two slot tables (8,064 bits in the large build) out of irb_prep's ports.
+
+With 42-bit constants (``RECIP_W`` = 17), irb_prep has 5,867 port bits in the large build, against 7,875 at release 1.0, which had no QAM constants, and 13,261 when it took every slot's constants of all three modulations.
+The pick register in irb_core and the two sets in irb_prep are 2,016 flip-flops.
+
 irb_chan
 ~~~~~~~~
 
@@ -640,11 +696,7 @@ o_list       out    list_t           normalized channel list
 o_hd         out    sym_t            hard decision
 ===========  =====  ===============  ==============================================
 
-irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
-A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
-irb_prep keeps the slot and the modulation of each context's job from its launch, and irb_pipe hands the modulation to every lane's generator with ``i_valid``.
-The lookup is a table select by slot and modulation, shared by the lanes of a row, and then a select by count in each lane.
-We register the slot and modulation of a row one cycle before its samples arrive, with a launch in that cycle forwarded, so the three-way wider table select starts from a flip-flop and the lists are still ready one row ahead.
+irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count (see irb_prep), and irb_pipe hands both to every lane's generator with ``i_valid``.
 
 The generator is a chain of SYM_W merge stages (``irb_chan_merge``) between a front that ranks the steps and a back end that gives each candidate its distance, possibility and value.
 For BPSK stage r merges its input with a copy that flips the bit of rank r.
