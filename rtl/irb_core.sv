@@ -385,6 +385,37 @@ module irb_core
 
   assign o_smp_ready = alive_r && smp_load_ready;
 
+  // Channel constants of the launch context's slot and modulation, picked every cycle and written to
+  // irb_prep in the cycle after a launch. The launch's first prepare event comes in that cycle too,
+  // and its samples are looked up four cycles later.
+  slot_t                     pick_slot;
+  mod_e                      pick_mod;
+  chan_par_t [CHAN_PARS-1:0] pick_chan;
+  chan_par_t [CHAN_PARS-1:0] pick_chan_r;
+  logic                      pick_valid_r;
+  ctx_t                      pick_ctx_r;
+
+  assign pick_slot = job_slot_r[launch_ctx];
+  assign pick_mod  = job_mod_r[launch_ctx];
+
+  always_comb begin
+    case (pick_mod)
+      MOD_QAM16: pick_chan = i_slot_chan_qam[pick_slot][MOD_QAM16];
+      MOD_QAM64: pick_chan = i_slot_chan_qam[pick_slot][MOD_QAM64];
+      default:   pick_chan = i_slot_chan[pick_slot];
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pick_valid_r <= 1'b0;
+    else pick_valid_r <= launch_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_ctx_r  <= launch_ctx;
+    pick_chan_r <= pick_chan;
+  end
+
   irb_prep u_prep (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -392,10 +423,10 @@ module irb_core
       .i_start_valid   (launch_valid),
       .i_start_ctx     (launch_ctx),
       .i_start_field   (job_par_r[launch_ctx].field),
-      .i_start_slot    (job_slot_r[launch_ctx]),
       .i_start_mod     (job_mod_r[launch_ctx]),
-      .i_slot_chan     (i_slot_chan),
-      .i_slot_chan_qam (i_slot_chan_qam),
+      .i_chan_valid    (pick_valid_r),
+      .i_chan_ctx      (pick_ctx_r),
+      .i_chan          (pick_chan_r),
       .i_prep_valid    (prep_valid),
       .i_prep_pipe     (prep_pipe),
       .i_prep_ctx      (prep_ctx),
@@ -650,6 +681,40 @@ module irb_core
 
   // Nothing leaves while reset is low or in its first cycle after
   assert property (@(posedge i_clk) !alive_r |-> o_start_ready == '0 && !o_smp_ready);
+
+  // Every generator start carries, on each lane, the constants of its count from the table slot and
+  // the modulation of the context that announced the row. A pipeline's next announcement comes T_row
+  // after the last, so the context of its start is that of its last announcement.
+  ctx_t [PIPES-1:0] announced_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      if (prep_valid && prep_pipe == pipe_t'(p)) announced_ctx_r[p] <= prep_ctx;
+    end
+  end
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_prep_checks
+    slot_t                  start_slot;
+    mod_e                   start_mod;
+    chan_par_t [DC_MAX-1:0] start_par;
+
+    assign start_slot = job_slot_r[announced_ctx_r[p]];
+    assign start_mod  = job_mod_r[announced_ctx_r[p]];
+
+    always_comb begin
+      for (int l = 0; l < DC_MAX; l++) begin
+        case (start_mod)
+          MOD_QAM16: start_par[l] = i_slot_chan_qam[start_slot][1][chan_samples[p][l].count];
+          MOD_QAM64: start_par[l] = i_slot_chan_qam[start_slot][2][chan_samples[p][l].count];
+          default:   start_par[l] = i_slot_chan[start_slot][chan_samples[p][l].count];
+        endcase
+      end
+    end
+
+    a_prep_par :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chan_start[p] |-> chan_par[p] == start_par && chan_mod[p] == start_mod);
+  end
 `endif
 
 endmodule

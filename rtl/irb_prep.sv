@@ -1,28 +1,27 @@
 // Channel list preparation: turns the scheduler's prepare events into lane generator starts.
-// For each announced row we read its samples from the sample buffer, look up the channel constants of
-// the job's modulation and each lane's receive count in the job's table slot, and start the generators
-// of the row's pipeline with the samples and the modulation.
+// For each announced row we read its samples from the sample buffer, give each lane the entry of its
+// receive count from the context's set of channel constants, and start the generators of the row's
+// pipeline with the samples and the modulation. irb_core writes each context's set after every launch.
 // The lists come out CHAN_LAT later and wait in the pipeline's queue until the row is fetched.
 module irb_prep
   import irb_pkg::*;
 #(
-    localparam int unsigned CHAN_PARS = COUNT_MAX + 1,
-    localparam int unsigned SLOTS     = 1 << SLOT_W
+    localparam int unsigned CHAN_PARS = COUNT_MAX + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
 
-    // Job start, and the channel constants of every table slot
-    input logic                                 i_start_valid,
-    input ctx_t                                 i_start_ctx,
-    input field_e                               i_start_field,
-    input slot_t                                i_start_slot,
-    input mod_e                                 i_start_mod,
-    input chan_par_t [SLOTS-1:0][CHAN_PARS-1:0] i_slot_chan,
+    // Job launch
+    input logic   i_start_valid,
+    input ctx_t   i_start_ctx,
+    input field_e i_start_field,
+    input mod_e   i_start_mod,
 
-    // Channel constants of 16-QAM (1) and 64-QAM (2)
-    input chan_par_t [SLOTS-1:0][MODS-1:1][CHAN_PARS-1:0] i_slot_chan_qam,
+    // Channel constants of a context's job, by receive count
+    input logic                      i_chan_valid,
+    input ctx_t                      i_chan_ctx,
+    input chan_par_t [CHAN_PARS-1:0] i_chan,
 
     // Prepare events
     input logic  i_prep_valid,
@@ -48,16 +47,16 @@ module irb_prep
   localparam int unsigned SMP_LAT = 3;
   localparam int unsigned TROW_CNT_W = 5;
 
-  // Table slot and modulation of each context's job. The constants stay in irb_code, because a slot is
-  // never loaded while a job that uses it runs.
-  slot_t [CTX_N-1:0] slot_r;
-  mod_e  [CTX_N-1:0] mod_r;
+  // Modulation and channel constants of each context's job
+  mod_e      [CTX_N-1:0]                mod_r;
+  chan_par_t [CTX_N-1:0][CHAN_PARS-1:0] chan_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_start_valid) begin
-      slot_r[i_start_ctx] <= i_start_slot;
-      mod_r[i_start_ctx]  <= i_start_mod;
-    end
+    if (i_start_valid) mod_r[i_start_ctx] <= i_start_mod;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_chan_valid) chan_r[i_chan_ctx] <= i_chan;
   end
 
   // Event register
@@ -102,35 +101,14 @@ module irb_prep
 
   assign arrive = wait_valid_r[SMP_LAT-1];
 
-  // Slot and modulation of the read that arrives next cycle. We pick them a cycle early, with the start
-  // of that cycle forwarded, so the wider table select before each lane's count select starts from a
-  // register.
-  slot_t sel_slot_r;
-  mod_e  sel_mod_r;
-  ctx_t  sel_ctx;
+  // Constants and modulation of the arriving row's context
+  ctx_t                      arrive_ctx;
+  chan_par_t [CHAN_PARS-1:0] arrive_chan;
+  mod_e                      arrive_mod;
 
-  assign sel_ctx = wait_ctx_r[SMP_LAT-2];
-
-  always_ff @(posedge i_clk) begin
-    if (i_start_valid && i_start_ctx == sel_ctx) begin
-      sel_slot_r <= i_start_slot;
-      sel_mod_r  <= i_start_mod;
-    end else begin
-      sel_slot_r <= slot_r[sel_ctx];
-      sel_mod_r  <= mod_r[sel_ctx];
-    end
-  end
-
-  // Constants of the job's slot and modulation for every count
-  chan_par_t [CHAN_PARS-1:0] sel_chan;
-
-  always_comb begin
-    case (sel_mod_r)
-      MOD_QAM16: sel_chan = i_slot_chan_qam[sel_slot_r][MOD_QAM16];
-      MOD_QAM64: sel_chan = i_slot_chan_qam[sel_slot_r][MOD_QAM64];
-      default:   sel_chan = i_slot_chan[sel_slot_r];
-    endcase
-  end
+  assign arrive_ctx  = wait_ctx_r[SMP_LAT-1];
+  assign arrive_chan = chan_r[arrive_ctx];
+  assign arrive_mod  = mod_r[arrive_ctx];
 
   // Constants of each lane's count, held per pipeline until its generators are free. The scheduler
   // announces a row only once its pipeline's generators are free again, so a start is never held, but
@@ -172,9 +150,9 @@ module irb_prep
   always_ff @(posedge i_clk) begin
     if (arrive) begin
       hold_samples_r[arrive_pipe] <= i_smp_rd_samples;
-      hold_mod_r[arrive_pipe]     <= sel_mod_r;
+      hold_mod_r[arrive_pipe]     <= arrive_mod;
       for (int l = 0; l < DC_MAX; l++) begin
-        hold_par_r[arrive_pipe][l] <= sel_chan[i_smp_rd_samples[l].count];
+        hold_par_r[arrive_pipe][l] <= arrive_chan[i_smp_rd_samples[l].count];
       end
     end
   end
@@ -195,51 +173,40 @@ module irb_prep
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arrive |-> !hold_valid_r[arrive_pipe] || start[arrive_pipe]);
 
-  // Every job's modulation is one its field takes, and the constants come from the slot and the
-  // modulation that the arriving row's context holds
+  // Every job's modulation is one its field takes
   a_start_mod :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> mod_supported(
       i_start_field, i_start_mod
   ));
 
-  slot_t arrive_slot;
-  mod_e  arrive_mod;
+  // A context's constants are written after its launch and before its first row arrives, and never
+  // while one of its rows is between its event and its lookup
+  logic [CTX_N-1:0] chan_fresh_r;
+  logic             chan_busy;
 
-  assign arrive_slot = slot_r[wait_ctx_r[SMP_LAT-1]];
-  assign arrive_mod  = mod_r[wait_ctx_r[SMP_LAT-1]];
-
-  a_sel_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arrive |-> sel_slot_r == arrive_slot && sel_mod_r == arrive_mod);
-
-  // Expected constants of each lane, registered beside the design's own so both are compared after
-  // the same clock edge
-  chan_par_t [DC_MAX-1:0] want_par;
-  chan_par_t [DC_MAX-1:0] want_par_r;
-  mod_e                   want_mod_r;
-  pipe_t                  want_pipe_r;
-  logic                   want_valid_r;
-
-  always_comb begin
-    for (int l = 0; l < DC_MAX; l++) begin
-      case (arrive_mod)
-        MOD_QAM16: want_par[l] = i_slot_chan_qam[arrive_slot][1][i_smp_rd_samples[l].count];
-        MOD_QAM64: want_par[l] = i_slot_chan_qam[arrive_slot][2][i_smp_rd_samples[l].count];
-        default:   want_par[l] = i_slot_chan[arrive_slot][i_smp_rd_samples[l].count];
-      endcase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_fresh_r <= '0;
+    end else begin
+      for (int c = 0; c < CTX_N; c++) begin
+        if (i_chan_valid && i_chan_ctx == ctx_t'(c)) chan_fresh_r[c] <= 1'b1;
+        else if (i_start_valid && i_start_ctx == ctx_t'(c)) chan_fresh_r[c] <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    want_valid_r <= i_rst_n && arrive;
-    want_pipe_r  <= arrive_pipe;
-    want_mod_r   <= arrive_mod;
-    want_par_r   <= want_par;
+  always_comb begin
+    chan_busy = req_valid_r && req_ctx_r == i_chan_ctx;
+    for (int k = 0; k < SMP_LAT - 1; k++) begin
+      if (wait_valid_r[k] && wait_ctx_r[k] == i_chan_ctx) chan_busy = 1'b1;
+    end
   end
 
-  a_lane_par :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      want_valid_r |-> hold_par_r[want_pipe_r] == want_par_r && hold_mod_r[want_pipe_r] == want_mod_r);
+  a_chan_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |-> chan_fresh_r[arrive_ctx]);
+
+  a_chan_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chan_valid |-> !chan_busy);
 
   // No generator starts for a flushed announcement
   irb_flush_check #(
