@@ -51,10 +51,10 @@ STEP_DB = 0.2
 
 # The QAM mode's code and modulation pairs, the dmax_b it uses unless told otherwise, and its first Eb/N0
 QAM_MODS = {"c64_142_small": MOD_QAM64, "c256_106_large": MOD_QAM16}
-QAM_DMAX = {"c64_142_small": 32, "c256_106_large": 64}
+QAM_DMAX = {"c64_142_small": 16, "c256_106_large": 64}
 QAM_START_DB = {
     ("c64_142_small", "qspa"): 6.2,
-    ("c64_142_small", "model"): 7.0,
+    ("c64_142_small", "model"): 6.6,
     ("c256_106_large", "qspa"): 3.8,
     ("c256_106_large", "model"): 4.6,
 }
