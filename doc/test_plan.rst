@@ -37,15 +37,21 @@ irb_chan            Random sums and counts, ties in magnitude, saturated sums, c
                     GF(64) and 16-QAM on GF(256) at every count and shortened, with noisy sums, zero sums, sums
                     on and next to the level thresholds, equal and mirrored dimensions and the 12-bit ends,
                     interleaved with BPSK symbols, against the model and a sort of all q candidates by the
-                    specification's key; the latency and input spacing of every modulation measured
+                    specification's key; the latency and input spacing of every modulation measured. Every
+                    modulation of each field at the PARAMS extremes, every count: the least dmax of p 8, 9
+                    and, for GF(256), 10, whose reciprocals need 19 bits, and p 1, 5 and 7 at their least
+                    dmax and 145
 irb_ecn             Random, streamed and adversarial lists, duplicates in one bubble round, short, one-entry and
                     all-equal lists, reset in mid-row, the scaled variant
 irb_cnu             Every row weight from 3 to DC_MAX under every dc_max, back-to-back rows, exact latency
 irb_vnu_front/back  Random posteriors and messages, empty old messages, one-entry lists from the mu rule,
                     all-equal lists, exact latency, back-to-back edges
-irb_prep            Prepare events on every pipeline, each lane's constants from its slot's table and its
+irb_prep            Prepare events on every pipeline, each lane's constants from its context's set and its
                     receive count, sample reads answered after a flush, the job's modulation on every
-                    pipeline and each lane's constants of that modulation for both contexts
+                    pipeline and each lane's constants of that modulation for both contexts. The sets come
+                    from the model's constants of a table per slot and modulation and are written as irb_core
+                    writes them, in the launch's cycle or after it up to the first event, and also again
+                    between two rounds without a launch and kept across a flush
 Flush               In irb_chan, irb_ecn (both variants), irb_cnu, irb_vnu_front, irb_vnu_back and irb_prep: a
                     row behind another of its kind, flushed at every cycle from its entry to its output, then
                     two rows of the other field (other row weight for irb_cnu, other context for irb_prep)
@@ -61,9 +67,9 @@ irb_dma             Every client port, unaligned buffers, 4 KB boundaries, outst
 irb_code            Loads of the committed images, every validation sub-code, read errors, reads of one slot
                     while another loads, reset in mid-load, the first-iteration span of every code in
                     ``dv/codes`` that the build takes and of random row orders against the planner, loads at
-                    the PARAMS ends of each modulation's dmax (word 6 at 0, 1 and 145, the 2^p - 1 < 8 dmax
-                    bound on both sides at p of 1, 8 and the value width) with the QAM clipping distances
-                    and reciprocals of every count against the model
+                    the PARAMS ends of each modulation's dmax (word 6 at 0, 1 and 145, the 2^p - 1 < 32 dmax
+                    bound on both sides at p of 1, 5, 6, 8, 9 and the value width, and dmax 31 at p 8) with
+                    the QAM clipping distances and reciprocals of every count against the model
 irb_ram_1r1w        Flip-flop, single-macro and tiled shapes: fill and read back, reads meeting a write to
                     their address, random traffic on both ports, the read word held through idle cycles
 irb_enc             Every code with shortening, puncturing, each redundancy version and repetition, codewords
@@ -84,6 +90,13 @@ irb_harq            Jobs from memory and the stream, with and without combining 
 irb_host_irq        Record count and acknowledgement (also in one cycle), threshold, the age timer and its
                     restart, the fatal error, and the count saturating at 0xFFFF after 65,535 records and more
 ==================  ===========================================================================================
+
+The PARAMS rule now takes a dmax down to ``2^p - 1 < 32 dmax`` (it was ``8 dmax``), with the reciprocal in 19 bits.
+The cases that held the former bound were moved to the new one, and each side of it is tested for every dmax of the table.
+In ``test_code.py`` the header case ``params_clip_too_small`` is p 8 with dmax 7 (it was 31), a case at p 9 and dmax 15 was added, and ``qam_params_extremes`` loads at p 8 with dmax 8, at p 9 with dmax 16 and at the value width with its least dmax, refuses one below each, and loads p 8 with dmax 31, which the former rule refused.
+Its p 3 case with a dmax of 1 became p 5 (31 < 32) and the refused ones p 6.
+``test_recip_div.py`` checks 19-bit reciprocals, runs of 20 cycles per count and the largest reciprocal of each p (522,240, 523,264 and 523,776 at p 8, 9 and 10), and ``test_qam.py::params_extremes`` moved its least dmax and its refusals below it to the new bound, with a refused BPSK dmax added.
+The BPSK tests are otherwise unchanged.
 
 Decoder core and top level
 --------------------------
@@ -249,8 +262,15 @@ modulation_state            a 16-QAM write-back, BPSK and 64-QAM combines refuse
 params_extremes             tables with each modulation's dmax at the smallest and the largest value PARAMS takes
                             for the table's p, word 6 zero with BPSK's dmax at both ends, the field's largest p
                             and p = 1, each loaded into slot 3 and decoding a frame of every modulation it changes,
-                            and word 6 values that PARAMS refuses, after which a job on the slot ends with
-                            SLOT_INVALID
+                            and word 6 values and a BPSK dmax that PARAMS refuses, after which a job on the slot
+                            ends with SLOT_INVALID
+screened_dmax               C64[142,71] with the 64-QAM dmax of the accuracy measurement (Decoding accuracy, QAM)
+                            and, on the large build, C256[106,53] with its 16-QAM dmax, in slot 3: 64-QAM and
+                            16-QAM jobs at two Eb/N0 points, bulk from memory and urgent from the stream and from
+                            memory, to memory and to the stream, at 10 iterations; the test checks that the 64-QAM
+                            reciprocals need more than 17 bits, that some frames take more than two iterations and
+                            that another word 6 (the former 64-QAM dmax of 32, or 0 for 16-QAM) would decode some
+                            of them otherwise
 ==========================  ======================================================================================
 
 ``test_latency.py::qam_urgent_latency`` holds 16- and 64-QAM urgent jobs of every field to the urgent targets through the check that every urgent job gets: from the stream and from memory, to memory and to the stream, a frame sent twice over from memory in each modulation, which brings the most sample beats, and jobs whose deadline cuts them, without back-pressure on the write channels and the output stream.

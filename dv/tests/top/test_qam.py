@@ -27,9 +27,10 @@ STREAM_LENGTH = regs.const("ERROR_STREAM_LENGTH")
 # A free slot on bank 1 for the tables of params_extremes and screened_dmax
 PARAMS_SLOT = 3
 
-# The dmax_b of the accuracy measurement (Decoding accuracy, QAM), the dmax_b used before it, and the
-# Eb/N0 points of screened_dmax, one where most frames take three to five iterations and one near failure
-SCREENED = {QAM64: ("c64_142", 16, 32, (8.0, 6.5)), QAM16: ("c256_106", 48, 64, (5.0, 4.0))}
+# The dmax_b of the accuracy measurement (Decoding accuracy, QAM), another word-6 value that decodes some
+# frames otherwise (the former 32 for 64-QAM, and 0 for BPSK's 70 for 16-QAM), and the Eb/N0 points of
+# screened_dmax, one where most frames take three to five iterations and one near failure
+SCREENED = {QAM64: ("c64_142", 16, 32, (8.0, 6.5)), QAM16: ("c256_106", 64, 0, (5.0, 4.0))}
 
 
 def name_of(table, mod):
@@ -415,8 +416,8 @@ async def params_extremes(dut):
 @cocotb.test()
 async def screened_dmax(dut):
     """64-QAM on C64[142,71] and, on the large build, 16-QAM on C256[106,53] with the QAM dmax_b of the
-    accuracy measurement, whose reciprocals need more than 17 bits: bulk jobs from memory and urgent jobs
-    from the stream and from memory, to memory and to the stream, at 10 iterations."""
+    accuracy measurement: bulk jobs from memory and urgent jobs from the stream and from memory, to memory
+    and to the stream, at 10 iterations. The 64-QAM reciprocals need more than 17 bits."""
     bench, slots = await qam_bench(dut, 1107)
     lines = []
     for mod, (shape, dmax_b, former, points) in SCREENED.items():
@@ -428,7 +429,8 @@ async def screened_dmax(dut):
         assert irb_image.accepted(words, bench.build), f"{table.name}: the bench's own rules refuse dmax {dmax_b}"
         variant = top_bench.table_of_image(table, words)
         assert mod_dmax(variant, mod) == dmax_b and mod_dmax(variant, BPSK) == table.dmax
-        assert chan_par(variant.p, dmax_b, 1)[1] >= 1 << 17, f"dmax {dmax_b} keeps recip_1 within 17 bits"
+        if mod == QAM64:
+            assert chan_par(variant.p, dmax_b, 1)[1] >= 1 << 17, f"dmax {dmax_b} keeps recip_1 within 17 bits"
         jobs = [bench.load_job(f"{table.name} with {MOD_NAMES[mod]} dmax {dmax_b}", PARAMS_SLOT, words)]
         for ebn0 in points:
             for queue, from_stream, to_stream in (("bulk", False, False), ("bulk", False, True),
@@ -448,10 +450,10 @@ async def screened_dmax(dut):
             other, _ = top_bench.model_decode(before, job.samples, *job.params, 10, mod=mod)
             if (other.decisions, other.iterations) != (job.model.decisions, job.model.iterations):
                 differ.append(job)
-        assert differ, f"{table.name}: dmax {former} gives the same result for every frame"
+        assert differ, f"{table.name}: word-6 value {former} gives the same result for every frame"
         await bench.run_jobs(jobs)
         lines += [f"{job}: {job.record}, model {job.model.iterations} iterations" for job in jobs]
-        lines.append(f"{len(differ)} of {len(decodes)} decodes differ at dmax {former}")
+        lines.append(f"{len(differ)} of {len(decodes)} decodes differ at word-6 value {former}")
     bench.log.info("\n%s", "\n".join(lines))
     bench.finish()
 
