@@ -452,7 +452,7 @@ async def screened_dmax(dut):
                 differ.append(job)
         assert differ, f"{table.name}: word-6 value {former} gives the same result for every frame"
         await bench.run_jobs(jobs)
-        lines += [f"{job}: {job.record}, model {job.model.iterations} iterations" for job in jobs]
+        lines += [f"{job}: {job.record}" for job in jobs]
         lines.append(f"{len(differ)} of {len(decodes)} decodes differ at word-6 value {former}")
     bench.log.info("\n%s", "\n".join(lines))
     bench.finish()
