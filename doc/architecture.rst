@@ -1317,19 +1317,38 @@ QAM
 The requirements set no target for it.
 Eb/N0 counts the information symbols that are sent, and the noise of a dimension is scaled by the mean energy of its levels, which gives exactly the BPSK frames of the runs above for BPSK.
 The channel lists come from the Python model and the rest of the decoder from the compiled kernel, which ``dv/model/tests/test_kernel.py`` holds to the model on QAM frames.
-The run took 511 s on three processes, with at least 50 frame errors at every point.
+The last run (``make accuracy-qam ACCURACY_ARGS="--processes 2"``) took 830 s on two processes, with at least 50 frame errors at every point.
 
 ==============  ==========  =====  ======================  ======================  =======
 Code            Modulation  dmax   QSPA at FER 1e-2        Model at FER 1e-2       Gap
 ==============  ==========  =====  ======================  ======================  =======
-C64[142,71]     64-QAM      32     6.16 dB                 6.99 dB                 0.83 dB
+C64[142,71]     64-QAM      16     6.16 dB                 6.60 dB                 0.44 dB
 C256[106,53]    16-QAM      64     3.79 dB                 4.53 dB                 0.74 dB
 ==============  ==========  =====  ======================  ======================  =======
 
-The points behind the crossings (errors in frames) are 54 in 2,400 at 6.0 dB and 50 in 6,200 at 6.2 dB for the QSPA and 57 in 2,000 at 6.8 dB and 50 in 5,400 at 7.0 dB for the model on C64[142,71], and 57 in 1,200 at 3.6 dB, 51 in 5,400 at 3.8 dB, 52 in 3,000 at 4.4 dB and 52 in 7,000 at 4.6 dB on C256[106,53].
-The dmax values are the smallest that the PARAMS rule accepts for the tables' p (8 and 9), and both were picked from screens of 200 frames (64-QAM at 7 dB: 3, 18, 175 and 200 errors at dmax 32, 40, 60 and 90; 16-QAM at 4.5 dB: 5, 7 and 32 at 64, 90 and 128).
-64-QAM would gain from a smaller dmax than PARAMS allows: a screen of 1,000 frames at 6.6 dB gave 24, 10, 7 and 72 errors at dmax 8, 12, 16 and 32, and a crossing run at dmax 16 with a reciprocal wider than 17 bits, outside the repository, gave 6.60 dB, a gap of 0.44 dB.
-PARAMS ties every modulation's dmax to the table's one p, so a smaller 64-QAM dmax needs a p of its own or a wider reciprocal.
+The points behind the crossings (errors in frames) are 54 in 2,400 at 6.0 dB and 50 in 6,200 at 6.2 dB for the QSPA and 57 in 1,400 at 6.4 dB and 50 in 5,200 at 6.6 dB for the model on C64[142,71], and 57 in 1,200 at 3.6 dB, 51 in 5,400 at 3.8 dB, 52 in 3,000 at 4.4 dB and 52 in 7,000 at 4.6 dB on C256[106,53].
+
+The loader takes a dmax down to ``(2^p - 1) / 32``, so with the tables' p of 8 and 9 the 64-QAM dmax can go down to 8 and the 16-QAM one down to 16.
+We screened both ranges with the harness's fixed-point mode on the model alone, for example ``make accuracy-qam ACCURACY_ARGS="--processes 2 --codes c64_142_small --decoders model --fixed-db 6.6 --frames 6000 --qam-dmax c64_142_small=16"``.
+A longer screen of a code reuses the frames of the shorter one at the same Eb/N0 and adds more.
+Each screen point took 10 to 90 s on two processes.
+
+==========================  ===========================================================================
+Screen                      Frame errors at dmax
+==========================  ===========================================================================
+64-QAM, 6.6 dB, 1,000       24 (8), 14 (10), 10 (12), 7 (14), 7 (16), 10 (20), 12 (24), 72 (32)
+64-QAM, 6.6 dB, 6,000       95 (12), 65 (14), 65 (15), 64 (16), 68 (17), 69 (18), 66 (20)
+16-QAM, 4.4 dB, 1,000       113 (16), 82 (20), 62 (24), 32 (32), 21 (40), 18 (48), 18 (64)
+16-QAM, 4.4 dB, 4,000       101 (40), 79 (48), 70 (56), 60 (60), 68 (63), 71 (64), 70 (72), 112 (90)
+16-QAM, 4.6 dB, 8,000       60 (56), 68 (60), 61 (64)
+==========================  ===========================================================================
+
+64-QAM has a broad valley from 14 to 20, and we take 16, which made the fewest errors.
+Its reciprocal at count 1 is 261,120, which needs 18 bits, so this dmax became possible only with the 19-bit reciprocal.
+It gains 0.39 dB over the former dmax of 32 (6.60 dB against 6.99 dB in the run before the change).
+16-QAM gains nothing below 64: 16 to 48 make more errors, and 56 to 63 are within the spread of 64 (a count of about 65 errors spreads by about 12 %), with 60 ahead of 64 at 4.4 dB and behind it at 4.6 dB, so it keeps 64, which the former rule already took.
+The harness uses these values unless ``--qam-dmax`` is given.
+The code tables in ``dv/codes`` keep word 6 at zero, because the host writes a modulation's dmax into the image it loads.
 
 Synthesis and timing
 --------------------

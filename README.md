@@ -129,7 +129,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
-| Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 32) | Eb/N0 6.99 dB against 6.16 dB (0.83 dB) | no target | `make accuracy-qam` |
+| Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 16) | Eb/N0 6.60 dB against 6.16 dB (0.44 dB) | no target | `make accuracy-qam` |
 | The same, C256[106,53] on 16-QAM (dmax 64) | Eb/N0 4.53 dB against 3.79 dB (0.74 dB) | no target | `make accuracy-qam` |
 | irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
@@ -267,7 +267,7 @@ Each issue is given with its reason, and the documents named hold the details.
 * CI runs only the 57 mutant rows caught by unit tests, because each of the other 22 builds the whole core or top, and those run with `make mutants-all` (`doc/test_plan.rst`, Mutants).
 * The last full mutant run (`make mutants-all`) predates release 1.0's timing changes, and only the rows of the fourth draw and the unit-test rows ran on this release, because a full run takes hours (`doc/test_plan.rst`, Mutants).
 * Mutant rows d4-05, d4-17 and d4-18 (reset values of irb_code_load's has_prev_r, used_r and col_idx_r) survive every test and are left out of the runs (`dv/mutants/known.txt`, `make mutants-known`), because the body parse writes them again before any use and their equivalence proof did not finish (`doc/test_plan.rst`, Mutants).
-* The model is 0.83 dB from the exact-likelihood QSPA on 64-QAM (C64[142,71]) and 0.74 dB on 16-QAM (C256[106,53]) (`make accuracy-qam`, no target), and 64-QAM would gain about 0.4 dB from a dmax below 32, which PARAMS refuses because it ties every modulation's dmax to the table's one p (`doc/architecture.rst`, Decoding accuracy, QAM).
+* The model is 0.44 dB from the exact-likelihood QSPA on 64-QAM (C64[142,71], dmax 16) and 0.74 dB on 16-QAM (C256[106,53], dmax 64) (`make accuracy-qam`, no target), and a screen of the 16-QAM dmax down to the least that PARAMS takes found no gain below 64 (`doc/architecture.rst`, Decoding accuracy, QAM).
 * A QAM job from memory takes its samples at about half the engine's rate (a 142-symbol 64-QAM job takes its 19 read beats over 70 cycles), because irb_harq paces its reads so that the urgent start holds from the last read beat (`doc/architecture.rst`, irb_harq, Sample pacing).
 * irb_prep takes the QAM constants of every slot as inputs (5,040 more port bits), so its pin-limited layout of release 1.0 was not repeated on this RTL (`doc/architecture.rst`, Layout).
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration (`make codes`), close to the 1,000-cycle target, which is set for the C64[378,197] shape only.
