@@ -82,8 +82,9 @@ async def reload_both_banks_queued(dut):
     bench.finish()
 
 
-# Parameters that saturate the lists, per field: p and dmax at the loader's limits, sample magnitude, slot,
-# frames, iterations and the least number of one-entry lists the frames must give in the model
+# Parameters that saturate the lists, per field: the field's largest p with the least dmax of the former PARAMS
+# rule (2^p - 1 < 8 dmax), sample magnitude, slot, frames, iterations and the least number of one-entry lists
+# the frames must give in the model
 SATURATING = {64: (9, 64, 120, 1, 2, 8, 200), 256: (10, 128, 120, 2, 2, 6, 40)}
 
 
