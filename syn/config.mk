@@ -25,10 +25,9 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
 
 # Pin spacing
-# irb_prep has 7,875 port bits, about twice the pin positions of its die at 40 % with the default
-# spacing of two tracks. We place its pins one track apart on a die at 30 %, about 9,200 positions.
+# irb_prep has about 5,900 port bits, more than the 4,200 pin positions of its die at 40 % with the
+# default spacing of two tracks. We place its pins one track apart, about 8,400 positions.
 ifeq ($(DESIGN_NAME),irb_prep)
-export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
