@@ -1359,6 +1359,7 @@ irb_harq has four: before its engines took three symbols a cycle, after that wit
 irb_code has a row before and after its register-file RAMs and the first-iteration span.
 irb_chan, irb_prep, irb_harq and irb_code have a row for release 1.0 (``1.0``) and one for the QAM RTL with every reset of Registers without reset (test plan), run with ``SYNTH_TOPS="irb_chan irb_prep irb_harq irb_code" make synth BUILDS=large``.
 irb_chan grows by its QAM front and its wider merge stages, irb_prep by the QAM constants it selects, irb_harq by its QAM sums, decisions and paced reads, and irb_code by the constants of two more modulations, and all four keep more than the 500 ps floor of Slack floor.
+irb_prep's ``slots`` row is that QAM RTL, which took every slot's constants of all three modulations, and its last row holds one set per context (see irb_prep), run with ``SYNTH_TOPS="irb_prep irb_core" make synth BUILDS=large``.
 On the QAM RTL the lowest port-to-port path of irb_harq is +567.0 ps (``i_rst_n`` to ``o_done_detail`` and ``o_done_error``) and of irb_code +668.4 ps (``i_rst_n`` to ``o_load_ready``), and irb_chan and irb_prep have none. The table of Port-to-port paths is from release 1.0's RTL, and both figures are above its lowest path (+543.6 ps).
 irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
@@ -1383,7 +1384,8 @@ irb_dma             54,866   8,471      +550.4 ps    -2.3 ps     AR valid (outpu
 irb_out             28,029   3,972      +546.9 ps    +25.3 ps    beat ready (output) from the beat context (input)
 irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
 irb_prep (1.0)      24,288   3,635      +1,163.5 ps  +21.1 ps    parity output register (``o_par``)
-irb_prep            42,996   5,238      +991.7 ps    +21.1 ps    parity output register (``o_par``)
+irb_prep (slots)    42,996   5,238      +991.7 ps    +21.1 ps    parity output register (``o_par``)
+irb_prep            26,509   4,044      +1,173.7 ps  +21.1 ps    parity output register (``o_par``) from a sample count (input)
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
@@ -1409,7 +1411,7 @@ The levels with black boxes give these worst setup slacks (netlist timing, no ho
 Level, build                                 Setup slack  Worst setup endpoint
 ===========================================  ===========  ==========================================
 irb_top, large and small                     +2,103 ps    table-slot arbiter owner register
-irb_core, large (with irb_smp_store)         +802 ps      init ready (output) from the go context (input)
+irb_core, large (with irb_smp_store)         +739 ps      init ready (output) from the go context (input)
 irb_core, small                              +766 ps      init ready (output) from the go context (input)
 irb_pipe, large                              +991 ps      decision columns (output)
 irb_pipe, small                              +1,027 ps    decision columns (output)
@@ -1435,6 +1437,12 @@ Those paths run through the chain of buffers that synthesis puts on the unbuffer
 The paths between other ports are the ready of a read response (``i_rd_rsp_valid`` to ``o_rd_rsp_ready``, +624.4 ps), the hard-decision and sample valids (``i_init_ready`` and ``i_smp_ready``), the go (``i_expire``), TREADY (``i_strm_last`` and ``i_strm_hold_last``, +756.5 ps) and the job ready (``i_job_ctx``) in irb_harq, and none in irb_dma.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
+With one set per context again, but only of the job's modulation, it drops from 42,996 to 26,509 cells, because the three-way table select by slot and modulation has moved to irb_core, where it runs once per launch.
+Its worst path starts at a lane's receive count from the sample buffer and ends in the lane's constants register, and it has no path between two ports.
+The irb_core row is the run with that change, in which the pick's worst path runs from a slot table input to the pick register (+1,365.4 ps, read from the run's netlist with OpenSTA).
+The core's worst path, from ``i_go_ctx`` to ``o_init_ready``, does not pass through the pick, and its logic is unchanged.
+It gave +802 ps in the earlier run of this level, which was not repeated on the RTL just before the change.
+That path and ``i_go_valid`` to ``o_init_ready`` (+805.1 ps) are irb_core's only paths between two ports.
 The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
 Registering the convergence input in the scheduler would take that path out at the cost of one cycle on the converging flush, and the flush cycle and the planner would move with it. It is not done. With the old decisions carried down the pipelines, irb_dec no longer reads its store once per lane and drops from 42,353 to 37,003 um2; irb_core above it has not been run again.
 
@@ -1655,8 +1663,8 @@ irb_out, laid out that way, passed with 3,447 hold buffers, about a tenth of its
 The skew between the reference pin and the other registers is still timed, and the hold repair after the clock tree covers it.
 With the reference pin that repair finds no hold violation at all in irb_vnu_front and irb_vnu_back.
 
-irb_prep has 7,875 port bits, about twice the pin positions of its die at 40 % utilization with the flow's spacing of two tracks.
-Its pins are placed one track apart on a die at 30 % (``syn/config.mk``).
+At release 1.0 irb_prep had 7,875 port bits, about twice the pin positions of its die at 40 % utilization with the flow's spacing of two tracks, so its layout below placed them one track apart on a die at 30 %.
+With one set of channel constants per context it has about 5,900, and its pins are now placed one track apart on the default die at 40 %, which gives about 8,400 positions (``syn/config.mk``).
 
 Results
 ~~~~~~~
