@@ -378,7 +378,7 @@ EXTREME_PARAMS = {64: [(8, 8), (9, 16), (5, 1), (7, 4), (8, 145), (1, 1)],
 
 
 def extreme_items(rng, q, mod, p, dmax):
-    """Two symbols of every count 0 to 15 and a shortened one, at one (p, dmax)."""
+    """Symbols of every count 0 to 15 and shortened ones, at one (p, dmax)."""
     if mod == qam_unit.BPSK:
         items = bpsk_items(rng, q, 36)
         for n, item in enumerate(items):

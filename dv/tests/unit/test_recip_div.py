@@ -84,9 +84,10 @@ async def every_modulation(dut):
                 want = expected(p, dmaxes[b], k)
                 assert got.get((b, k)) == want, \
                     f"p {p} dmax {dmaxes}: modulation {b} count {k} expected {want}, seen {got.get((b, k))}"
-        # One run of 15 divisions per distinct dmax
         if dmaxes[0] == (1 << p) // 32 and p in LARGEST:
             assert got[(0, 1)][1] == LARGEST[p], f"p {p} dmax {dmaxes[0]}: largest reciprocal {got[(0, 1)]}"
+
+        # One run of 15 divisions per distinct dmax
         runs = len(set(dmaxes))
         assert len(writes) == runs * COUNT_MAX
         assert cycles == runs * COUNT_MAX * STEPS + 1, f"p {p} dmax {dmaxes}: busy {cycles} cycles"
