@@ -197,7 +197,7 @@ Timing
   The generator keeps ``CHAN_LAT = n_m + 20`` cycles and one symbol every T_row cycles for every modulation, so T_row, L_row, START_LAT, the cycle figures and the urgent start path are those of BPSK.
   ``dv/tests/unit/test_chan.py`` measures the latency and the rate of every modulation.
 
-The modulation of each context's job reaches irb_prep with the job's start (``i_start_mod`` of irb_core), and irb_prep passes it to the generators with each symbol and picks the constants of the modulation and the count.
+The modulation of each context's job reaches irb_prep with the job's launch (from ``i_start_mod`` of irb_core), together with the constants that irb_core picks for the job's slot and modulation, and irb_prep passes both to the generators with each symbol.
 irb_harq writes the hard decision of every column into the decision store with the rule above, so the store and the first list agree for every modulation.
 
 VNU front: extrinsic, mu rule and permutation
@@ -623,6 +623,62 @@ i_a, i_b     in     sym_t        operands (upper bits zero for GF(64))
 o_p          out    sym_t        product, two cycles later
 ===========  =====  ===========  =======================================
 
+irb_prep
+~~~~~~~~
+
+irb_prep turns the scheduler's prepare events into generator starts.
+For each event it reads the row's samples from the sample buffer, gives every lane the constants of its symbol's receive count, and starts the generators of the row's pipeline five cycles after the event.
+It holds one set of channel constants per context, the ``CHAN_PARS`` (16) entries of the job's table slot for the job's modulation, indexed by receive count.
+irb_core picks that set from irb_code's slot tables at every launch and writes it in the cycle after, so the unit never sees the other slots or modulations.
+
+================  ===  =========================================  ==============================================================
+Port              Dir  Type                                       Meaning
+================  ===  =========================================  ==============================================================
+i_flush           in   logic                                      drop every event, sample read and held start (see Flush)
+i_start_valid     in   logic                                      launch of a job (``o_launch_valid`` of irb_sched)
+i_start_ctx       in   ctx_t                                      context of the launch
+i_start_field     in   field_e                                    field of the launched job, which sets the T_row spacing
+i_start_mod       in   mod_e                                      modulation of the launched job, held per context
+i_chan_valid      in   logic                                      write one context's set of channel constants
+i_chan_ctx        in   ctx_t                                      context written
+i_chan            in   ``chan_par_t [CHAN_PARS-1:0]``             dmax and reciprocal of the job's slot and modulation, by count
+i_prep_valid      in   logic                                      prepare event
+i_prep_pipe       in   pipe_t                                     pipeline of the row
+i_prep_ctx        in   ctx_t                                      context of the row
+i_prep_row        in   row_t                                      the row, passed on to the sample buffer
+o_smp_rd_valid    out  logic                                      sample read, one cycle after the event
+o_smp_rd_ctx      out  ctx_t
+o_smp_rd_row      out  row_t
+i_smp_rd_valid    in   logic                                      samples back, three cycles after the read
+i_smp_rd_samples  in   ``sym_samples_t [DC_MAX-1:0]``             sums, count and shortened flag of every lane
+o_pipe_valid      out  ``logic [PIPES-1:0]``                      generator start, five cycles after the event
+o_samples         out  ``sym_samples_t [PIPES-1:0][DC_MAX-1:0]``  each lane's samples, held until the pipeline's next start
+o_par             out  ``chan_par_t [PIPES-1:0][DC_MAX-1:0]``     each lane's constants, entry ``count`` of the context's set
+o_mod             out  ``mod_e [PIPES-1:0]``                      modulation of the row's context
+================  ===  =========================================  ==============================================================
+
+With a prepare event in cycle P, the sample read leaves in P + 1, the samples arrive in P + 4, and the lane outputs change at the end of that cycle, with ``o_pipe_valid`` high in P + 5.
+The scheduler announces a row to a pipeline only once its generators are free, so a start never waits, and irb_prep still keeps T_row between two starts of one pipeline.
+
+Constants
+  The sets are written only through ``i_chan_valid`` and are read when the samples arrive.
+  An event of context c in cycle P uses the set last written for c in a cycle up to and including P.
+  A write for c in P + 1 to P + 3 would reach that event's lookup, so it is not allowed (asserted by ``a_chan_quiet``).
+  A launch of c (``i_start_valid``) makes c's set stale until its next write, which may come in the same cycle, and an event of c that arrives with a stale set fails ``a_chan_ready``.
+  Both sets are stale after a reset.
+  A flush leaves them as they are, because every launch writes its own set again.
+  The modulation is still taken at the launch itself, into a per-context register, and the field sets the start spacing of every pipeline from the launch on.
+
+Pick in irb_core
+  irb_core registers the launch context's set every cycle: it selects the slot (``job_slot_r``) among the four of ``i_slot_chan`` and ``i_slot_chan_qam`` and then the modulation (``job_mod_r``), 16 entries of ``chan_par_t`` wide.
+  With the launch in cycle L, that register holds the launched job's set in L + 1, when irb_core raises ``i_chan_valid`` with the launch context.
+  The launch's first prepare event is in L + 1 as well (see Channel list preparation), so the set is written in the cycle of the first event that uses it and is read at its arrival in L + 5.
+  A bulk job that resumes after a preemption launches again and gets its set again, equal to the first one because a slot is never loaded while a job that uses it runs, and the urgent job in between writes only context 1's set.
+  The pick reads irb_code's tables once per launch rather than for every row, which keeps the two slot tables (8,064 bits in the large build) out of irb_prep's ports.
+
+With 42-bit constants (``RECIP_W`` = 17), irb_prep has 5,867 port bits in the large build, against 7,875 at release 1.0, which had no QAM constants, and 13,261 when it took every slot's constants of all three modulations.
+The pick register in irb_core and the two sets in irb_prep are 2,016 flip-flops.
+
 irb_chan
 ~~~~~~~~
 
@@ -643,11 +699,7 @@ o_list       out    list_t           normalized channel list
 o_hd         out    sym_t            hard decision
 ===========  =====  ===============  ==============================================
 
-irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count from irb_code's table slot of the job, looked up when the samples arrive from the sample buffer.
-A slot is never loaded while a job that uses it runs, so the constants are not copied at the job's start.
-irb_prep keeps the slot and the modulation of each context's job from its launch, and irb_pipe hands the modulation to every lane's generator with ``i_valid``.
-The lookup is a table select by slot and modulation, shared by the lanes of a row, and then a select by count in each lane.
-We register the slot and modulation of a row one cycle before its samples arrive, with a launch in that cycle forwarded, so the three-way wider table select starts from a flip-flop and the lists are still ready one row ahead.
+irb_prep gives each generator the job's modulation and the constants of its modulation and its symbol's receive count (see irb_prep), and irb_pipe hands both to every lane's generator with ``i_valid``.
 
 The generator is a chain of SYM_W merge stages (``irb_chan_merge``) between a front that ranks the steps and a back end that gives each candidate its distance, possibility and value.
 For BPSK stage r merges its input with a copy that flips the bit of rank r.
@@ -1269,19 +1321,38 @@ QAM
 The requirements set no target for it.
 Eb/N0 counts the information symbols that are sent, and the noise of a dimension is scaled by the mean energy of its levels, which gives exactly the BPSK frames of the runs above for BPSK.
 The channel lists come from the Python model and the rest of the decoder from the compiled kernel, which ``dv/model/tests/test_kernel.py`` holds to the model on QAM frames.
-The run took 511 s on three processes, with at least 50 frame errors at every point.
+The last run (``make accuracy-qam ACCURACY_ARGS="--processes 2"``) took 830 s on two processes, with at least 50 frame errors at every point.
 
 ==============  ==========  =====  ======================  ======================  =======
 Code            Modulation  dmax   QSPA at FER 1e-2        Model at FER 1e-2       Gap
 ==============  ==========  =====  ======================  ======================  =======
-C64[142,71]     64-QAM      32     6.16 dB                 6.99 dB                 0.83 dB
+C64[142,71]     64-QAM      16     6.16 dB                 6.60 dB                 0.44 dB
 C256[106,53]    16-QAM      64     3.79 dB                 4.53 dB                 0.74 dB
 ==============  ==========  =====  ======================  ======================  =======
 
-The points behind the crossings (errors in frames) are 54 in 2,400 at 6.0 dB and 50 in 6,200 at 6.2 dB for the QSPA and 57 in 2,000 at 6.8 dB and 50 in 5,400 at 7.0 dB for the model on C64[142,71], and 57 in 1,200 at 3.6 dB, 51 in 5,400 at 3.8 dB, 52 in 3,000 at 4.4 dB and 52 in 7,000 at 4.6 dB on C256[106,53].
-The dmax values are the smallest that the PARAMS rule accepts for the tables' p (8 and 9), and both were picked from screens of 200 frames (64-QAM at 7 dB: 3, 18, 175 and 200 errors at dmax 32, 40, 60 and 90; 16-QAM at 4.5 dB: 5, 7 and 32 at 64, 90 and 128).
-64-QAM would gain from a smaller dmax than PARAMS allows: a screen of 1,000 frames at 6.6 dB gave 24, 10, 7 and 72 errors at dmax 8, 12, 16 and 32, and a crossing run at dmax 16 with a reciprocal wider than 17 bits, outside the repository, gave 6.60 dB, a gap of 0.44 dB.
-PARAMS ties every modulation's dmax to the table's one p, so a smaller 64-QAM dmax needs a p of its own or a wider reciprocal.
+The points behind the crossings (errors in frames) are 54 in 2,400 at 6.0 dB and 50 in 6,200 at 6.2 dB for the QSPA and 57 in 1,400 at 6.4 dB and 50 in 5,200 at 6.6 dB for the model on C64[142,71], and 57 in 1,200 at 3.6 dB, 51 in 5,400 at 3.8 dB, 52 in 3,000 at 4.4 dB and 52 in 7,000 at 4.6 dB on C256[106,53].
+
+The loader takes a dmax down to ``(2^p - 1) / 32``, so with the tables' p of 8 and 9 the 64-QAM dmax can go down to 8 and the 16-QAM one down to 16.
+We screened both ranges with the harness's fixed-point mode on the model alone, for example ``make accuracy-qam ACCURACY_ARGS="--processes 2 --codes c64_142_small --decoders model --fixed-db 6.6 --frames 6000 --qam-dmax c64_142_small=16"``.
+A longer screen of a code reuses the frames of the shorter one at the same Eb/N0 and adds more.
+Each screen point took 10 to 90 s on two processes.
+
+==========================  ===========================================================================
+Screen                      Frame errors at dmax
+==========================  ===========================================================================
+64-QAM, 6.6 dB, 1,000       24 (8), 14 (10), 10 (12), 7 (14), 7 (16), 10 (20), 12 (24), 72 (32)
+64-QAM, 6.6 dB, 6,000       95 (12), 65 (14), 65 (15), 64 (16), 68 (17), 69 (18), 66 (20)
+16-QAM, 4.4 dB, 1,000       113 (16), 82 (20), 62 (24), 32 (32), 21 (40), 18 (48), 18 (64)
+16-QAM, 4.4 dB, 4,000       101 (40), 79 (48), 70 (56), 60 (60), 68 (63), 71 (64), 70 (72), 112 (90)
+16-QAM, 4.6 dB, 8,000       60 (56), 68 (60), 61 (64)
+==========================  ===========================================================================
+
+64-QAM has a broad valley from 14 to 20, and we take 16, which made the fewest errors.
+Its reciprocal at count 1 is 261,120, which needs 18 bits, so this dmax became possible only with the 19-bit reciprocal.
+It gains 0.39 dB over the former dmax of 32 (6.60 dB against 6.99 dB in the run before the change).
+16-QAM gains nothing below 64: 16 to 48 make more errors, and 56 to 63 are within the spread of 64 (a count of about 65 errors spreads by about 12 %), with 60 ahead of 64 at 4.4 dB and behind it at 4.6 dB, so it keeps 64, which the former rule already took.
+The harness uses these values unless ``--qam-dmax`` is given.
+The code tables in ``dv/codes`` keep word 6 at zero, because the host writes a modulation's dmax into the image it loads.
 
 Synthesis and timing
 --------------------
@@ -1314,6 +1385,7 @@ irb_harq has four: before its engines took three symbols a cycle, after that wit
 irb_code has a row before and after its register-file RAMs and the first-iteration span.
 irb_chan, irb_prep, irb_harq and irb_code have a row for release 1.0 (``1.0``) and one for the QAM RTL with every reset of Registers without reset (test plan), run with ``SYNTH_TOPS="irb_chan irb_prep irb_harq irb_code" make synth BUILDS=large``.
 irb_chan grows by its QAM front and its wider merge stages, irb_prep by the QAM constants it selects, irb_harq by its QAM sums, decisions and paced reads, and irb_code by the constants of two more modulations, and all four keep more than the 500 ps floor of Slack floor.
+irb_prep's ``slots`` row is that QAM RTL, which took every slot's constants of all three modulations, and its last row holds one set per context (see irb_prep), run with ``SYNTH_TOPS="irb_prep irb_core" make synth BUILDS=large``.
 On the QAM RTL the lowest port-to-port path of irb_harq is +567.0 ps (``i_rst_n`` to ``o_done_detail`` and ``o_done_error``) and of irb_code +668.4 ps (``i_rst_n`` to ``o_load_ready``), and irb_chan and irb_prep have none. The table of Port-to-port paths is from release 1.0's RTL, and both figures are above its lowest path (+543.6 ps).
 The rows of irb_chan and irb_code were run again with the 19-bit reciprocal (``SYNTH_TOPS="irb_chan irb_code" make synth BUILDS=large``, 17 minutes for both).
 irb_chan went from 83,942 to 84,285 cells and its worst slack from +711.0 to +633.9 ps, on the same squarer path, which the change does not touch, and its wider reciprocal multiply (``e2_prod_hi_r``) has +750.3 ps.
@@ -1341,7 +1413,8 @@ irb_dma             54,866   8,471      +550.4 ps    -2.3 ps     AR valid (outpu
 irb_out             28,029   3,972      +546.9 ps    +25.3 ps    beat ready (output) from the beat context (input)
 irb_prep (before)   32,728   4,569      +1,148.0 ps  +24.6 ps    channel constants register
 irb_prep (1.0)      24,288   3,635      +1,163.5 ps  +21.1 ps    parity output register (``o_par``)
-irb_prep            42,996   5,238      +991.7 ps    +21.1 ps    parity output register (``o_par``)
+irb_prep (slots)    42,996   5,238      +991.7 ps    +21.1 ps    parity output register (``o_par``)
+irb_prep            26,509   4,044      +1,173.7 ps  +21.1 ps    parity output register (``o_par``) from a sample count (input)
 irb_harq (before)   436,553  59,648     +560.1 ps    +21.6 ps    sample data to the core (output)
 irb_harq (wide)     570,184  76,607     +285.3 ps    +21.6 ps    running-sum flip-flops of an engine
 irb_harq (RAMs)     144,654  22,724     +439.3 ps    +3.7 ps     stream ready (output)
@@ -1367,7 +1440,7 @@ The levels with black boxes give these worst setup slacks (netlist timing, no ho
 Level, build                                 Setup slack  Worst setup endpoint
 ===========================================  ===========  ==========================================
 irb_top, large and small                     +2,103 ps    table-slot arbiter owner register
-irb_core, large (with irb_smp_store)         +802 ps      init ready (output) from the go context (input)
+irb_core, large (with irb_smp_store)         +739 ps      init ready (output) from the go context (input)
 irb_core, small                              +766 ps      init ready (output) from the go context (input)
 irb_pipe, large                              +991 ps      decision columns (output)
 irb_pipe, small                              +1,027 ps    decision columns (output)
@@ -1393,6 +1466,12 @@ Those paths run through the chain of buffers that synthesis puts on the unbuffer
 The paths between other ports are the ready of a read response (``i_rd_rsp_valid`` to ``o_rd_rsp_ready``, +624.4 ps), the hard-decision and sample valids (``i_init_ready`` and ``i_smp_ready``), the go (``i_expire``), TREADY (``i_strm_last`` and ``i_strm_hold_last``, +756.5 ps) and the job ready (``i_job_ctx``) in irb_harq, and none in irb_dma.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
+With one set per context again, but only of the job's modulation, it drops from 42,996 to 26,509 cells, because the three-way table select by slot and modulation has moved to irb_core, where it runs once per launch.
+Its worst path starts at a lane's receive count from the sample buffer and ends in the lane's constants register, and it has no path between two ports.
+The irb_core row is the run with that change, in which the pick's worst path runs from a slot table input to the pick register (+1,365.4 ps, read from the run's netlist with OpenSTA).
+The core's worst path, from ``i_go_ctx`` to ``o_init_ready``, does not pass through the pick, and its logic is unchanged.
+It gave +802 ps in the earlier run of this level, which was not repeated on the RTL just before the change.
+That path and ``i_go_valid`` to ``o_init_ready`` (+805.1 ps) are irb_core's only paths between two ports.
 The split scheduler with the flush (the ``flush`` row, flattened like the ``flat`` row) has 45 % of its area in flip-flops and fails by 15.5 ps on a path from the convergence input (``i_conv_valid``) to the table read position (``o_tab_pos``), which the flush and the converging stop now put between two ports, with 40 % of the period for the path inside the unit.
 Registering the convergence input in the scheduler would take that path out at the cost of one cycle on the converging flush, and the flush cycle and the planner would move with it. It is not done. With the old decisions carried down the pipelines, irb_dec no longer reads its store once per lane and drops from 42,353 to 37,003 um2; irb_core above it has not been run again.
 
@@ -1613,8 +1692,8 @@ irb_out, laid out that way, passed with 3,447 hold buffers, about a tenth of its
 The skew between the reference pin and the other registers is still timed, and the hold repair after the clock tree covers it.
 With the reference pin that repair finds no hold violation at all in irb_vnu_front and irb_vnu_back.
 
-irb_prep has 7,875 port bits, about twice the pin positions of its die at 40 % utilization with the flow's spacing of two tracks.
-Its pins are placed one track apart on a die at 30 % (``syn/config.mk``).
+At release 1.0 irb_prep had 7,875 port bits, about twice the pin positions of its die at 40 % utilization with the flow's spacing of two tracks, so its layout below placed them one track apart on a die at 30 %.
+With one set of channel constants per context it has about 5,900, and its pins are now placed one track apart on the default die at 40 %, which gives about 8,400 positions (``syn/config.mk``).
 
 Results
 ~~~~~~~

@@ -132,7 +132,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | The same, large build (C64[378,197]: 21 to 30) | 8 to 30 | 64 | `make top` |
 | Decoding accuracy at FER 1e-2, C64[142,71]: gap to QSPA | 0.52 dB (2.22 dB against 1.70 dB) | 0.3 dB | `make accuracy` |
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
-| Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 32) | Eb/N0 6.99 dB against 6.16 dB (0.83 dB) | no target | `make accuracy-qam` |
+| Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 16) | Eb/N0 6.60 dB against 6.16 dB (0.44 dB) | no target | `make accuracy-qam` |
 | The same, C256[106,53] on 16-QAM (dmax 64) | Eb/N0 4.53 dB against 3.79 dB (0.74 dB) | no target | `make accuracy-qam` |
 | irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
@@ -259,7 +259,7 @@ Each issue is given with its reason, and the documents named hold the details.
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed with the units as black boxes (`doc/architecture.rst`, Synthesis and timing).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
-* `make gls-top-small` fails its decode test on release 1.1's RTL: the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
+* `make gls-top-small` fails its decode test on release 1.1's RTL (traced into the pipelines' check nodes, cause not yet found, not rerun on the current RTL): the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
 * The layouts and most synthesis rows predate the resets of Registers without reset, and only irb_chan, irb_prep, irb_harq and irb_code were synthesized again (`doc/architecture.rst`, Synthesis and timing).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
 * A stream job's deadline is taken two cycles after a memory job's, because a last beat accepted at D + 1 still goes on to its go and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
@@ -270,14 +270,14 @@ Each issue is given with its reason, and the documents named hold the details.
 * CI runs only the 60 mutant rows caught by unit tests, because each of the other 22 builds the whole core or top, and those run with `make mutants-all` (`doc/test_plan.rst`, Mutants).
 * The last full mutant run (`make mutants-all`) predates release 1.0's timing changes, and only the rows of the fourth draw and the unit-test rows ran on this release, because a full run takes hours (`doc/test_plan.rst`, Mutants).
 * The five mutant rows proved equivalent (d1-08, d4-12, d4-05, d4-17 and d4-18) use SymbiYosys miters, while the requirements name eqy or mcy. They are not counted as waived, and counted as waived, as the test plan did before, they would exceed the requirements' limit of two (`doc/test_plan.rst`, Mutants).
-* The model is 0.83 dB from the exact-likelihood QSPA on 64-QAM (C64[142,71]) and 0.74 dB on 16-QAM (C256[106,53]) (`make accuracy-qam`, no target), and 64-QAM would gain about 0.4 dB from a dmax below 32, which PARAMS refuses because it ties every modulation's dmax to the table's one p (`doc/architecture.rst`, Decoding accuracy, QAM).
+* The model is 0.44 dB from the exact-likelihood QSPA on 64-QAM (C64[142,71], dmax 16) and 0.74 dB on 16-QAM (C256[106,53], dmax 64) (`make accuracy-qam`, no target), and a screen of the 16-QAM dmax down to the least that PARAMS takes found no gain below 64 (`doc/architecture.rst`, Decoding accuracy, QAM).
 * A QAM job from memory takes its samples at about half the engine's rate (a 142-symbol 64-QAM job takes its 19 read beats over 70 cycles), because irb_harq paces its reads so that the urgent start holds from the last read beat (`doc/architecture.rst`, irb_harq, Sample pacing).
-* irb_prep takes the QAM constants of every slot as inputs (5,040 more port bits), so its pin-limited layout of release 1.0 was not repeated on this RTL (`doc/architecture.rst`, Layout).
+* irb_prep now takes one set of channel constants per context, picked by irb_core at each launch, and its layout on that RTL had not finished when this was written, so its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration (`make codes`), close to the 1,000-cycle target, which is set for the C64[378,197] shape only.
 * irb_code parses one image word per cycle, so a table load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring refuses a doorbell write while 16 earlier ones still have entries to request, because it keeps at most 16 sequence numbers (`doc/interface.rst`, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
 * irb_host_ring.sv is at the house limit of about 600 lines of logic, with 560 to 600 (blank lines, comments and assertions not counted) depending on how its declarations are counted.
 * irb_harq_src keeps its own byte buffer, because it needs a different ready rule and a variable take from those of irb_gearbox, whose shape it has.
 * The decision store of irb_dec stays in flip-flops, because its passes read a whole half and a kept row writes DC_MAX arbitrary columns in one cycle (`doc/architecture.rst`, Decision store).
-* CI on two cores took 3,973 s in its last run (coverage-top-large alone 2,946 s, Measured results), against the half hour the requirements aim at, because the test groups run on coverage models and that machine was loaded with gate-level runs; with ccache and no other load the estimate is about 21 minutes (`doc/test_plan.rst`, Coverage), which was not measured.
+* CI now runs its coverage groups as shards over the cores, and `.ci/run` on a clean clone of the shard change (db2a719) with an empty HOME, pinned to two cores with other work kept off them on a loaded machine, passed in 4,700 s (the first shard of top-large, which builds its coverage model, 1,836 s; the other shards 104 to 747 s), over the half hour aimed at, because the test work itself is about 9,500 job-seconds. The eight-core run was not made. Earlier: CI on two cores took 3,973 s in its last run (coverage-top-large alone 2,946 s, Measured results), against the half hour the requirements aim at, because the test groups run on coverage models and that machine was loaded with gate-level runs; with ccache and no other load the estimate is about 21 minutes (`doc/test_plan.rst`, Coverage), which was not measured.
 * CI's time depends much on the load, and earlier runs of it on plain models took 48 to 52 minutes on a machine busier with layouts (Measured results).
