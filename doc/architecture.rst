@@ -671,7 +671,7 @@ Pick in irb_core
   With the launch in cycle L, that register holds the launched job's set in L + 1, when irb_core raises ``i_chan_valid`` with the launch context.
   The launch's first prepare event is in L + 1 as well (see Channel list preparation), so the set is written in the cycle of the first event that uses it and is read at its arrival in L + 5.
   A bulk job that resumes after a preemption launches again and gets its set again, equal to the first one because a slot is never loaded while a job that uses it runs, and the urgent job in between writes only context 1's set.
-  The pick reads irb_code's tables once per launch rather than for every row, which keeps the two slot tables (8,064 bits in the large build) out of irb_prep's ports.
+  irb_prep takes the pick once per launch instead of reading the tables for every row, which keeps the two slot tables (8,064 bits in the large build) out of its ports.
 
 With 42-bit constants (``RECIP_W`` = 17), irb_prep has 5,867 port bits in the large build, against 7,875 at release 1.0, which had no QAM constants, and 13,261 when it took every slot's constants of all three modulations.
 The pick register in irb_core and the two sets in irb_prep are 2,016 flip-flops.
