@@ -1697,5 +1697,7 @@ The rows are those of release 1.0's RTL.
 Since then the QAM change has grown irb_chan to 84,913 cells in the large build, past what this machine routes, and to 55,201 in the small build.
 ``make pnr PNR_UNITS=irb_chan:small`` on the QAM RTL (before the last resets) placed it at 40 % utilization and finished the clock tree and global routing, and its detailed routing ended its first pass with 11,206 violations and stood at 11,673 half-way through its second pass after 55 minutes of the flow, at 15.4 GB, when it was stopped to free the memory for the gate-level runs.
 So irb_chan has no layout on the current RTL, and it is signed off on its synthesis slack like the units above.
-irb_prep takes the QAM constants of every table slot as 5,040 more input bits, which its pin-limited layout above does not have, and it was not laid out again.
+The QAM RTL gave irb_prep the QAM constants of every table slot as 5,040 more input bits, and it was not laid out on that RTL.
+With one set of constants per context (see irb_prep) it has 5,869 pins, which ``make pnr PNR_UNITS=irb_prep`` placed one track apart on a die at 40 % (8,424 pin positions).
+Its global route has no overflow and +501.3 ps of setup slack at WC, with the worst path from a lane's receive count to the lane's constants register, but its detailed routing had not ended when these figures were taken, so it has no row above.
 The resets of Registers without reset (test plan) also postdate every row.
