@@ -674,7 +674,7 @@ Pick in irb_core
   With the launch in cycle L, that register holds the launched job's set in L + 1, when irb_core raises ``i_chan_valid`` with the launch context.
   The launch's first prepare event is in L + 1 as well (see Channel list preparation), so the set is written in the cycle of the first event that uses it and is read at its arrival in L + 5.
   A bulk job that resumes after a preemption launches again and gets its set again, equal to the first one because a slot is never loaded while a job that uses it runs, and the urgent job in between writes only context 1's set.
-  The pick reads irb_code's tables once per launch rather than for every row, which keeps the two slot tables (8,064 bits in the large build) out of irb_prep's ports.
+  irb_prep takes the pick once per launch instead of reading the tables for every row, which keeps the two slot tables (8,064 bits in the large build) out of its ports.
 
 With 42-bit constants (``RECIP_W`` = 17), irb_prep has 5,867 port bits in the large build, against 7,875 at release 1.0, which had no QAM constants, and 13,261 when it took every slot's constants of all three modulations.
 The pick register in irb_core and the two sets in irb_prep are 2,016 flip-flops.
@@ -1726,5 +1726,7 @@ The rows are those of release 1.0's RTL.
 Since then the QAM change has grown irb_chan to 84,913 cells in the large build, past what this machine routes, and to 55,201 in the small build.
 ``make pnr PNR_UNITS=irb_chan:small`` on the QAM RTL (before the last resets) placed it at 40 % utilization and finished the clock tree and global routing, and its detailed routing ended its first pass with 11,206 violations and stood at 11,673 half-way through its second pass after 55 minutes of the flow, at 15.4 GB, when it was stopped to free the memory for the gate-level runs.
 So irb_chan has no layout on the current RTL, and it is signed off on its synthesis slack like the units above.
-irb_prep takes the QAM constants of every table slot as 5,040 more input bits, which its pin-limited layout above does not have, and it was not laid out again.
+The QAM RTL gave irb_prep the QAM constants of every table slot as 5,040 more input bits, and it was not laid out on that RTL.
+With one set of constants per context (see irb_prep) it has 5,869 pins, which ``make pnr PNR_UNITS=irb_prep`` placed one track apart on a die at 40 % (8,424 pin positions).
+Its global route has no overflow and +501.3 ps of setup slack at WC, with the worst path from a lane's receive count to the lane's constants register, but its detailed routing had not ended when these figures were taken, so it has no row above.
 The resets of Registers without reset (test plan) also postdate every row.
