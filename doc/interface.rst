@@ -677,7 +677,7 @@ Memory reads
 Output stream
   A packet, once started, runs to TLAST.
   At every packet boundary a ready urgent packet goes first.
-  Packets of one ring leave in that ring's order.
+  Packets of one ring leave in the order in which the ring's jobs are dispatched, which is the ring's order except where a job passes one held by a pending load (see Sequence numbers and table loads).
 
 Register port
   A write accepted in cycle t takes effect at the end of cycle t + 1, so a read accepted in cycle t or t + 1 returns the old value.
