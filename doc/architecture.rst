@@ -282,7 +282,7 @@ The forward, backward and merge ECNs are, with A the first argument:
 That is 3(d_c - 2) ECNs at levels 0 to d_c - 3.
 For d_c = 3 the outputs are ``O_0 = ECN(U_2, U_1)``, ``O_2 = ECN(U_0, U_1)`` and ``O_1 = ECN(U_0, U_2)``.
 
-Each output entry and floor is scaled in 1/32 steps with the table's scale s (1 to 32, checked by the loader): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
+Each output entry and floor is scaled in 1/32 steps with the table's scale s (0 to 32, checked by the loader; s = 0 makes every check message flat): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
 The scaled output keeps the ECN's entry order.
 
 VNU back: posterior merge
