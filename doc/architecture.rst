@@ -273,6 +273,7 @@ Check node: forward-backward network and scaling
 ------------------------------------------------
 
 A row of weight d_c (3 to DC_MAX) has inputs U_0 to U_{d_c-1}, the truncated permuted extrinsics of its lanes.
+Lane k carries the row record's k-th edge word, so U_k is the extrinsic of that edge and O_k becomes its new message.
 The forward, backward and merge ECNs are, with A the first argument:
 
 * forward ``F_1 = ECN(U_0, U_1)`` and ``F_k = ECN(F_{k-1}, U_k)`` for k = 2 to d_c - 2,
