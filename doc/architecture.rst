@@ -324,7 +324,8 @@ Row timing
 ----------
 
 Every stage of a row pipeline takes a new row every T_row = n_m + 2 cycles and has a fixed latency.
-The latencies depend on the field and on the table's largest row weight dc_max, never on data, and every row of a job has the same latency L_row.
+The latencies depend on the field and on the dc_max of the table header (word 3), which may exceed the weight of every row.
+They never depend on data, and every row of a job has the same latency L_row.
 A row issued in cycle t writes back (its posterior reaches its bank's write buffer and its busy bits clear) in cycle t + L_row.
 
 ==================  ====================================  ================
