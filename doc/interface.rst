@@ -326,6 +326,7 @@ Configuration
 The BASE and SIZE registers of the three rings can be written only while CTRL.EN and STATUS.BUSY are both 0.
 At other times the write is refused (SLVERR, ERR.CFG_BUSY).
 A SIZE write with a value other than 0 or 2 to 12 is refused (SLVERR, ERR.BAD_INDEX).
+A write refused for both reasons sets ERR.CFG_BUSY alone.
 An accepted BASE or SIZE write sets that ring's HEAD and TAIL to 0, and on a submission ring this drops the entries that were posted and not yet fetched, without a record.
 
 Doorbell writes are accepted while CTRL.EN is 0.
