@@ -639,7 +639,7 @@ Deadlines of waiting jobs
   In the first cycle in which its deadline is not later than the timestamp counter, it ends with DEADLINE_PASSED (DETAIL 1) without reading anything, and its START_TS, STOP_TS and END_TS are that cycle.
   Every waiting job of both rings is checked, not only the oldest, so a job held by a pending load or by the HARQ lock ends at its deadline and the jobs behind it no longer wait for it.
   A job is dispatched only in a cycle before its deadline, so a job whose deadline is reached in the cycle in which it would have been dispatched ends instead.
-  A job whose descriptor arrives after its deadline ends in the second cycle after irb_host has taken the descriptor from the read buffer, which is eight cycles after its last read beat at the memory port when no other read data waits to be handed over.
+  A fetched job is first checked in the second cycle after irb_host has taken its descriptor from the read buffer, which is eight cycles after its last read beat when no other read data waits to be handed over, and a job whose deadline is not later than that cycle ends in it.
 
   A dispatched decode job from memory is checked every cycle in the same way until the decoder core has its go, that is, while it reads its samples and stored HARQ record and while it waits for the core.
   It waits for the core because it is dispatched once the previous job of its context has its samples in, and the core takes it only when that job is done.
