@@ -429,7 +429,8 @@ Word   Bits     Field           Meaning
 1      [31:24]  DETAIL          error detail or table validation sub-code
 2      [15:0]   ROWS            row write-backs kept, over all iterations
 2      [31:16]  SYND_WEIGHT     final syndrome weight, the number of unsatisfied rows
-3      [31:0]   START_TS        first row issue (decode), first read request (encode, load)
+3      [31:0]   START_TS        first row issue (decode), the engine's first read request to the DMA
+                                (encode, load), at least two cycles before that read's AR handshake
 4      [31:0]   STOP_TS         last kept row write-back (decode), last engine cycle (encode, load)
 5      [31:0]   END_TS          end of the output (see below), or the end of a job without output
 6      [15:0]   SEQ             sequence number of the doorbell that posted the job
