@@ -761,7 +761,8 @@ With U the value of IRQ_COUNT and A an age counter, it is high in the cycle afte
 * IRQ_THRESH is not 0 and U is at least IRQ_THRESH;
 * IRQ_TIMER is not 0 and A is at least IRQ_TIMER.
 
-U adds one when a record's B response returns and CPL_TAIL advances.
+CPL_TAIL advances and U adds one two cycles after the handshake of the record's B response.
+With that handshake in cycle t, a read of CPL_TAIL or IRQ_COUNT accepted in cycle t + 1 returns the old value, and one accepted in cycle t + 2 returns the new one.
 A write of n to IRQ_ACK subtracts n from U, or clears U when n is larger.
 A counts cycles while U is above 0, and it is cleared while U is 0 and by every IRQ_ACK write.
 U holds at 0xFFFF and A at 2^32 - 1 instead of wrapping.
