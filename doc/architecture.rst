@@ -273,6 +273,7 @@ Check node: forward-backward network and scaling
 ------------------------------------------------
 
 A row of weight d_c (3 to DC_MAX) has inputs U_0 to U_{d_c-1}, the truncated permuted extrinsics of its lanes.
+Lane k carries the row record's k-th edge word, so U_k is the extrinsic of that edge and O_k becomes its new message.
 The forward, backward and merge ECNs are, with A the first argument:
 
 * forward ``F_1 = ECN(U_0, U_1)`` and ``F_k = ECN(F_{k-1}, U_k)`` for k = 2 to d_c - 2,
@@ -282,7 +283,7 @@ The forward, backward and merge ECNs are, with A the first argument:
 That is 3(d_c - 2) ECNs at levels 0 to d_c - 3.
 For d_c = 3 the outputs are ``O_0 = ECN(U_2, U_1)``, ``O_2 = ECN(U_0, U_1)`` and ``O_1 = ECN(U_0, U_2)``.
 
-Each output entry and floor is scaled in 1/32 steps with the table's scale s (1 to 32, checked by the loader): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
+Each output entry and floor is scaled in 1/32 steps with the table's scale s (0 to 32, checked by the loader; s = 0 makes every check message flat): ``v' = VMAX - (((VMAX - v) * s) >> 5)``.
 The scaled output keeps the ECN's entry order.
 
 VNU back: posterior merge
@@ -323,7 +324,8 @@ Row timing
 ----------
 
 Every stage of a row pipeline takes a new row every T_row = n_m + 2 cycles and has a fixed latency.
-The latencies depend on the field and on the table's largest row weight dc_max, never on data, and every row of a job has the same latency L_row.
+The latencies depend on the field and on the dc_max of the table header (word 3), which may exceed the weight of every row.
+They never depend on data, and every row of a job has the same latency L_row.
 A row issued in cycle t writes back (its posterior reaches its bank's write buffer and its busy bits clear) in cycle t + L_row.
 
 ==================  ====================================  ================

@@ -326,6 +326,7 @@ Configuration
 The BASE and SIZE registers of the three rings can be written only while CTRL.EN and STATUS.BUSY are both 0.
 At other times the write is refused (SLVERR, ERR.CFG_BUSY).
 A SIZE write with a value other than 0 or 2 to 12 is refused (SLVERR, ERR.BAD_INDEX).
+A write refused for both reasons sets ERR.CFG_BUSY alone.
 An accepted BASE or SIZE write sets that ring's HEAD and TAIL to 0, and on a submission ring this drops the entries that were posted and not yet fetched, without a record.
 
 Doorbell writes are accepted while CTRL.EN is 0.
@@ -428,7 +429,8 @@ Word   Bits     Field           Meaning
 1      [31:24]  DETAIL          error detail or table validation sub-code
 2      [15:0]   ROWS            row write-backs kept, over all iterations
 2      [31:16]  SYND_WEIGHT     final syndrome weight, the number of unsatisfied rows
-3      [31:0]   START_TS        first row issue (decode), first read request (encode, load)
+3      [31:0]   START_TS        first row issue (decode), the engine's first read request to the DMA
+                                (encode, load), at least two cycles before that read's AR handshake
 4      [31:0]   STOP_TS         last kept row write-back (decode), last engine cycle (encode, load)
 5      [31:0]   END_TS          end of the output (see below), or the end of a job without output
 6      [15:0]   SEQ             sequence number of the doorbell that posted the job
@@ -638,7 +640,7 @@ Deadlines of waiting jobs
   In the first cycle in which its deadline is not later than the timestamp counter, it ends with DEADLINE_PASSED (DETAIL 1) without reading anything, and its START_TS, STOP_TS and END_TS are that cycle.
   Every waiting job of both rings is checked, not only the oldest, so a job held by a pending load or by the HARQ lock ends at its deadline and the jobs behind it no longer wait for it.
   A job is dispatched only in a cycle before its deadline, so a job whose deadline is reached in the cycle in which it would have been dispatched ends instead.
-  A job whose descriptor arrives after its deadline ends in the second cycle after irb_host has taken the descriptor from the read buffer, which is eight cycles after its last read beat at the memory port when no other read data waits to be handed over.
+  A fetched job is first checked in the second cycle after irb_host has taken its descriptor from the read buffer, which is eight cycles after its last read beat when no other read data waits to be handed over, and a job whose deadline is not later than that cycle ends in it.
 
   A dispatched decode job from memory is checked every cycle in the same way until the decoder core has its go, that is, while it reads its samples and stored HARQ record and while it waits for the core.
   It waits for the core because it is dispatched once the previous job of its context has its samples in, and the core takes it only when that job is done.
@@ -677,7 +679,7 @@ Memory reads
 Output stream
   A packet, once started, runs to TLAST.
   At every packet boundary a ready urgent packet goes first.
-  Packets of one ring leave in that ring's order.
+  Packets of one ring leave in the order in which the ring's jobs are dispatched, which is the ring's order except where a job passes one held by a pending load (see Sequence numbers and table loads).
 
 Register port
   A write accepted in cycle t takes effect at the end of cycle t + 1, so a read accepted in cycle t or t + 1 returns the old value.
@@ -759,7 +761,8 @@ With U the value of IRQ_COUNT and A an age counter, it is high in the cycle afte
 * IRQ_THRESH is not 0 and U is at least IRQ_THRESH;
 * IRQ_TIMER is not 0 and A is at least IRQ_TIMER.
 
-U adds one when a record's B response returns and CPL_TAIL advances.
+CPL_TAIL advances and U adds one two cycles after the handshake of the record's B response.
+With that handshake in cycle t, a read of CPL_TAIL or IRQ_COUNT accepted in cycle t + 1 returns the old value, and one accepted in cycle t + 2 returns the new one.
 A write of n to IRQ_ACK subtracts n from U, or clears U when n is larger.
 A counts cycles while U is above 0, and it is cleared while U is 0 and by every IRQ_ACK write.
 U holds at 0xFFFF and A at 2^32 - 1 instead of wrapping.
