@@ -755,7 +755,7 @@ irb_cnu
 ~~~~~~~
 
 The check node of one pipeline, latency ``cnu_lat_of(field, dc_max)``, a new row every T_row cycles.
-``i_dc_max`` is the table's largest row weight and stays constant during a job.
+``i_dc_max`` is the dc_max of the table header, which may exceed the weight of every row, and it stays constant during a job.
 
 ===========  =====  =======================  ==================================
 Port         Dir    Type                     Meaning
@@ -764,7 +764,7 @@ i_flush      in     logic                    drop every row in flight
 i_valid      in     logic                    a row enters
 i_field      in     field_e
 i_dc         in     dc_t                     row weight, 3 to DC_MAX
-i_dc_max     in     dc_t                     table's largest row weight
+i_dc_max     in     dc_t                     dc_max of the table header
 i_scale      in     scale_t                  s of the s/32 scaling
 i_lists      in     list_t [DC_MAX]          U_0 to U_{d_c-1} on lanes 0 up
 o_valid      out    logic
