@@ -388,23 +388,22 @@ module irb_core
   // Channel constants of the launch context's slot and modulation, picked every cycle and written to
   // irb_prep in the cycle after a launch. The launch's first prepare event comes in that cycle too,
   // and its samples are looked up four cycles later.
-  slot_t                     pick_slot;
-  mod_e                      pick_mod;
-  chan_par_t [CHAN_PARS-1:0] pick_chan;
-  chan_par_t [CHAN_PARS-1:0] pick_chan_r;
-  logic                      pick_valid_r;
-  ctx_t                      pick_ctx_r;
+  typedef chan_par_t [CHAN_PARS-1:0] chan_set_t;
 
-  assign pick_slot = job_slot_r[launch_ctx];
-  assign pick_mod  = job_mod_r[launch_ctx];
-
-  always_comb begin
-    case (pick_mod)
-      MOD_QAM16: pick_chan = i_slot_chan_qam[pick_slot][MOD_QAM16];
-      MOD_QAM64: pick_chan = i_slot_chan_qam[pick_slot][MOD_QAM64];
-      default:   pick_chan = i_slot_chan[pick_slot];
+  function automatic chan_set_t slot_chan(input slot_t slot, input mod_e mod);
+    case (mod)
+      MOD_QAM16: return i_slot_chan_qam[slot][MOD_QAM16];
+      MOD_QAM64: return i_slot_chan_qam[slot][MOD_QAM64];
+      default:   return i_slot_chan[slot];
     endcase
-  end
+  endfunction
+
+  chan_set_t pick_chan;
+  chan_set_t pick_chan_r;
+  logic      pick_valid_r;
+  ctx_t      pick_ctx_r;
+
+  assign pick_chan = slot_chan(job_slot_r[launch_ctx], job_mod_r[launch_ctx]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pick_valid_r <= 1'b0;
@@ -694,21 +693,15 @@ module irb_core
   end
 
   for (genvar p = 0; p < PIPES; p++) begin : g_prep_checks
-    slot_t                  start_slot;
     mod_e                   start_mod;
+    chan_set_t              start_set;
     chan_par_t [DC_MAX-1:0] start_par;
 
-    assign start_slot = job_slot_r[announced_ctx_r[p]];
-    assign start_mod  = job_mod_r[announced_ctx_r[p]];
+    assign start_mod = job_mod_r[announced_ctx_r[p]];
+    assign start_set = slot_chan(job_slot_r[announced_ctx_r[p]], start_mod);
 
     always_comb begin
-      for (int l = 0; l < DC_MAX; l++) begin
-        case (start_mod)
-          MOD_QAM16: start_par[l] = i_slot_chan_qam[start_slot][1][chan_samples[p][l].count];
-          MOD_QAM64: start_par[l] = i_slot_chan_qam[start_slot][2][chan_samples[p][l].count];
-          default:   start_par[l] = i_slot_chan[start_slot][chan_samples[p][l].count];
-        endcase
-      end
+      for (int l = 0; l < DC_MAX; l++) start_par[l] = start_set[chan_samples[p][l].count];
     end
 
     a_prep_par :
