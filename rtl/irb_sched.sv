@@ -278,6 +278,8 @@ module irb_sched
   logic        [     CTX_N-1:0] bound_ready;
   logic        [     CTX_N-1:0] launch_fits;
   logic                         fits;
+  logic        [     CTX_N-1:0] late_span;
+  logic        [     CTX_N-1:0] late_row;
   logic        [     CTX_N-1:0] new_plan_valid;
   iter_t       [     CTX_N-1:0] new_plan_iter;
   vt_t         [     CTX_N-1:0] new_plan_last_wb;
@@ -338,14 +340,19 @@ module irb_sched
   end
 
   irb_sched_plan #(
-      .CTX_N (CTX_N),
-      .VT_W  (VT_W),
-      .SPAN_W(SPAN_W),
-      .SLOTS (SLOTS)
+      .CTX_N          (CTX_N),
+      .VT_W           (VT_W),
+      .SPAN_W         (SPAN_W),
+      .SLOTS          (SLOTS),
+      .START_LAT_GF64 (START_LAT_GF64),
+      .START_LAT_GF256(START_LAT_GF256)
   ) u_plan (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_now           (i_now),
+      .i_start_deadline(i_start_deadline),
+      .i_start_slot    (i_start_slot),
+      .i_start_field   (i_start_par.field),
       .i_start         (start_fire ? CTX_N'(1) << i_start_ctx : '0),
       .i_replan        (replan),
       .i_clear         (stop | i_abort),
@@ -371,6 +378,8 @@ module irb_sched
       .o_bound_ready   (bound_ready),
       .o_launch_fits   (launch_fits),
       .o_fits          (fits),
+      .o_late_span     (late_span),
+      .o_late_row      (late_row),
       .o_new_valid     (new_plan_valid),
       .o_new_iter      (new_plan_iter),
       .o_new_last_wb   (new_plan_last_wb),
@@ -609,6 +618,8 @@ module irb_sched
         .i_end_cut       (end_cut && act_here),
         .i_launch_ready  (launch_ready[c]),
         .i_launch_fits   (launch_fits[c]),
+        .i_late_span     (late_span[c]),
+        .i_late_row      (late_row[c]),
         .i_clear_mask    (clear_mask[c]),
         .i_wb            (wb_now[c]),
         .i_conv          (conv_valid_r && conv_ctx_r == ctx_t'(c)),
@@ -807,6 +818,50 @@ module irb_sched
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[0] && launch_fits_q[0]);
   c_deadline_at_launch_urgent :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[URGENT] && launch_fits_q[URGENT]);
+
+  // A waiting job whose go came before its deadline is cut no later than the deadline's cycle. The
+  // span flag agrees with the launch's own check on the span, and a launch row's plan that fits leaves
+  // the row flag clear.
+  logic [CTX_N-1:0] go_in_time_q;
+  ts_t              go_deadline;
+  ts_t  [CTX_N-1:0] cut_room;
+
+  assign go_deadline = start_fire && i_start_ctx == i_go_ctx ? i_start_deadline : job[i_go_ctx].deadline;
+
+  always_ff @(posedge i_clk) begin
+    if (i_go_valid) begin
+      go_in_time_q[i_go_ctx] <= go_deadline == '0 || $signed(go_deadline - i_now) > 0;
+    end
+  end
+
+  for (genvar c = 0; c < CTX_N; c++) begin : g_late_checks
+    assign cut_room[c] = job[c].deadline - i_now;
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stop_cut[c] && go_in_time_q[c] |-> !cut_room[c][TS_W-1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        present[c] && bound_ready[c] |-> launch_fits[c] == !late_span[c]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        present[c] && launch_ready[c] && launch_fits[c] |-> !late_row[c]);
+  end
+
+  // Cuts without a plan: before the span is ready, on the span, and of a suspended job before its new
+  // plan, and a cut in the deadline's own cycle
+  c_deadline_cut_before_span_bulk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_cut[0] && !launched[0] && !bound_ready[0] && !launch_ready[0]);
+  c_deadline_cut_before_span_urgent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_cut[URGENT] && !launched[URGENT] && !bound_ready[URGENT] && !launch_ready[URGENT]);
+  c_deadline_cut_on_span_bulk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[0] && bound_ready[0] && !launch_ready[0]);
+  c_deadline_cut_on_span_urgent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_cut[URGENT] && bound_ready[URGENT] && !launch_ready[URGENT]);
+  c_deadline_cut_suspended_without_plan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_cut[0] && launched[0] && !launch_ready[0] && !g_ctx[0].u_ctx.at_first_r);
+  c_deadline_cut_in_deadline_cycle_urgent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[URGENT] && i_now == job[URGENT].deadline);
 
   // Flush at every phase of the bulk job
   c_flush_in_first_iteration :

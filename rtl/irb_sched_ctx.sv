@@ -41,6 +41,8 @@ module irb_sched_ctx
     input logic      i_end_cut,
     input logic      i_launch_ready,
     input logic      i_launch_fits,
+    input logic      i_late_span,
+    input logic      i_late_row,
 
     // Write-back and convergence
     input col_mask_t i_clear_mask,
@@ -106,6 +108,7 @@ module irb_sched_ctx
   logic      [ROWS_W-1:0] discarded_r;
   logic                   replan_r;
   logic                   wb_last_r;
+  logic                   at_first_r;
 
   logic                   end_max;
   logic                   stop_zero;
@@ -149,9 +152,14 @@ module irb_sched_ctx
   assign stop_zero = o_ready && job_r.max_iter == '0;
   assign stop_end = present_r && !stopped_r && (ended_r || end_max || i_end_cut) && flight_nxt == '0;
 
-  // A suspended job is checked only without rows in flight, so that a cut never meets a write-back
-  assign o_stop_cut = o_ready && !i_launched_now && i_launch_ready && !i_launch_fits &&
-      job_r.max_iter != '0 && flight_r == '0 && next_iter_r <= job_r.max_iter;
+  // A waiting job is cut on the plan of its launch row, on the slot's span while its next row is its
+  // first, and on L_row whatever it waits for. A suspended job is checked only without rows in flight,
+  // so that a cut never meets a write-back.
+  logic late;
+
+  assign late = i_late_row || (at_first_r && i_late_span) || (i_launch_ready && !i_launch_fits);
+  assign o_stop_cut = o_ready && !i_launched_now && late && job_r.max_iter != '0 && flight_r == '0 &&
+      next_iter_r <= job_r.max_iter;
   assign o_stop = o_stop_conv || stop_zero || stop_end || o_stop_cut;
 
   // The stop in a cycle without an issue or a boundary cut of ours, which the launch decision uses so
@@ -181,6 +189,7 @@ module irb_sched_ctx
     if (!i_rst_n) begin
       next_pos_r  <= '0;
       next_iter_r <= iter_t'(1);
+      at_first_r  <= 1'b1;
       launched_r  <= 1'b0;
       fresh_r     <= 1'b0;
       ended_r     <= 1'b0;
@@ -190,12 +199,14 @@ module irb_sched_ctx
       if (i_start) begin
         next_pos_r  <= '0;
         next_iter_r <= iter_t'(1);
+        at_first_r  <= 1'b1;
         launched_r  <= 1'b0;
         fresh_r     <= 1'b0;
         ended_r     <= 1'b0;
       end else if (roll) begin
         next_pos_r  <= i_kept_pos;
         next_iter_r <= i_kept_iter;
+        at_first_r  <= i_kept_pos == '0 && i_kept_iter == iter_t'(1);
         ended_r     <= 1'b0;
       end else begin
         if (i_launch) begin
@@ -207,6 +218,7 @@ module irb_sched_ctx
         end
         if (end_max || i_end_cut) ended_r <= 1'b1;
         if (i_issue) begin
+          at_first_r <= 1'b0;
           if (ROW_W'(i_head_pos) == ROW_W'(job_r.m - 1'b1)) begin
             next_pos_r  <= '0;
             next_iter_r <= i_head_iter + 1'b1;
@@ -334,6 +346,12 @@ module irb_sched_ctx
   // Abort only a started job without its go and without rows
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_abort |-> present_r && !i_go && !i_start && flight_r == '0 && !i_launched_now);
+
+  // The first-row flag follows the next row, and no launch goes ahead while a late flag holds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      at_first_r == (next_pos_r == '0 && next_iter_r == iter_t'(1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch |-> !i_late_row && !(at_first_r && i_late_span));
 `endif
 
 `ifndef SYNTHESIS

@@ -2,19 +2,28 @@
 // Each context has its own planner. We keep the plan of the iteration the issuer is in or about to
 // start, and apart from it the first plan after a planner start, which covers the launch row's
 // iteration and serves the launch and the waiting check. A new job may launch before that plan on its
-// table slot's span, the exact first-iteration W_1 - I_1 from empty pipelines.
+// table slot's span, the exact first-iteration W_1 - I_1 from empty pipelines. The late flags tell a
+// waiting job from the cycle after its start that no launch can meet its deadline any more, on the
+// span while its next row is its first and on L_row, the least any plan can be, otherwise.
 module irb_sched_plan
   import irb_pkg::*;
   import irb_sched_pkg::*;
 #(
-    parameter int unsigned CTX_N  = 2,
-    parameter int unsigned VT_W   = 16,
-    parameter int unsigned SPAN_W = 16,
-    parameter int unsigned SLOTS  = 1 << SLOT_W
+    parameter int unsigned CTX_N           = 2,
+    parameter int unsigned VT_W            = 16,
+    parameter int unsigned SPAN_W          = 16,
+    parameter int unsigned SLOTS           = 1 << SLOT_W,
+    parameter int unsigned START_LAT_GF64  = start_lat_of(FIELD_GF64),
+    parameter int unsigned START_LAT_GF256 = start_lat_of(FIELD_GF256)
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input ts_t  i_now,
+
+    // Job start, as the port gives it
+    input ts_t    i_start_deadline,
+    input slot_t  i_start_slot,
+    input field_e i_start_field,
 
     // Jobs and their progress
     input logic     [CTX_N-1:0] i_start,
@@ -48,6 +57,8 @@ module irb_sched_plan
     output logic  [CTX_N-1:0]           o_bound_ready,
     output logic  [CTX_N-1:0]           o_launch_fits,
     output logic                        o_fits,
+    output logic  [CTX_N-1:0]           o_late_span,
+    output logic  [CTX_N-1:0]           o_late_row,
 
     // Plans as the planners make them
     output logic  [CTX_N-1:0]           o_new_valid,
@@ -173,11 +184,14 @@ module irb_sched_plan
         end else if (plan_age_r[c] != 2'd2) begin
           plan_age_r[c] <= plan_age_r[c] + 1'b1;
         end
-        if (plan_valid[c] && first_pend_r[c]) begin
+        // A first plan that arrives after the launch row has issued, as it does behind a launch on the
+        // span, is no launch plan, and a flush would otherwise cut the job on it
+        if (i_first_issue[c]) begin
+          o_launch_have[c] <= 1'b0;
+          first_pend_r[c]  <= 1'b0;
+        end else if (plan_valid[c] && first_pend_r[c]) begin
           o_launch_have[c] <= 1'b1;
           launch_age_r[c]  <= '0;
-        end else if (i_first_issue[c]) begin
-          o_launch_have[c] <= 1'b0;
         end else if (launch_age_r[c] != 2'd2) begin
           launch_age_r[c] <= launch_age_r[c] + 1'b1;
         end
@@ -243,5 +257,44 @@ module irb_sched_plan
       o_launch_fits[c]  <= i_job[c].deadline == '0 || $signed(launch_limit_r[c] - now_ahead_r) >= 0;
     end
   end
+
+  // Late flags, each for its own cycle: a launch in that cycle would write back past the deadline even
+  // on the span, or on L_row. The room is the deadline less that write-back. The start cycle takes the
+  // span flag from the ports, because a go with the start may leave the job only one cycle before
+  // its deadline. The row flag starts a cycle later, when the job is still at its first row.
+  ts_t              start_room;
+  ts_t  [CTX_N-1:0] span_room;
+  ts_t  [CTX_N-1:0] row_room;
+  logic [CTX_N-1:0] late_span_r;
+  logic [CTX_N-1:0] late_row_r;
+
+  always_comb begin
+    start_room = i_start_deadline - ts_t'(i_slot_span[i_start_slot]) - now_ahead_r -
+        ts_t'(1 + (i_start_field == FIELD_GF256 ? START_LAT_GF256 : START_LAT_GF64));
+    for (int c = 0; c < CTX_N; c++) begin
+      span_room[c] = i_job[c].deadline - ts_t'(i_slot_span[i_job[c].slot]) - now_ahead_r -
+          ts_t'(i_job[c].start_lat) - ts_t'(1);
+      row_room[c] = i_job[c].deadline - ts_t'(i_job[c].l_row) - now_ahead_r -
+          ts_t'(i_job[c].start_lat) - ts_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CTX_N; c++) begin
+      if (!i_rst_n) begin
+        late_span_r[c] <= 1'b0;
+        late_row_r[c]  <= 1'b0;
+      end else if (i_start[c]) begin
+        late_span_r[c] <= i_start_deadline != '0 && start_room[TS_W-1];
+        late_row_r[c]  <= 1'b0;
+      end else begin
+        late_span_r[c] <= i_job[c].deadline != '0 && span_room[c][TS_W-1];
+        late_row_r[c]  <= i_job[c].deadline != '0 && row_room[c][TS_W-1];
+      end
+    end
+  end
+
+  assign o_late_span = late_span_r;
+  assign o_late_row  = late_row_r;
 
 endmodule

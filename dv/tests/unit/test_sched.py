@@ -64,8 +64,7 @@ class Bench:
         self.ready = 0
         self.rst_n = 1
         self.issues, self.plans, self.dones = [], [], []
-        self.flushes, self.launches, self.plan_ctx = [], [], []
-        self.span = None
+        self.flushes, self.launches, self.plan_ctx, self.stops = [], [], [], []
         self.slot_span = 0
         self.accepted = None
         irb_unit.check_width(dut.i_tab_row, lay.row_rec_w)
@@ -204,6 +203,9 @@ class Bench:
         if irb_unit.bit(dut.o_launch_valid):
             self.launches.append((c, dut.o_launch_ctx.value.to_unsigned()))
 
+        stop = dut.o_stop.value.to_unsigned()
+        self.stops += [(c, ctx) for ctx in range(2) if (stop >> ctx) & 1]
+
         if irb_unit.bit(dut.o_plan_valid):
             self.plans.append((c, dut.o_plan_iter.value.to_unsigned(), dut.o_plan_start.value.to_unsigned(),
                                dut.o_plan_last_wb.value.to_unsigned()))
@@ -247,11 +249,11 @@ class Bench:
         stop_after we return that many cycles after the accept, done or not.
         """
         self.table, self.slot = table, self.rng.randrange(4)
-        self.slot_span = self.span if self.span is not None else first_span(table, self.lay.pipes)
+        self.slot_span = first_span(table, self.lay.pipes)
         self.conv_at, self.conv = conv_at, None
         self.l_row = l_row(table.q, table.dc_max)
         self.issues, self.plans, self.dones = [], [], []
-        self.flushes, self.launches, self.plan_ctx = [], [], []
+        self.flushes, self.launches, self.plan_ctx, self.stops = [], [], [], []
         self.accepted = None
         for _ in range(64):
             if not wait_ready or (self.ready >> ctx) & 1:
@@ -408,28 +410,25 @@ async def deadline_boundary(dut):
     name = CODES[lay.build][-1]
     table = code_table(name)
     lrow = l_row(table.q, table.dc_max)
+    start_lat = START_LAT[table.q]
     expected = plan(table, lay.pipes, 1, 3, lrow, T_ROW[table.q])
     bench = Bench(dut, lay, random.Random(3))
     await reset(dut, bench)
-    # A span of M L_row, looser than the plan, so a deadline job waits for its plan here
-    bench.span = table.m * lrow
 
     def at(relative):
         # Absolute deadline from the request stamp; the request is accepted in the cycle it is driven
         return lambda stamp: stamp + lead + relative
 
-    # Reference job: how long from the request to I_1 when the launch waits for the first plan, with a
-    # deadline that the plan meets and the bound M L_row does not
+    # Reference job: how long from the request to I_1 with a deadline that the span meets
     w1 = expected.last_wb[0] - expected.first_issue[0]
-    bound = table.m * lrow
-    assert 3 * w1 + 1000 < bound, f"the bound {bound} is too close to W_1 = {w1} for this test"
     issues, plans, done, accepted = await bench.job(table, 0, 1, 1, deadline=lambda stamp: stamp + 3 * w1 + 1000)
     lead = issues[0]["cycle"] - accepted
 
-    # Iteration 2's planned last write-back one cycle past the deadline, then exactly on it
+    # The first iteration one cycle short, so that the job is cut in the cycle it would have launched in;
+    # then iteration 2's planned last write-back one cycle past the deadline, then exactly on it
     w2 = expected.last_wb[1] - expected.first_issue[0]
     cases = [
-        ("first iteration does not fit", at(expected.last_wb[0] - expected.first_issue[0] - 1), 3, 0, 1, 0),
+        ("first iteration does not fit", at(w1 - 1), 3, 0, 1, 0),
         ("second iteration one cycle late", at(w2 - 1), 3, 1, 1, table.m),
         ("second iteration exactly on time", at(w2), 2, 2, 0, 2 * table.m),
     ]
@@ -438,6 +437,9 @@ async def deadline_boundary(dut):
         if issues:
             assert issues[0]["cycle"] - accepted == lead, f"{label}: I_1 came {issues[0]['cycle'] - accepted} " \
                 f"cycles after the start, {lead} in the reference job"
+        else:
+            launch = accepted + lead - 1 - start_lat
+            assert bench.stops == [(launch, 0)], f"{label}: stops {bench.stops}, launch due in cycle {launch}"
         assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (iters, cut, 0, rows), \
             f"{label}: done record {done}"
         assert len(issues) == rows, f"{label}: {len(issues)} rows issued"
@@ -446,9 +448,10 @@ async def deadline_boundary(dut):
 @cocotb.test()
 async def launch_on_span(dut):
     # A new job launches before its first plan when I_1 plus its slot's span is no later than its
-    # deadline, and waits for the plan otherwise
+    # deadline, and is cut in the cycle it would have launched in when the deadline is one cycle earlier
     lay = irb_unit.current_layout()
     table = code_table(CODES[lay.build][0])
+    start_lat = START_LAT[table.q]
     bound = first_span(table, lay.pipes)
     bench = Bench(dut, lay, random.Random(5))
     await reset(dut, bench)
@@ -457,19 +460,61 @@ async def launch_on_span(dut):
     first_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
     assert first_plan > early, f"plan of iteration 1 {first_plan} cycles after the start, I_1 after {early}"
     check_issues(table, lay, 0, 1, 0, issues, plans, done, "launch without a deadline")
-    # The exact span fits a deadline on it; a span 1,000 cycles too long does not fit a deadline 500
-    # cycles past the exact one, so that job waits for its plan, which fits
-    for span, slack, launched_early in ((bound, 0, True), (bound + 1000, 500, False)):
-        label = f"span {span}, deadline I_1 + {bound} {slack:+d}"
-        bench.span = span
+    for slack in (0, -1):
+        label = f"deadline I_1 + {bound} {slack:+d}"
         issues, plans, done, accepted = await bench.job(table, 0, 0, 1,
                                                         deadline=lambda stamp: stamp + early + bound + slack)
-        lead = issues[0]["cycle"] - accepted
-        assert (lead == early) == launched_early, f"{label}: I_1 {lead} cycles after the start, {early} on the bound"
-        if not launched_early:
-            own_plan = min(cycle for cycle, it, _, _ in plans if it == 1) - accepted
-            assert lead > own_plan, f"{label}: I_1 {lead} cycles after the start, before the plan at {own_plan}"
-        check_issues(table, lay, 0, 1, 0, issues, plans, done, label)
+        if slack == 0:
+            assert issues[0]["cycle"] - accepted == early, f"{label}: I_1 {issues[0]['cycle'] - accepted} cycles " \
+                f"after the start, {early} on the span"
+            check_issues(table, lay, 0, 1, 0, issues, plans, done, label)
+            continue
+        launch = accepted + early - 1 - start_lat
+        assert not issues and bench.stops == [(launch, 0)], \
+            f"{label}: {len(issues)} rows issued, stops {bench.stops}, launch due in cycle {launch}"
+        assert not plans, f"{label}: cut in cycle {launch}, after the plan report {plans[0]}"
+        assert (done["iter"], done["cut"], done["rows"]) == (0, 1, 0), f"{label}: done record {done}"
+
+
+@cocotb.test()
+async def deadline_before_span(dut):
+    # A job cut before it launches is cut in the first cycle, from the cycle after its go, in which a
+    # launch would write back past its deadline on the slot's span, also in the cycles before the span
+    # is ready, and so never after its deadline when its go came before the deadline. The sweep takes
+    # goes with the start and a few cycles after it, and deadlines from the cycle after the go to one
+    # past the launch's.
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    start_lat = START_LAT[table.q]
+    span = first_span(table, lay.pipes)
+    bench = Bench(dut, lay, random.Random(31))
+    await reset(dut, bench)
+    reach = 1 + start_lat + span
+    cuts = 0
+    for ctx, go_delay in ((1, 0), (0, 0), (1, 1), (1, 2), (0, 3), (1, 5)):
+        # Launch cycle of the same job without a deadline
+        await bench.job(table, ctx, 0, 1, go_delay=go_delay)
+        launch = bench.launches[0][0] - bench.accepted
+        ks = sorted({*range(go_delay + 1, go_delay + 7), *range(reach - 2, reach + 6), launch + reach - 1,
+                     launch + reach})
+        for k in ks:
+            label = f"context {ctx}, go {go_delay} cycles after the start, deadline {k} cycles after it"
+            issues, _, done, accepted = await bench.job(table, ctx, 0, 1, deadline=lambda stamp: stamp + k,
+                                                        go_delay=go_delay)
+            deadline = accepted + k
+            cut_at = max(accepted + go_delay + 1, deadline + 1 - reach)
+            if accepted + launch < cut_at:
+                assert bench.launches[:1] == [(accepted + launch, ctx)] and len(bench.stops) == 1, \
+                    f"{label}: launches {bench.launches}, stops {bench.stops}"
+                assert (done["iter"], done["cut"]) == (1, 0), f"{label}: done record {done}"
+                continue
+            cuts += 1
+            assert not issues and not bench.launches and bench.stops == [(cut_at, ctx)], \
+                f"{label}: {len(issues)} rows issued, stops {bench.stops}, expected the cut in cycle {cut_at}"
+            assert cut_at <= deadline, f"{label}: cut in cycle {cut_at}, after the deadline {deadline}"
+            assert (done["iter"], done["cut"], done["converged"], done["rows"]) == (0, 1, 0, 0), \
+                f"{label}: done record {done}"
+    assert cuts, "no job was cut"
 
 
 @cocotb.test()
@@ -641,10 +686,10 @@ async def preempt_case(bench, table, lay, bulk_iters, anchor, offset, label, bul
     m, t_row, lrow = table.m, T_ROW[table.q], l_row(table.q, table.dc_max)
     bulk_offset, urgent_offset = 1 % lay.pipes, 0
     bench.table, bench.slot, bench.l_row = table, bench.rng.randrange(4), lrow
-    bench.slot_span = bench.span if bench.span is not None else first_span(table, lay.pipes)
+    bench.slot_span = first_span(table, lay.pipes)
     bench.conv_at, bench.conv = None, None
     bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
-    bench.flushes, bench.launches = [], []
+    bench.flushes, bench.launches, bench.stops = [], [], []
 
     # Starts of both jobs, each taken at once by its idle context, the bulk go with its start
     go = None
@@ -836,8 +881,6 @@ async def preempt_ends(dut):
     expected = plan(table, lay.pipes, 1 % lay.pipes, 3, lrow, T_ROW[table.q])
     bench = Bench(dut, lay, random.Random(23))
     await reset(dut, bench)
-    # A loose span, so the deadline job launches on its plan like the reference job
-    bench.span = table.m * lrow
     w1 = expected.last_wb[0] - expected.first_issue[0]
     issues, _, _, accepted = await bench.job(table, 0, 1 % lay.pipes, 1,
                                              deadline=lambda stamp: stamp + 3 * w1 + 1000)
@@ -850,9 +893,92 @@ async def preempt_ends(dut):
     assert cut_at + 4 < expected.issue[1][-1] - origin + lrow, "iteration 3 starts too late for this test"
     await preempt_case(bench, table, lay, 3, "first", cut_at + 2, "cut at the second boundary",
                        bulk_deadline=lambda stamp: stamp + lead + w2, end="cut")
-    bench.span = None
     await preempt_case(bench, table, lay, 3, "first", table.m + 20, "converging in the flush cycle",
                        end="converged")
+
+
+@cocotb.test()
+async def suspended_cut(dut):
+    # A bulk job suspended by an urgent go is cut while it waits for its new plan: on the span when the
+    # flush dropped every row it had issued, and on L_row when it keeps rows of its first iteration. The
+    # cut comes in the first cycle, from the one after the flush, in which a launch would write back
+    # past the deadline on that bound, before the new plan and no later than the deadline.
+    lay = irb_unit.current_layout()
+    table = code_table(CODES[lay.build][0])
+    m, lrow, start_lat = table.m, l_row(table.q, table.dc_max), START_LAT[table.q]
+    span = first_span(table, lay.pipes)
+    bench = Bench(dut, lay, random.Random(33))
+    await reset(dut, bench)
+    bench.table, bench.slot, bench.l_row = table, 1, lrow
+    bench.slot_span = span
+    bench.conv_at, bench.conv = None, None
+
+    async def run(deadline_after, go_after):
+        # Bulk job with its go at its start, then an urgent job whose go pulses go_after cycles after the
+        # bulk job's I_1; the bulk deadline is deadline_after cycles after that I_1
+        bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
+        bench.flushes, bench.launches, bench.stops = [], [], []
+        go = None
+        for ctx in (0, 1):
+            bench.accepted = None
+            requested = bench.cycle + 1
+            deadline = 0
+            if ctx == 0 and deadline_after is not None:
+                deadline = (NOW_BASE + requested + lead + deadline_after) & 0xFFFFFFFF
+            bench.start_req = dict(ctx=ctx, slot=bench.slot, table=table, max_iter=1, offset=0, deadline=deadline)
+            if ctx == 0:
+                bench.go = 0
+            while bench.accepted is None:
+                await bench.step()
+            if ctx == 0:
+                accepted = bench.accepted
+        for _ in range(20000):
+            bulk = [issue["cycle"] for issue in bench.issues if issue["ctx"] == 0]
+            if go is None and bulk and bench.cycle + 1 == bulk[0] + go_after:
+                go = bench.cycle + 1
+                bench.go = 1
+            await bench.step()
+            if len(bench.dones) == 2:
+                break
+        else:
+            raise AssertionError(f"{len(bench.dones)} done records within 20,000 cycles")
+        for _ in range(4):
+            await bench.step()
+        return accepted, go
+
+    # Reference run for the bulk job's lead from its start to I_1
+    lead = 0
+    accepted, _ = await run(None, 5)
+    lead = next(issue["cycle"] for issue in bench.issues if issue["ctx"] == 0) - accepted
+
+    cases = [
+        ("every row dropped, cut on the span at once", span, 5, span),
+        ("every row dropped, cut on the span later", span + start_lat + 40, 5, span),
+        ("rows kept, cut on L_row", span, span - lrow - start_lat - 20, lrow),
+    ]
+    for label, deadline_after, go_after, bound in cases:
+        accepted, go = await run(deadline_after, go_after)
+        i1 = accepted + lead
+        deadline = i1 + deadline_after
+        f = go + 3
+        where = f"{label}, urgent go in cycle {go}"
+        assert bench.flushes == [f], f"{where}: flushes {bench.flushes}"
+        bulk = [issue for issue in bench.issues if issue["ctx"] == 0]
+        assert bulk and bulk[0]["cycle"] == i1, f"{where}: bulk I_1 not in cycle {i1}"
+        kept = [issue for issue in bulk if issue["cycle"] + lrow <= f]
+        assert all(issue["cycle"] <= go for issue in bulk), f"{where}: a bulk row issued after the go"
+        assert len(kept) < len(bulk) and all(issue["iter"] == 1 for issue in bulk), f"{where}: rows {len(bulk)}"
+        cut_at = max(f + 1, deadline - start_lat - bound)
+        stops = [c for c, ctx in bench.stops if ctx == 0]
+        assert stops == [cut_at], f"{where}: bulk stops {stops}, expected the cut in cycle {cut_at}"
+        assert cut_at <= deadline, f"{where}: cut in cycle {cut_at}, after the deadline {deadline}"
+        replans = [cycle for (cycle, *_), ctx in zip(bench.plans, bench.plan_ctx) if ctx == 0 and cycle > f]
+        assert not replans or replans[0] > cut_at, f"{where}: bulk plan in cycle {replans[0]}, cut in {cut_at}"
+        dones = {done["ctx"]: done for done in bench.dones}
+        want = (1 if kept else 0, 0, 1, len(kept))
+        seen = tuple(dones[0][key] for key in ("iter", "converged", "cut", "rows"))
+        assert seen == want, f"{where}: bulk done record {dones[0]}, {len(kept)} rows kept"
+        assert (dones[1]["iter"], dones[1]["cut"], dones[1]["rows"]) == (1, 0, m), f"{where}: urgent {dones[1]}"
 
 
 @cocotb.test()
@@ -871,7 +997,7 @@ async def go_per_context(dut):
 
     def clear():
         bench.issues, bench.plans, bench.dones, bench.plan_ctx = [], [], [], []
-        bench.flushes, bench.launches = [], []
+        bench.flushes, bench.launches, bench.stops = [], [], []
 
     def seen(ctx):
         return [c for c, launched in bench.launches if launched == ctx] + \
