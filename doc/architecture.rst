@@ -528,17 +528,18 @@ Planner
 Deadline
   Deadlines are absolute cycle times on the timestamp counter, compared modulo 2^32, and a deadline of zero means none.
   Before iteration t starts, it starts only if its planned ``W_t`` is no later than the deadline.
-  A job that waits to launch or to resume is checked in every cycle from the cycle after its go, whether or not its issuer is on it, and it has no row in flight then, so a cut never meets one of its write-backs.
+  A job that waits to launch or to resume is checked in every cycle from the cycle after its go, whichever context the issuer is on, and it has no row in flight then, so a cut never meets one of its write-backs.
   It is cut in the first cycle in which a launch in that cycle would have the last write-back of its launch row's iteration, ``now + 1 + START_LAT + W``, later than the deadline.
-  W is the slot's span while the job's next row is position 0 of iteration 1, the plan of the launch row once it is ready, and L_row otherwise, because no plan is shorter than that.
+  W is the plan of the launch row once that plan is ready. Before that, W is the slot's span while the job's next row is position 0 of iteration 1, and L_row otherwise, because no plan is shorter than L_row.
 
   irb_code gives the scheduler each slot's *span* (``i_slot_span``), the exact ``W_1 - I_1`` of the empty-pipeline plan from position 0, which is the same for every offset, computed when the table loads.
-  The span applies to a new job and to one whose flush dropped every row it had issued, and the cut on it holds from the cycle after the start, because the scheduler makes that check in the start cycle from the start ports.
+  The span serves a new job and a job whose flush dropped every row it had issued.
+  The scheduler makes the cut's check on the span in the start cycle from the start ports, so it holds from the cycle after the start.
   A job that has not launched since its start may also launch on the span, from four cycles after its start, when ``now + 1 + START_LAT + span`` is no later than its deadline (or it has none).
-  A job suspended in the middle of an iteration waits about M + 11 cycles for its new plan, and until then it is cut on L_row.
-  That cut can come later than the exact one but never after the deadline, because the job's dropped rows would have written back by then.
+  Any other suspended job is cut on L_row until its new plan is ready.
+  That cut can come later than the one on the plan would, but not after the deadline, because the flush came before the write-back of a dropped row, which was planned no later than the deadline.
   The core gives a go only in a cycle before the job's deadline, so a job cut before it launches stops in its deadline's cycle at the latest.
-  For example, on the small build an urgent job of C64[142,71] (span 734) that is started with its go in cycle s and has its deadline at s + 5 is cut in s + 1, where a launch would write back last in s + 768.
+  For example, on the small build an urgent job of C64[142,71] (span 734) that is started with its go in cycle s and has its deadline in s + 5 is cut in s + 1, where a launch would write back last in s + 768.
 
   A job that is cut stops there with the deadline-cut status, and irb_dec runs its syndrome pass and packs its decisions from its own context while the other context decodes.
   A job cut at an iteration boundary stops at its last write-back, and a job cut before its first launch completes with zero iterations and the channel hard decisions.
@@ -582,7 +583,7 @@ After a flush           first announcement at f + 3 or later, launch at f + 2 or
 Planning                starts at the job's start, about M + 11 cycles
 Launch bound            the slot's span ``W_1 - I_1`` from irb_code, for a new job's first iteration
 Deadline cut            first cycle from the go + 1 with ``now + 1 + START_LAT + W`` later than the deadline
-W of the cut            span at position 0 of iteration 1, else the launch row's plan, else L_row
+W of the cut            the launch row's plan, before it the span at position 0 of iteration 1, else L_row
 ======================  ================================================================
 
 Unit contracts

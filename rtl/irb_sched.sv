@@ -839,7 +839,7 @@ module irb_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stop_cut[c] && go_in_time_q[c] |-> !cut_room[c][TS_W-1]);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        present[c] && bound_ready[c] |-> launch_fits[c] == !late_span[c]);
+        present[c] && bound_ready[c] && !launch_have[c] |-> launch_fits[c] == !late_span[c]);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         present[c] && launch_ready[c] && launch_fits[c] |-> !late_row[c]);
   end

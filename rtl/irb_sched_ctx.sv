@@ -152,12 +152,12 @@ module irb_sched_ctx
   assign stop_zero = o_ready && job_r.max_iter == '0;
   assign stop_end = present_r && !stopped_r && (ended_r || end_max || i_end_cut) && flight_nxt == '0;
 
-  // A waiting job is cut on the plan of its launch row, on the slot's span while its next row is its
-  // first, and on L_row whatever it waits for. A suspended job is checked only without rows in flight,
-  // so that a cut never meets a write-back.
+  // A waiting job is cut on the plan of its launch row, before that plan on the slot's span while its
+  // next row is its first, and on L_row whatever it waits for. A suspended job is checked only without
+  // rows in flight, so that a cut never meets a write-back.
   logic late;
 
-  assign late = i_late_row || (at_first_r && i_late_span) || (i_launch_ready && !i_launch_fits);
+  assign late = i_launch_ready ? !i_launch_fits || i_late_row : i_late_row || (at_first_r && i_late_span);
   assign o_stop_cut = o_ready && !i_launched_now && late && job_r.max_iter != '0 && flight_r == '0 &&
       next_iter_r <= job_r.max_iter;
   assign o_stop = o_stop_conv || stop_zero || stop_end || o_stop_cut;
@@ -347,11 +347,10 @@ module irb_sched_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_abort |-> present_r && !i_go && !i_start && flight_r == '0 && !i_launched_now);
 
-  // The first-row flag follows the next row, and no launch goes ahead while a late flag holds
+  // The first-row flag follows the next row, and no launch goes ahead while its bound is late
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       at_first_r == (next_pos_r == '0 && next_iter_r == iter_t'(1)));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch |-> !i_late_row && !(at_first_r && i_late_span));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> !late);
 `endif
 
 `ifndef SYNTHESIS

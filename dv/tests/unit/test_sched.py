@@ -495,6 +495,8 @@ async def deadline_before_span(dut):
         # Launch cycle of the same job without a deadline
         await bench.job(table, ctx, 0, 1, go_delay=go_delay)
         launch = bench.launches[0][0] - bench.accepted
+        dut._log.info(f"context {ctx}, go {go_delay} cycles after the start: launch {launch - go_delay} cycles after "
+                      "the go")
         ks = sorted({*range(go_delay + 1, go_delay + 7), *range(reach - 2, reach + 6), launch + reach - 1,
                      launch + reach})
         for k in ks:
