@@ -538,7 +538,7 @@ Deadline
   A job that has not launched since its start may also launch on the span, from four cycles after its start, when ``now + 1 + START_LAT + span`` is no later than its deadline (or it has none).
   Any other suspended job is cut on L_row until its new plan is ready.
   That cut can come later than the one on the plan would, but not after the deadline, because the flush came before the write-back of a dropped row, which was planned no later than the deadline.
-  The core gives a go only in a cycle before the job's deadline, so a job cut before it launches stops in its deadline's cycle at the latest.
+  The core must give a go only in a cycle before the job's deadline (interface specification, Deadlines of waiting jobs), and then a job cut before it launches stops in its deadline's cycle at the latest.
   For example, on the small build an urgent job of C64[142,71] (span 734) that is started with its go in cycle s and has its deadline in s + 5 is cut in s + 1, where a launch would write back last in s + 768.
 
   A job that is cut stops there with the deadline-cut status, and irb_dec runs its syndrome pass and packs its decisions from its own context while the other context decodes.

@@ -820,11 +820,14 @@ module irb_sched
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stop_cut[URGENT] && launch_fits_q[URGENT]);
 
   // A waiting job whose go came before its deadline is cut no later than the deadline's cycle. The
-  // span flag agrees with the launch's own check on the span, and a launch row's plan that fits leaves
-  // the row flag clear.
+  // span flag agrees with the launch's own check on the span, which lags the plan's arrival and its
+  // clearing by two cycles, and a launch row's plan that fits leaves the row flag clear.
   logic [CTX_N-1:0] go_in_time_q;
   ts_t              go_deadline;
   ts_t  [CTX_N-1:0] cut_room;
+  logic [CTX_N-1:0] launch_have_q;
+  logic [CTX_N-1:0] launch_have_q2;
+  logic [CTX_N-1:0] launch_had;
 
   assign go_deadline = start_fire && i_start_ctx == i_go_ctx ? i_start_deadline : job[i_go_ctx].deadline;
 
@@ -832,14 +835,18 @@ module irb_sched
     if (i_go_valid) begin
       go_in_time_q[i_go_ctx] <= go_deadline == '0 || $signed(go_deadline - i_now) > 0;
     end
+    launch_have_q  <= launch_have;
+    launch_have_q2 <= launch_have_q;
   end
+
+  assign launch_had = launch_have | launch_have_q | launch_have_q2;
 
   for (genvar c = 0; c < CTX_N; c++) begin : g_late_checks
     assign cut_room[c] = job[c].deadline - i_now;
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stop_cut[c] && go_in_time_q[c] |-> !cut_room[c][TS_W-1]);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        present[c] && bound_ready[c] && !launch_have[c] |-> launch_fits[c] == !late_span[c]);
+        present[c] && bound_ready[c] && !launch_had[c] |-> launch_fits[c] == !late_span[c]);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         present[c] && launch_ready[c] && launch_fits[c] |-> !late_row[c]);
   end
