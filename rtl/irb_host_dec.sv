@@ -92,6 +92,7 @@ module irb_host_dec
   logic [HARQ_PROCS-1:0] lock_r;
   logic go_seen_r;
   logic due_r;
+  logic go_late_r;
   logic passed_r;
 
   logic go_pend_r;
@@ -140,7 +141,10 @@ module irb_host_dec
   assign start_cancel = sample_fail && start_valid_r && !start_take;
   assign abort_issue = sample_fail && (started_r || start_take);
 
-  assign go_issue = go_pend_r && (started_r || start_take) && !job_passed && !out_valid_r &&
+  // The core sees the go a cycle after its issue, so a memory job's go is held back from the cycle
+  // before its deadline, and the job ends at the deadline instead
+  assign go_issue = go_pend_r && (started_r || start_take) && !job_passed &&
+      !(go_late_r && !harq_desc_r.src_stream) && !out_valid_r &&
       (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
 
   always_ff @(posedge i_clk) begin
@@ -237,12 +241,14 @@ module irb_host_dec
       {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
   assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
 
-  // Deadline reached, registered from the dispatch on
+  // Deadline reached, and reached by the next cycle, registered from the dispatch on
   always_ff @(posedge i_clk) begin
     if (i_disp) begin
-      due_r <= ts_due_next(i_disp_desc.deadline, i_now);
+      due_r     <= ts_due_next(i_disp_desc.deadline, i_now);
+      go_late_r <= ts_due_next(i_disp_desc.deadline, i_now + 1'b1);
     end else begin
-      due_r <= ts_due_next(harq_desc_r.deadline, i_now);
+      due_r     <= ts_due_next(harq_desc_r.deadline, i_now);
+      go_late_r <= ts_due_next(harq_desc_r.deadline, i_now + 1'b1);
     end
   end
 
@@ -334,6 +340,11 @@ module irb_host_dec
   a_dispatch_before_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disp && !i_disp_desc.src_stream |-> !disp_due);
+
+  // The core's go comes before a memory job's deadline
+  a_core_go_before_deadline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      core_go_r && !harq_desc_r.src_stream |-> !due_r);
 
   a_passed_no_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r |-> !go_pend_r && !started_r && !core_go_r);
