@@ -19,9 +19,16 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 
 # Port delays
-# 30% of the period is left outside for setup, and 20 ps stands for the neighbour's clock-to-output
+# 30 % of the period is left outside for setup. An output holds until 20 ps after the edge, the
+# neighbour's clock-to-output, which is what every input assumes of its driver.
 set non_clock_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * 0.3}] -clock core_clock {*}$port_reference $non_clock_inputs
 set_input_delay -min 20 -clock core_clock {*}$port_reference $non_clock_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] -clock core_clock {*}$port_reference [all_outputs]
-set_output_delay -min 20 -clock core_clock {*}$port_reference [all_outputs]
+set_output_delay -min -20 -clock core_clock {*}$port_reference [all_outputs]
+
+# Port drive and load
+# The platform's own figures for synthesis (ABC_DRIVER_CELL and ABC_LOAD_IN_FF): a BUFx2 drives every
+# input, and every output carries 3.898 fF.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
+set_load 3.898 [all_outputs]
