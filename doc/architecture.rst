@@ -843,6 +843,30 @@ The macros have a read clock and a write clock, both tied to ``i_clk``, and a wr
 Their simulation models in ``rtl/models`` are our own, because the platform's Verilog model ORs the written word into the old one, and the synthesis flow takes the LEF and Liberty views listed in ``syn/config.mk`` instead of the models.
 The macro catalogues of both wrappers and the rule that picks a macro are constant functions of ``irb_ram_pkg``, which ``irb_ram_sp`` reaches through ``irb_ram_array``.
 
+``irb_ram_array`` is the array under ``irb_ram_sp`` without its write buffer and output register: one access per cycle (``i_en``, with ``i_we`` for a write), and a read returns its word in the next cycle.
+It is used on its own only where reads and writes never meet, as in irb_code's row memories (see irb_code row reads).
+
+irb_code row reads
+~~~~~~~~~~~~~~~~~~
+
+Each table slot keeps its rows in one ``irb_ram_array``, read by the scheduler's table port (``i_tab_req``, ``i_tab_slot``, ``i_tab_pos``) and by the pass port that irb_code_arb shares between the syndrome pass and irb_enc.
+Both ports take their requests into registers, and the row memory is read in the next cycle from those registers alone.
+The memory's output, picked by slot, drives ``o_tab_row`` and ``o_tab_cols`` in the cycle after that read, so a table row still arrives two cycles after its request and no input of either port reaches the memory or an output in its own cycle.
+
+The scheduler's reads always win the memory.
+A pass request is acknowledged when the pass hold, a register for one request, is empty or is being read, so ``o_pass_ack`` depends only on ``i_pass_req`` and on flip-flops.
+The hold is read in the first cycle in which the registered table request is not for its slot, and its row comes with ``o_pass_rvalid`` in the next cycle.
+Rows come back in ack order, and irb_code_arb keeps the owners of the at most two acknowledged rows that have not come back and hands each row to its owner.
+
+A pass read that meets no table read of its slot gets its row two cycles after its ack, as a table read does.
+One that meets table reads is acknowledged at once and waits in the hold, and its row comes in the same cycle as it would if the ack had waited for the slot to be free.
+For example, with the scheduler reading the pass's slot in cycles 10 to 12 and a pass request from cycle 10 on, the request is acknowledged in 10, the hold is read in 14 and the row comes in 15.
+A port that held back its ack until the slot was free would acknowledge in 13 and give the row in 15 as well.
+With both clients of irb_code_arb waiting, the client picked at the ack can differ from the one picked when the slot frees, so the two clients' rows can come in the other order.
+
+Loader writes go straight to the array.
+Reads of the slot being loaded are dropped, so a write never meets a read and the row memories need no write buffer.
+
 irb_dma buffers
 ~~~~~~~~~~~~~~~
 

@@ -1,7 +1,8 @@
 // Code table store: four slots in two banks, their loader and their read ports
 // Every slot has its own row memory (one word per row record, in host order) and its own
 // column map, so a load writes only its slot's memories and reads of the other slots go on.
-// The scheduler's row reads win the row memory over the syndrome pass, which waits for an ack.
+// Both row ports enter registers and read the row memory in the next cycle. The scheduler's reads
+// win it, and a pass read waits in a one-row hold until the scheduler leaves its slot alone.
 module irb_code
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -117,10 +118,16 @@ module irb_code
 
   // Read pipelines
   logic                                                 live_r;
-  logic                                                 pass_block;
-  logic      [       1:0]                               pass_ack_r;
+  logic                                                 tab_req_r;
+  row_idx_t                                             tab_pos_r;
   slot_t     [       1:0]                               tab_slot_r;
-  slot_t     [       1:0]                               pass_slot_r;
+  logic                                                 hold_valid_r;
+  slot_t                                                hold_slot_r;
+  row_idx_t                                             hold_pos_r;
+  logic                                                 hold_read;
+  logic                                                 hold_free;
+  logic                                                 pass_rd_r;
+  slot_t                                                pass_slot_r;
   slot_t     [       1:0]                               col_slot_r;
   row_word_t                                            tab_word;
   row_word_t                                            pass_word;
@@ -180,37 +187,39 @@ module irb_code
       .o_row_wr_cols   (row_wr_cols)
   );
 
-  assign load_take  = i_load_valid && o_load_ready;
+  assign load_take = i_load_valid && o_load_ready;
 
-  // Read arbitration per slot
-  assign pass_block = i_tab_req && i_tab_slot == i_pass_slot;
+  // Read arbitration per slot, from registers only
+  assign hold_read = hold_valid_r && !(tab_req_r && tab_slot_r[0] == hold_slot_r);
+  assign hold_free = !hold_valid_r || hold_read;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic     row_rd_en;
+    logic     row_wr_en;
     row_idx_t row_rd_addr;
     logic     col_rd_en;
     col_t     col_rd_addr;
 
-    // The loader owns its slot's memories, so other reads of that slot are dropped
+    // The loader owns its slot's memories, so other reads of that slot are dropped. Loader writes
+    // therefore never meet a read, and the row memory needs no write buffer.
     assign slot_loading[s] = loading && load_slot == slot_t'(s);
-    assign tab_hit[s] = i_tab_req && i_tab_slot == slot_t'(s);
-    assign pass_hit[s] = o_pass_ack && i_pass_slot == slot_t'(s);
+    assign tab_hit[s] = tab_req_r && tab_slot_r[0] == slot_t'(s);
+    assign pass_hit[s] = hold_read && hold_slot_r == slot_t'(s);
 
     assign row_rd_en = (tab_hit[s] || pass_hit[s]) && !slot_loading[s];
-    assign row_rd_addr = tab_hit[s] ? i_tab_pos : i_pass_pos;
+    assign row_wr_en = row_wr && slot_loading[s];
+    assign row_rd_addr = tab_hit[s] ? tab_pos_r : hold_pos_r;
 
-    irb_ram_sp #(
+    irb_ram_array #(
         .DEPTH(M_MAX),
         .WIDTH(ROW_WORD_W)
     ) u_rows (
         .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_rd_en  (row_rd_en),
-        .i_rd_addr(row_rd_addr),
-        .o_rd_data(row_rd_data[s]),
-        .i_wr_en  (row_wr && slot_loading[s]),
-        .i_wr_addr(row_wr_pos),
-        .i_wr_data({row_wr_row, row_wr_cols})
+        .i_en     (row_rd_en || row_wr_en),
+        .i_we     (row_wr_en),
+        .i_addr   (row_wr_en ? row_wr_pos : row_rd_addr),
+        .i_wr_data({row_wr_row, row_wr_cols}),
+        .o_rd_data(row_rd_data[s])
     );
 
     assign col_rd_en   = slot_loading[s] ? colmap_rd : i_col_req && i_col_slot == slot_t'(s);
@@ -231,33 +240,43 @@ module irb_code
     );
   end
 
-  // Two-cycle read pipelines
+  // Row reads. A request is registered here and reads the row memory in the next cycle, whose
+  // output is the port, so the row still arrives two cycles after its request.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r     <= 1'b0;
-      pass_ack_r <= '0;
+      live_r       <= 1'b0;
+      tab_req_r    <= 1'b0;
+      hold_valid_r <= 1'b0;
+      pass_rd_r    <= 1'b0;
     end else begin
-      live_r     <= 1'b1;
-      pass_ack_r <= {pass_ack_r[0], o_pass_ack};
+      live_r       <= 1'b1;
+      tab_req_r    <= i_tab_req;
+      hold_valid_r <= o_pass_ack || !hold_free;
+      pass_rd_r    <= hold_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tab_slot_r  <= {tab_slot_r[0], i_tab_slot};
-    pass_slot_r <= {pass_slot_r[0], i_pass_slot};
-    col_slot_r  <= {col_slot_r[0], i_col_slot};
+    tab_pos_r  <= i_tab_pos;
+    tab_slot_r <= {tab_slot_r[0], i_tab_slot};
+    col_slot_r <= {col_slot_r[0], i_col_slot};
+    if (o_pass_ack) begin
+      hold_slot_r <= i_pass_slot;
+      hold_pos_r  <= i_pass_pos;
+    end
+    if (hold_read) pass_slot_r <= hold_slot_r;
   end
 
   // No ack in reset or in the first cycle after it, when the request input may be anything
-  assign o_pass_ack = i_rst_n && live_r && i_pass_req && !pass_block;
+  assign o_pass_ack = i_rst_n && live_r && i_pass_req && hold_free;
 
   assign tab_word = row_rd_data[tab_slot_r[1]];
-  assign pass_word = row_rd_data[pass_slot_r[1]];
+  assign pass_word = row_rd_data[pass_slot_r];
   assign col_word = col_rd_data[col_slot_r[1]];
 
   assign o_tab_row = tab_word.row;
   assign o_tab_cols = tab_word.cols;
-  assign o_pass_rvalid = i_rst_n && pass_ack_r[1];
+  assign o_pass_rvalid = i_rst_n && pass_rd_r;
   assign o_pass_row = pass_word.row;
   assign o_pass_cols = pass_word.cols;
   assign o_col_bank = col_word.bank;
@@ -306,6 +325,11 @@ module irb_code
 
   a_tab_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tab_req |-> 32'(i_tab_pos) < M_MAX);
+
+  // The registered read of a request still finds its slot out of a load
+  a_tab_read_not_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tab_req_r |-> !slot_loading[tab_slot_r[0]])
+  else $error("irb_code: scheduler read of the slot being loaded");
 
   // No hold rule on the pass request here. irb_code_arb turns to the syndrome pass while an irb_enc
   // request waits, and it checks that each of its clients holds its own request.

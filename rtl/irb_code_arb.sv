@@ -2,8 +2,8 @@
 module irb_code_arb
   import irb_pkg::*;
 #(
-    localparam int unsigned CLIENTS  = 2,
-    localparam int unsigned CODE_LAT = 2
+    localparam int unsigned CLIENTS     = 2,
+    localparam int unsigned OWNER_DEPTH = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -74,31 +74,49 @@ module irb_code_arb
     if (o_pass_req && i_pass_ack) o_row_ack[row_pick] = 1'b1;
   end
 
-  // Response owners, in flight for the port's fixed latency
-  logic [CODE_LAT-1:0]               owner_valid_r;
-  logic [CODE_LAT-1:0][CLIENT_W-1:0] owner_r;
+  // Response owners. irb_code answers in ack order, and a row waits at most in its hold and its
+  // read, so no more than two acks are unanswered.
+  localparam int unsigned OWNER_PTR_W = $clog2(OWNER_DEPTH);
+
+  typedef logic [OWNER_PTR_W-1:0] owner_ptr_t;
+  typedef logic [OWNER_PTR_W:0] owner_cnt_t;
+
+  logic       [OWNER_DEPTH-1:0][CLIENT_W-1:0] owner_r;
+  owner_ptr_t                                 owner_rd_r;
+  owner_ptr_t                                 owner_wr_r;
+  owner_cnt_t                                 owner_cnt_r;
+  logic                                       owner_push;
+
+  assign owner_push = o_pass_req && i_pass_ack;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owner_valid_r <= '0;
+      owner_rd_r  <= '0;
+      owner_wr_r  <= '0;
+      owner_cnt_r <= '0;
     end else begin
-      owner_valid_r <= {owner_valid_r[CODE_LAT-2:0], o_pass_req && i_pass_ack};
+      if (owner_push) owner_wr_r <= owner_wr_r + 1'b1;
+      if (i_pass_rvalid) owner_rd_r <= owner_rd_r + 1'b1;
+      owner_cnt_r <= owner_cnt_r + owner_cnt_t'(owner_push) - owner_cnt_t'(i_pass_rvalid);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    owner_r <= {owner_r[CODE_LAT-2:0], row_pick};
+    if (owner_push) owner_r[owner_wr_r] <= row_pick;
   end
 
   always_comb begin
     o_row_rvalid = '0;
-    if (i_pass_rvalid) o_row_rvalid[owner_r[CODE_LAT-1]] = 1'b1;
+    if (i_pass_rvalid) o_row_rvalid[owner_r[owner_rd_r]] = 1'b1;
   end
 
 `ifndef SYNTHESIS
-  // Every response belongs to an ack two cycles earlier
+  // Every response belongs to an earlier ack, and the owners never overflow
+  a_owner_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_rvalid |-> owner_cnt_r != '0);
+  a_owner_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pass_rvalid == owner_valid_r[CODE_LAT-1]);
+      owner_push && !i_pass_rvalid |-> owner_cnt_r < owner_cnt_t'(OWNER_DEPTH));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_col_ack));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_row_ack));
 

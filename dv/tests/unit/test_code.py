@@ -339,7 +339,11 @@ def corrupted_cases(table, lay, rng):
 # Reader of the three row and column ports
 
 class Reader:
-    """Random reads of the readable slots on the tab, pass and column ports, checked at latency 2."""
+    """Random reads of the readable slots on the tab, pass and column ports.
+
+    Tab and column rows are checked two cycles after their request. A pass request is taken into a
+    one-row hold when the hold is empty or being read, and the hold is read in the first cycle after
+    one in which the tab port did not request its slot, with the row one cycle after that read."""
 
     def __init__(self, lay, rng, rate=0.5):
         self.lay, self.rng, self.rate = lay, rng, rate
@@ -355,6 +359,8 @@ class Reader:
         self.pass_due = {}
         self.pass_req = None
         self.tab = None
+        self.tab_before = None
+        self.hold = None
 
     def drive(self, bench):
         rng, bus = self.rng, bench.bus
@@ -429,15 +435,21 @@ class Reader:
             self.due[("tab", cycle + 2)] = (self.tables[self.tab[0]], *self.tab)
         if self.col is not None:
             self.due[("col", cycle + 2)] = (self.tables[self.col[0]], *self.col)
+        hold_read = self.hold is not None and self.tab_before != self.hold[1]
+        if hold_read:
+            self.pass_due[cycle + 1] = self.hold
         ack = bus.get("o_pass_ack")
-        want_ack = int(self.pass_req is not None and not (self.tab is not None and self.tab[0] == self.pass_req[0]))
+        want_ack = int(self.pass_req is not None and (self.hold is None or hold_read))
         assert ack == want_ack, f"cycle {cycle}: o_pass_ack {ack}, expected {want_ack}"
+        if hold_read:
+            self.hold = None
         if ack:
             # A request held since before its slot was withdrawn for a reload reads the old table
             slot = self.pass_req[0]
             table = self.tables[slot] if slot in self.tables else self.withdrawn[slot]
-            self.pass_due[cycle + 2] = (table, *self.pass_req)
+            self.hold = (table, *self.pass_req)
             self.pass_req = None
+        self.tab_before = None if self.tab is None else self.tab[0]
 
 
 # Load port
@@ -517,9 +529,10 @@ class CodeBench:
         self.valid = {}
 
     async def quiet(self, slot):
-        """Lets reads of a slot drain before it loads; a pass request is held until its ack."""
-        await self.bench.until(lambda: self.reader.pass_req is None or self.reader.pass_req[0] != slot, 100,
-                               "pass ack")
+        """Lets reads of a slot drain before it loads; a pass request is held until its ack and read."""
+        reader = self.reader
+        await self.bench.until(lambda: (reader.pass_req is None or reader.pass_req[0] != slot)
+                               and (reader.hold is None or reader.hold[1] != slot), 100, "pass read")
         await self.bench.cycles(3)
 
     def read_fault(self, addr, length):
