@@ -1414,6 +1414,9 @@ On the QAM RTL the lowest port-to-port path of irb_harq is +567.0 ps (``i_rst_n`
 The rows of irb_chan and irb_code were run again with the 19-bit reciprocal (``SYNTH_TOPS="irb_chan irb_code" make synth BUILDS=large``, 17 minutes for both).
 irb_chan went from 83,942 to 84,285 cells and its worst slack from +711.0 to +633.9 ps, on the same squarer path, which the change does not touch, and its wider reciprocal multiply (``e2_prod_hi_r``) has +750.3 ps.
 irb_code went from 180,511 to 181,573 cells with 360 more constant flip-flops and its worst slack from +584.2 to +582.4 ps, and its lowest port-to-port path is now +717.5 ps (``i_rst_n`` to ``o_rd_req_valid``).
+irb_code's last row has its row ports registered (see irb_code row reads and Paths between units), run with ``SYNTH_TOPS=irb_code make synth BUILDS=large`` in 14 minutes.
+Its row memories lose the write buffers and output registers of ``irb_ram_sp``, so it drops to 136,349 cells and 33,036 um2, and its worst path is still the column map read (+579.2 ps), which the change does not touch.
+The unchanged RTL gave the ``recip`` row again on the current constraint.
 irb_dma has three: before its register-file RAMs, after them (``RAMs``), and last with its write request buffers.
 irb_sched's last three rows are with its convergence input registered (``conv``), then with its table request made from registers alone (``table``, see Planner), and then with the go held inside the unit (see below).
 Registering the convergence removed the failing path of the flush row, but the go of either context still reached the table port through the issue and the leave, and failed by more in that run.
@@ -1447,7 +1450,8 @@ irb_harq            187,903  26,575     +567.0 ps    +3.7 ps     result detail (
 irb_enc             67,500   9,298      +709.8 ps    +2.6 ps     job ready (output) from the reset (input)
 irb_code (before)   157,722  34,050     +546.3 ps    +2.6 ps     row table macro address
 irb_code (1.0)      159,853  35,462     +546.3 ps    +1.4 ps     row table macro address
-irb_code            181,573  39,068     +582.4 ps    +1.4 ps     column map RAM read data
+irb_code (recip)    181,573  39,068     +582.4 ps    +1.4 ps     column map RAM read data
+irb_code            136,349  33,036     +579.2 ps    +1.4 ps     column map RAM read data
 irb_sched (before)  150,018  19,841     -236.9 ps    +2.6 ps     prepare row (output) from write-back row (input)
 irb_sched (flat)    162,005  21,638     +85.4 ps     not run     table position (output) from the urgent go (input)
 irb_sched (flush)   160,784  21,787     -15.5 ps     not run     table position (output) from convergence (input)
@@ -1458,12 +1462,13 @@ irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check 
 irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
-The levels with black boxes give these worst setup slacks (netlist timing, no hold check):
+The levels with black boxes give these worst setup slacks (netlist timing, no hold check).
+irb_top's row is with the pass-row owners of irb_code_arb kept in ack order (see irb_code row reads), run with ``SYNTH_TOPS=irb_top make synth`` on both builds, and before that its worst path was the table-slot arbiter's owner register (+2,103 ps).
 
 ===========================================  ===========  ==========================================
 Level, build                                 Setup slack  Worst setup endpoint
 ===========================================  ===========  ==========================================
-irb_top, large and small                     +2,103 ps    table-slot arbiter owner register
+irb_top, large and small                     +1,416 ps    pass-row owner of irb_code_arb from the reset
 irb_core, large (with irb_smp_store)         +739 ps      init ready (output) from the go context (input)
 irb_core, small                              +766 ps      init ready (output) from the go context (input)
 irb_pipe, large                              +991 ps      decision columns (output)
@@ -1665,6 +1670,28 @@ irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep, irb_dec and i
 irb_harq's and irb_dma's rows come from their own runs of the same flow steps with an OpenSTA report of the same paths, before ``syn/port_paths.tcl`` was part of ``make synth``, and irb_sched's from a check of its flattened netlist that found no path from an input to an output.
 Every listed path closes with more than 500 ps, so none of them is registered.
 The closest is irb_out's beat ready, which answers the context of the offered beat with the state of that context's buffer.
+irb_code's rows are from release 1.0's RTL. Its row ports are now registered (see Paths between units), so ``i_tab_req``, ``i_tab_slot`` and ``i_pass_slot`` no longer reach ``o_pass_ack``, and its only port-to-port paths are those from the reset and ``i_pass_req`` to ``o_pass_ack`` (+739.8 ps).
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+Each unit is timed with 30 % of the period outside every port, so a path from a register in one unit to a register in its neighbour closes in both runs as long as each side stays inside the 70 % that the other side's run gives it.
+When both sides use more than that, the two runs together allow the path up to 140 % of the period, and only a run that times the units together finds it.
+We fix such a path by making one end of it leave from a register or enter one, in the unit where that moves no event.
+
+The scheduler's table request was the first such path.
+``o_tab_pos`` leaves irb_sched through the planners' requests and the port choice at 990 ps (the irb_sched row, +564.4 ps against the 1,555.4 ps it may take).
+irb_code took ``i_tab_slot`` and ``i_tab_req`` through the per-slot choice to the row memory's address with +701.1 ps from its 666.6 ps input delay on the unchanged RTL and the current constraint, so the inputs had to arrive by 1,367.7 ps, and joined to the scheduler the path had about +378 ps before wires and clock tree.
+irb_code now registers the table request and reads the row memory in the next cycle, with the memory's output as the port (see irb_code row reads), so the row still arrives two cycles after its request.
+The table inputs are required at 2,175.1 ps (``i_tab_req``) and 2,201.6 ps (``i_tab_slot``, ``i_tab_pos``), which leaves the joined path about +1,185 ps.
+``o_tab_row`` and ``o_tab_cols`` arrive at 378.9 ps as before, from the slot choice of the row, and the macro's own output (218 ps after the clock) is earlier than that.
+The pass rows (``o_pass_row``, ``o_pass_cols``) arrive at 377.3 ps, so every row output stays well inside the 666.6 ps that the runs of irb_sched, irb_dec and irb_enc assume at their inputs.
+
+The second was a loop through four units in one cycle.
+irb_code acknowledged a pass read only when the scheduler's table request of the same cycle was not for its slot, and irb_code_arb passed that ack on to the syndrome pass of irb_dec or to irb_enc's parity, so a path ran from the scheduler's port logic through irb_code and irb_code_arb into the clients' row counters.
+irb_code_arb is synthesized only inside irb_top's level, where all of these ends are black boxes, so no run timed it.
+The pass hold takes the scheduler out of that loop, because ``o_pass_ack`` now depends only on ``i_pass_req`` and on flip-flops, and the clients' requests leave from their own registers.
+No cycle moved at irb_code's ports, at irb_sched's or at the clients', except the ack of a pass read that meets table reads of its slot, which now comes as soon as the hold is free, while its row comes in the same cycle as before.
 
 Area reductions
 ~~~~~~~~~~~~~~~
@@ -1697,9 +1724,9 @@ Layout
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
 ``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
-Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (159,853) and irb_host (113,599).
+Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (136,349) and irb_host (113,599).
 Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.
-They are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps, see Slack floor), and the levels above the units and the whole top of either build are not laid out either.
+They are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +579.2 and +562.7 ps, see Slack floor), and the levels above the units and the whole top of either build are not laid out either.
 irb_enc is laid out at the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
 
 Port delays
