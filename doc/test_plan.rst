@@ -173,6 +173,12 @@ test_preempt.py        urgent arrival in every phase of a bulk job, preemption n
 test_deadline.py       a suspended bulk job whose deadline passes, deadlines at an iteration's decision point in
                        both contexts, bulk and urgent jobs whose deadline passes while they wait for their
                        dispatch, deadlines swept over the dispatch, the sample stage and the go
+test_deadline_cut.py   two decodes on one doorbell in each context without back-pressure, a one-iteration job
+                       and a job behind it whose samples load meanwhile and whose deadline falls 1 to 500 cycles
+                       after the first job's stop, within four cycles of its own go or between its planned
+                       write-backs: DEADLINE_PASSED at the deadline when the go cannot come before it, otherwise
+                       STOP_TS not after the deadline, an urgent END_TS within 64 cycles of it, and the record
+                       and output of the model run for the iterations that the deadline lets start
 test_harq.py           a retransmission queued behind the job that writes its process, within one ring and across
                        the rings with slow B responses, an urgent combining job's start latency, write-back and
                        combining on a GF(64) code of odd length (C64[101,51] small, the weight-7 code large),
