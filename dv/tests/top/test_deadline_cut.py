@@ -106,6 +106,14 @@ def planned_offset(bench, job, table):
     raise AssertionError(f"{job}: STOP_TS - START_TS is {span}, which no pipeline offset of the planner gives")
 
 
+def stop_by_deadline(deadline):
+    def check(bench, job):
+        record = job.record
+        bench.expect(job, not ts_later(record.stop, deadline),
+                     f"STOP_TS {record.stop} is {ts_diff(record.stop, deadline)} cycles after the deadline {deadline}")
+    return check
+
+
 def expect_cut(table, iterations, deadline, writebacks, urgent):
     """The second job of a pair against the rule that an iteration starts only when its planned last
     write-back is not later than the deadline, with `iterations` the count that rule allows from the
@@ -114,8 +122,7 @@ def expect_cut(table, iterations, deadline, writebacks, urgent):
         record = job.record
         if record.error:
             return
-        bench.expect(job, not ts_later(record.stop, deadline),
-                     f"STOP_TS {record.stop} is {ts_diff(record.stop, deadline)} cycles after the deadline {deadline}")
+        stop_by_deadline(deadline)(bench, job)
         if urgent:
             bench.expect(job, not ts_later(record.end, (deadline + OVERRUN_LIMIT) % 2**32),
                          f"END_TS {record.end} is {ts_diff(record.end, deadline)} cycles after the deadline "
@@ -185,7 +192,7 @@ async def pair_sweep(dut, queue, seed):
         if not ts_later(deadline, (posted + go_at) % 2**32):
             # The go comes only in a cycle before the deadline
             second.expect_error = (PASSED, PASSED_LOADED)
-            second.checks.append(Bench.check_waiting_end)
+            second.checks += [Bench.check_waiting_end, stop_by_deadline(deadline)]
         else:
             iterations = sum(1 for w in writebacks if not ts_later((posted + start_at + w) % 2**32, deadline))
             cuts += iterations < SECOND_ITER
