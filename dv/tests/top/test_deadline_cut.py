@@ -22,8 +22,11 @@ CODES = {"small": "c64_142_small", "large": "c64_378_large"}
 SWEEP = {"small": (1, 2, 3, 4, 5, 8, 16, 40, 100, 250, 500),
          "large": (1, 2, 3, 5, 8, 40, 250, 500)}
 
-# Deadlines after the second job's go, which is START_TS - 7 - START_LAT of the uncut reference
+# Deadlines after the second job's go. Its first row comes LAUNCH_AFTER_GO + START_LAT after the go
+# (microarchitecture specification, Urgent start path), so the go is placed that far before the START_TS of
+# the uncut reference.
 GO_POINTS = (0, 1, 2, 4)
+LAUNCH_AFTER_GO = 7
 
 # Fixed read latency and no back-pressure, so a pair's timing after its doorbell repeats exactly
 READ_LATENCY = 8
@@ -68,8 +71,8 @@ def unconverged_job(bench, label, table, max_iter, **options):
     raise AssertionError(f"{label}: every frame converges within {max_iter} iterations")
 
 
-async def run_pair(bench, table, queue, label, deadline_at=None):
-    """A one-iteration job and a three-iteration job behind it, on one doorbell. The second job's deadline
+async def pair_jobs(bench, table, queue, label, deadline_at=None):
+    """A one-iteration job and a three-iteration job behind it, for one doorbell. The second job's deadline
     is `deadline_at` cycles after the doorbell, or none."""
     await sync(bench)
     posted = bench.now
@@ -79,7 +82,7 @@ async def run_pair(bench, table, queue, label, deadline_at=None):
     return first, second, posted
 
 
-async def finish_pair(bench, first, second):
+async def run_pair(bench, first, second):
     await bench.post([first, second])
     await bench.collect()
     await bench.check_all([first, second])
@@ -161,13 +164,13 @@ async def pair_sweep(dut, queue, seed):
     start_lat = NM[table.q] + 16
 
     # Reference pair without a deadline
-    first, second, posted = await run_pair(bench, table, queue, "reference")
-    await finish_pair(bench, first, second)
+    first, second, posted = await pair_jobs(bench, table, queue, "reference")
+    await run_pair(bench, first, second)
     assert first.record is not None and second.record is not None, "the reference pair did not complete"
     assert second.record.iterations == SECOND_ITER, f"reference second job: {second.record}"
     stop_at = ts_diff(first.record.stop, posted)
     start_at = ts_diff(second.record.start, posted)
-    go_at = start_at - 7 - start_lat
+    go_at = start_at - LAUNCH_AFTER_GO - start_lat
     offset = planned_offset(bench, second, table)
     writebacks = top_bench.job_model.last_writebacks(table, bench.pipes, SECOND_ITER, offset)
     bench.log.info("reference: first STOP_TS %d, second go %d and START_TS %d cycles after the doorbell, "
@@ -187,7 +190,7 @@ async def pair_sweep(dut, queue, seed):
     for deadline_at, names in sorted(points.items()):
         name = ", ".join(names)
         label = f"{queue} deadline at {name}"
-        first, second, posted = await run_pair(bench, table, queue, label, deadline_at)
+        first, second, posted = await pair_jobs(bench, table, queue, label, deadline_at)
         deadline = second.deadline
         if not ts_later(deadline, (posted + go_at) % 2**32):
             # The go comes only in a cycle before the deadline
@@ -198,7 +201,7 @@ async def pair_sweep(dut, queue, seed):
             cuts += iterations < SECOND_ITER
             second.checks.append(expect_cut(table, iterations, deadline, writebacks, urgent))
         failed = len(bench.failures)
-        await finish_pair(bench, first, second)
+        await run_pair(bench, first, second)
 
         if first.record is not None:
             seen = ts_diff(first.record.stop, posted)
