@@ -485,6 +485,7 @@ Urgent start path
   With the go in cycle g, the issuer is on context 1 from g + 2 and its row reads return from g + 4, one per cycle.
   The launch comes when the first row reaches the head register in g + 6, with four rows queued or on their way, which covers P on both builds and is later than the f + 2 of the flush, and the first row issues 1 + START_LAT later.
   This gives the first row in ``g + 7 + START_LAT`` on an idle context or behind a flushed bulk job, when the plan or the span is ready: g + 39 for GF(64) on both builds and g + 47 for GF(256) on the large build.
+  A go in the cycle after the start comes before the span is ready, and until then the table port goes to the job's own planner first (see Planner), so the issuer's first read, the launch and the first row each come one cycle later, in ``g + 8 + START_LAT``.
   These figures are checked by ``dv/tests/unit/test_sched.py::preempt_replay`` on both builds (``make unit``).
   The samples of a job are in a few cycles after its last beat, once the engine's accumulator and load queues have emptied, because the engine takes a whole beat every cycle (see irb_harq).
   With the source and the core never stalling, irb_harq's go comes 6 or 7 cycles after the last memory or stream beat on both builds (``dv/tests/unit/test_harq.py::full_rate_intake``, ``make unit``).
