@@ -9,6 +9,7 @@ Row 19 needed no change, and rows 20 to 26 are applied.
 Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush and replay (microarchitecture specification, Scheduler, Flush), which replaces the fix of row 17 and completes row 24 for a previous job that converged, and they are applied.
 Row 32 was found by a proof of the stream matching written after release testing, not by a review of the plan, and it is applied.
 Rows 33 to 37 (Q1 to Q5) came from a review of the symbol-level demapping from 16- and 64-QAM (microarchitecture specification, Symbol-level demapping), done from the requirements and the plan before the change was designed, and they are applied.
+Rows 38 and 39 were found after release testing, row 38 by a top-level probe of the deadline rule and row 39 by joining the port budgets of neighbouring units' synthesis runs, and they are applied.
 
 A covering test is named with the make target that runs it. None of them is marked as a known issue.
 
@@ -206,3 +207,13 @@ A covering test is named with the make target that runs it. None of them is mark
      - low
      - The state is unknown after reset and after each HARQ_BASE write, and a combine against an unknown state is taken. A combine against a known, different modulation fails with FIELD (DETAIL 9).
      - ``dv/tests/top/test_qam.py::modulation_state``, a combine after reset, after a HARQ_BASE write and a refused mismatch (``make top`` on the small build, ``make regress`` on the large one), and ``dv/tests/unit/test_harq.py::qam_mod_state`` with a failed write-back and a HARQ_BASE write in the cycle of a write-back's end (``make unit``)
+   * - 38
+     - Two urgent jobs on one slot, the second with its deadline five cycles after the first one's stop. The second is started in the core only when the first is done, its span does not fit, and the cut waited for its first plan, about M + 11 cycles after the start, so it was cut 82 cycles after its deadline on the small build (192 on the large one). Its go could also fall in its deadline's own cycle, because irb_host issued it one cycle before the core sees it.
+     - high
+     - A waiting job is cut from the cycle after its go on its launch row's plan, before that plan on the slot's span while its next row is its first, and on L_row otherwise. The span check is made from the start ports in the start cycle. irb_host holds a memory job's go back from the cycle before its deadline, and the job ends at its deadline with DEADLINE_PASSED.
+     - ``dv/tests/top/test_deadline_cut.py``, deadlines swept from 1 to 500 cycles after the first job's stop on both rings and both builds (``make top``), ``dv/tests/unit/test_sched.py::deadline_before_span`` and ``::suspended_cut`` (``make unit``) and ``dv/tests/core/test_deadline_span.py`` (``make core``)
+   * - 39
+     - Each unit was synthesized with 30 % of the period outside every port, so a path through logic in two units could take 140 % of the period. irb_sched's table position left at about 990 ps and irb_code formed its row memory address from it without a register, about +222 ps joined before wires. A row request went from irb_core or irb_enc through irb_code_arb to irb_code, whose acknowledge depended on the table request, and back to the client in one cycle, in no timed run.
+     - medium
+     - irb_code registers its table and pass requests and reads the row memory in the next cycle, so a row still arrives two cycles after its request. A pass request waits in a one-row hold, so its acknowledge depends only on the request and registers. The level runs of ``make synth`` read the units' timing models, so every path between units is timed against the level's floor.
+     - the irb_top, irb_core and irb_pipe level runs on the units' timing models (``make synth``), ``dv/tests/unit/test_code.py`` (``make unit``) and the encode, decode and load tests at the top level (``make top``)
