@@ -1,17 +1,23 @@
 #!/usr/bin/env python3
-"""Reads the OpenROAD flow reports of one run and fails on any missing figure, negative slack or DRC."""
+"""Reads the reports of one flow run and fails on a missing figure, slack below its floor or DRC."""
+import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
 
-STAGES = {
-    # stage name: (metrics file, prefix, laid out)
-    "floorplan": ("2_1_floorplan.json", "floorplan", False),
-    "finish": ("6_report.json", "finish", True),
-}
+# Setup floor of a unit or level signed off on make synth alone (Slack floor)
+SYNTH_FLOOR_PS = 500.0
+FLOORS = {"synth": SYNTH_FLOOR_PS, "layout": 0.0}
+STAGES = ("floorplan", "netlist", "finish")
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?[0-9.]+) ps hold (-?[0-9.]+) ps$")
+BLACK_BOX_LINE = re.compile(r"^black box (\S+) (\S+)$")
+BLACK_BOX_COUNT = re.compile(r"^black boxes: ([0-9]+)$")
+CELL_COUNT = re.compile(r"^cells: ([0-9]+)$")
+# A timer with no path to time reports a slack of about 1e30 s
+NO_PATH_PS = 1e9
 
 
 def fail(nick, text):
@@ -28,53 +34,121 @@ def load(nick, path):
 def figure(nick, data, key, stage):
     if key not in data:
         fail(nick, f"metric {key} missing from the {stage} report")
-    return float(data[key])
+    value = float(data[key])
+    if not math.isfinite(value) or abs(value) >= NO_PATH_PS:
+        fail(nick, f"metric {key} of the {stage} report is {data[key]}, no timed path")
+    return value
 
 
-def corner_slacks(nick, path):
-    """Setup and hold slack per corner from syn/corners.tcl; every line must parse and every corner appear."""
+def read_lines(nick, path):
     try:
-        lines = path.read_text().splitlines()
+        return path.read_text().splitlines()
     except OSError as error:
-        fail(nick, f"no corner report {path}: {error}")
+        fail(nick, f"no report {path}: {error}")
+
+
+def corner_slacks(nick, path, lines):
+    """Setup and hold slack per corner (syn/corners.tcl, syn/sta_netlist.tcl); every corner must appear once."""
     slacks = {}
     for line in lines:
         if line.startswith("corner "):
             match = CORNER_LINE.match(line.strip())
             if not match:
                 fail(nick, f"unparsed line in {path.name}: {line!r}")
-            slacks[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            corner, setup, hold = match.group(1), float(match.group(2)), float(match.group(3))
+            if corner in slacks:
+                fail(nick, f"{path.name} has two lines for corner {corner}")
+            for name, value in (("setup", setup), ("hold", hold)):
+                if abs(value) >= NO_PATH_PS:
+                    fail(nick, f"{path.name} has no timed {name} path at {corner}")
+            slacks[corner] = (setup, hold)
     missing = [corner for corner in CORNERS if corner not in slacks]
     if missing:
-        fail(nick, f"corner report {path.name} has no line for {', '.join(missing)}")
+        fail(nick, f"{path.name} has no corner line for {', '.join(missing)}")
     return slacks
 
 
-def main():
-    if len(sys.argv) != 4 or sys.argv[3] not in STAGES:
-        sys.exit("usage: check_flow.py WORK_DIR DESIGN_NICKNAME {floorplan|finish}")
-    work, nick, stage = Path(sys.argv[1]), sys.argv[2], sys.argv[3]
-    logs = work / "logs" / "asap7" / nick / "base"
-    name, prefix, laid_out = STAGES[stage]
-    metrics = load(nick, logs / name)
+def black_boxes(nick, path, lines):
+    """Modules linked without a timing view, from syn/sta_netlist.tcl, with the count it gives."""
+    found = {}
+    count = cells = None
+    for line in lines:
+        if line.startswith("black box "):
+            match = BLACK_BOX_LINE.match(line.strip())
+            if not match:
+                fail(nick, f"unparsed line in {path.name}: {line!r}")
+            found.setdefault(match.group(1), []).append(match.group(2))
+        elif match := BLACK_BOX_COUNT.match(line.strip()):
+            count = int(match.group(1))
+        elif match := CELL_COUNT.match(line.strip()):
+            cells = int(match.group(1))
+    if count is None or cells is None:
+        fail(nick, f"{path.name} gives no black-box or cell count")
+    if count != sum(len(instances) for instances in found.values()):
+        fail(nick, f"{path.name} counts {count} black boxes but names {sum(map(len, found.values()))}")
+    return found, cells
 
-    cells = int(figure(nick, metrics, f"{prefix}__design__instance__count", stage))
-    area = figure(nick, metrics, f"{prefix}__design__instance__area", stage)
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", type=Path, help="the run's work folder")
+    parser.add_argument("nick", help="DESIGN_NICKNAME of the run")
+    parser.add_argument("stage", choices=STAGES)
+    parser.add_argument("signoff", nargs="?", choices=sorted(FLOORS), default="layout",
+                        help="what the unit is signed off on, which sets the setup floor before layout")
+    parser.add_argument("--boxes", nargs="*", default=[], help="modules that the netlist may keep as black boxes")
+    args = parser.parse_args()
+    work, nick, stage = args.work, args.nick, args.stage
+    logs = work / "logs" / "asap7" / nick / "base"
+    floor = FLOORS[args.signoff]
     failures = []
 
-    if not laid_out:
-        setup = figure(nick, metrics, f"{prefix}__timing__setup__ws", stage)
-        hold = figure(nick, metrics, f"{prefix}__timing__hold__ws", stage)
-        print(f"{nick} {stage}: {cells} cells, {area:.1f} um2, setup slack {setup:.1f} ps, hold slack {hold:.1f} ps")
-        if setup < 0:
-            failures.append(f"setup slack {setup:.1f} ps")
+    if stage == "floorplan":
+        metrics = load(nick, logs / "2_1_floorplan.json")
+        cells = int(figure(nick, metrics, "floorplan__design__instance__count", stage))
+        area = figure(nick, metrics, "floorplan__design__instance__area", stage)
+        setup = figure(nick, metrics, "floorplan__timing__setup__ws", stage)
+        hold = figure(nick, metrics, "floorplan__timing__hold__ws", stage)
+        print(f"{nick} {stage}: {cells} cells, {area:.1f} um2, setup slack {setup:.1f} ps, "
+              f"hold slack {hold:.1f} ps, {args.signoff} sign-off, floor {floor:.0f} ps")
+        if setup < floor:
+            failures.append(f"setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
         if hold < 0:
             failures.append(f"hold slack {hold:.1f} ps")
+
+    elif stage == "netlist":
+        path = work / "paths.log"
+        lines = read_lines(nick, path)
+        slacks = corner_slacks(nick, path, lines)
+        found, cells = black_boxes(nick, path, lines)
+        line = f"{nick} {stage}: {cells} cells"
+        for corner in CORNERS:
+            setup, hold = slacks[corner]
+            line += f", {corner} setup {setup:.1f} ps hold {hold:.1f} ps"
+            if setup < floor:
+                failures.append(f"{corner} setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
+            if hold < 0:
+                failures.append(f"{corner} hold slack {hold:.1f} ps")
+        named = ", ".join(f"{module} x{len(instances)}" for module, instances in sorted(found.items()))
+        line += f", {sum(map(len, found.values()))} black boxes ({named or 'none'})"
+        print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps")
+        unlisted = sorted(set(found) - set(args.boxes))
+        if unlisted:
+            failures.append("unlisted black boxes " + ", ".join(
+                f"{module} ({len(found[module])}, {found[module][0]})" for module in unlisted))
+        absent = sorted(set(args.boxes) - set(found))
+        if absent:
+            failures.append("listed black boxes not found: " + ", ".join(absent))
+
     else:
-        utilization = figure(nick, metrics, f"{prefix}__design__instance__utilization", stage)
+        metrics = load(nick, logs / "6_report.json")
+        cells = int(figure(nick, metrics, "finish__design__instance__count", stage))
+        area = figure(nick, metrics, "finish__design__instance__area", stage)
+        utilization = figure(nick, metrics, "finish__design__instance__utilization", stage)
         route = load(nick, logs / "5_2_route.json")
         drc = int(figure(nick, route, "detailedroute__route__drc_errors", "route"))
-        slacks = corner_slacks(nick, logs / "corners.log")
+        path = logs / "corners.log"
+        slacks = corner_slacks(nick, path, read_lines(nick, path))
         line = f"{nick} {stage}: {cells} cells, {area:.1f} um2, utilization {100 * utilization:.1f} %, {drc} DRC"
         for corner in CORNERS:
             setup, hold = slacks[corner]

@@ -1,16 +1,52 @@
-# Worst setup paths of a synthesized netlist whose units are black boxes, with OpenSTA at the slow corner
-foreach lib [glob $::env(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
-  read_liberty $lib
+# Netlist timing of a flattened run with OpenSTA at both corners
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib [concat $::env(${corner}_LIB_FILES) $::env(${corner}_MODELS)] {
+    read_liberty -corner $corner $lib
+  }
 }
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
+
+# Black boxes
+# A module that no Liberty file or unit model describes is linked as an empty cell, and every path
+# through it is lost, so each one is named here for the run's check.
+set cells 0
+set black_boxes 0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  incr cells
+  if {[get_property $cell liberty_cell] eq "NULL"} {
+    puts "black box [get_property $cell ref_name] [get_full_name $cell]"
+    incr black_boxes
+  }
+}
+puts "cells: $cells"
+puts "black boxes: $black_boxes"
 
 puts "worst setup paths"
 report_checks -path_delay max -group_path_count $::env(PATH_COUNT) -endpoint_path_count 1 \
   -format end
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} \
   -digits 0
+puts "worst hold paths"
+report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -digits 0
 
 source [file join [file dirname [info script]] port_paths.tcl]
 report_port_paths
+
+foreach corner {WC BC} {
+  set setup [expr {[sta::worst_slack_scene $corner max] * 1e12}]
+  set hold [expr {[sta::worst_slack_scene $corner min] * 1e12}]
+  puts [format "corner %s setup %.1f ps hold %.1f ps" $corner $setup $hold]
+}
+
+# Timing models
+# A level above reads these in place of this run's black box, one per corner.
+foreach corner {WC BC} {
+  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+    -cell_name $::env(DESIGN_NAME) $::env(MODEL_STEM)_$corner.lib
+}

@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
-# Hierarchical synthesis of the runs in syn/synth_runs.txt, with timing before placement
+# Synthesis and timing before placement of the runs in syn/synth_runs.txt
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 builds=("$@")
 [ ${#builds[@]} -gt 0 ] || builds=(small large)
 [ -n "${FLOW_HOME:-}" ] || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-export SYNTH_HIERARCHICAL=1
+for tool in sta slang python3; do
+  command -v "$tool" >/dev/null || { echo "synth: $tool not found" >&2; exit 1; }
+done
 fail=0
+declare -A listed=() run_params=()
 
 # Worst endpoints and the port-to-port paths of one run's path log; a log without both sections fails
 report_paths() {
@@ -28,59 +31,133 @@ report_paths() {
     }' "$log" || { echo "synth: port path report incomplete on $nick, see $log" >&2; return 1; }
 }
 
-while read -r build top blackboxes; do
+# Liberty files of one corner as the flow gives them, macros included
+lib_files() {
+  local top=$1 build=$2 corner=$3 files
+  files=$(syn/flow.sh "$top" "$build" "print-${corner}_LIB_FILES" </dev/null | sed -n "s/^${corner}_LIB_FILES: //p")
+  [ -n "$files" ] || { echo "synth: the flow gives no ${corner}_LIB_FILES" >&2; return 1; }
+  echo "$files"
+}
+
+# A model counts only when it is newer than every source of its build and the constraint
+model_current() {
+  local model=$1 build=$2 source
+  [ -s "$model" ] || return 1
+  for source in syn/constraint.sdc rtl/irb_"$build".f $(cat rtl/irb_"$build".f); do
+    [ "$model" -nt "$source" ] || return 1
+  done
+}
+
+while read -r build top signoff flow rest; do
   case "$build" in ''|'#'*) continue ;; esac
-  # "flat" instead of a module list: no black boxes, but the flattened run with netlist timing
-  flat=0
-  if [ "$blackboxes" = flat ]; then
-    flat=1
-    blackboxes=""
-  elif [ -n "$blackboxes" ]; then
-    flat=1
-  fi
-  export SYNTH_BLACKBOXES="$blackboxes"
+  nick="${top}_${build}"
+  boxes=()
+  params=()
+  for item in $rest; do
+    case "$item" in *=*) params+=("$item") ;; *) boxes+=("$item") ;; esac
+  done
+  case "$signoff" in synth|layout) ;; *) echo "synth: $nick has no sign-off kind (synth or layout)" >&2; fail=1; continue ;; esac
+  case "$flow:${#boxes[@]}" in hier:0|flat:*|boxed:*) ;; *) echo "synth: $nick has flow '$flow' with black boxes '${boxes[*]}'" >&2; fail=1; continue ;; esac
+
+  # Each black box of a flat run is the model of a run above, and must match its parameters
+  box_specs=()
+  missing=""
+  for box in "${boxes[@]}"; do
+    if [ "$flow" = flat ]; then
+      [ -n "${listed[${box}_$build]:-}" ] || missing="$missing $box"
+      box_specs+=("$box:${run_params[${box}_$build]:-}")
+    fi
+  done
+  listed[$nick]=1
+  run_params[$nick]=$(IFS=,; echo "${params[*]}")
   [[ " ${builds[*]} " == *" $build "* ]] || continue
   [ -z "${SYNTH_TOPS:-}" ] || [[ " $SYNTH_TOPS " == *" $top "* ]] || continue
-  nick="${top}_${build}"
+  if [ -n "$missing" ]; then
+    echo "synth: $nick reads the models of$missing, which have no run above it in syn/synth_runs.txt" >&2
+    fail=1
+    continue
+  fi
+
   work="build/flow/$nick"
   results="$root/$work/results/asap7/$nick/base"
-  mkdir -p "$work"
+  hierarchical=1
+  [ "$flow" = hier ] || hierarchical=0
+  export SYNTH_HIERARCHICAL=$hierarchical SYNTH_BLACKBOXES="${boxes[*]}"
+  export VERILOG_TOP_PARAMS="${params[*]/=/ }"
 
-  # A level above other units: flattened with its units as black boxes, timed on the netlist, so the
-  # paths that enter or leave a black box are not timed here but in the unit's own run
-  if [ "$flat" -eq 1 ]; then
-    if ! SYNTH_HIERARCHICAL=0 syn/flow.sh "$top" "$build" "$results/1_2_yosys.v" </dev/null >"$work/flow.log" 2>&1; then
+  # The flow does not see a change of these settings, so a run made with others is started afresh
+  settings="hierarchical $hierarchical; black boxes ${boxes[*]}; parameters ${params[*]}"
+  if [ ! -f "$work/flow_settings" ] || [ "$(cat "$work/flow_settings")" != "$settings" ]; then
+    rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
+  fi
+  mkdir -p "$work"
+  echo "$settings" >"$work/flow_settings"
+  rm -f "$work"/model_WC.lib "$work"/model_BC.lib
+
+  if [ "$flow" = hier ]; then
+    if ! syn/flow.sh "$top" "$build" "$results/2_1_floorplan.odb" </dev/null >"$work/flow.log" 2>&1; then
       echo "synth: flow failed on $nick, see $work/flow.log" >&2
       fail=1
       continue
     fi
-    python3 syn/strip_params.py "$results/1_2_yosys.v" "$work/netlist.v" || { fail=1; continue; }
-    if PATH_COUNT=10 NETLIST="$work/netlist.v" DESIGN_NAME="$top" SDC_FILE="$root/syn/constraint.sdc" \
-        PLATFORM_DIR="$FLOW_HOME/platforms/asap7" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1; then
-      { grep -c "Creating black box" "$work/paths.log" || true; } | sed "s/^/$nick: black boxes: /"
+    python3 syn/synth_report.py "$work" "$nick" || fail=1
+    if PATH_COUNT=10 MODEL_STEM="$root/$work/model" RUN_SCRIPT="$root/syn/paths.tcl" RUN_LOG_NAME_STEM=paths \
+        syn/flow.sh "$top" "$build" run </dev/null >"$work/paths.log" 2>&1; then
       report_paths "$nick" "$work/paths.log" || fail=1
     else
       echo "synth: path report failed on $nick, see $work/paths.log" >&2
       fail=1
     fi
-    continue
-  fi
-
-  if ! syn/flow.sh "$top" "$build" "$results/2_1_floorplan.odb" </dev/null >"$work/flow.log" 2>&1; then
-    echo "synth: flow failed on $nick, see $work/flow.log" >&2
-    fail=1
-    continue
-  fi
-
-  python3 syn/synth_report.py "$work" "$nick" || fail=1
-  python3 syn/check_flow.py "$work" "$nick" floorplan || fail=1
-  if PATH_COUNT=10 RUN_SCRIPT="$root/syn/paths.tcl" RUN_LOG_NAME_STEM=paths \
-      syn/flow.sh "$top" "$build" run </dev/null >"$work/paths.log" 2>&1; then
-    report_paths "$nick" "$work/paths.log" || fail=1
+    python3 syn/check_flow.py "$work" "$nick" floorplan "$signoff" || fail=1
   else
-    echo "synth: path report failed on $nick, see $work/paths.log" >&2
-    fail=1
+    if ! syn/flow.sh "$top" "$build" "$results/1_2_yosys.v" </dev/null >"$work/flow.log" 2>&1; then
+      echo "synth: flow failed on $nick, see $work/flow.log" >&2
+      fail=1
+      continue
+    fi
+
+    # Models of the black boxes, checked against the instances and the sources
+    wc_models=""
+    bc_models=""
+    expected=()
+    if [ "$flow" = flat ] && [ ${#boxes[@]} -gt 0 ]; then
+      if ! python3 syn/box_params.py "$nick" "$results/1_2_yosys.v" "rtl/irb_$build.f" "${box_specs[@]}"; then
+        fail=1
+        continue
+      fi
+      stale=""
+      for box in "${boxes[@]}"; do
+        for corner in WC BC; do
+          model_current "build/flow/${box}_$build/model_$corner.lib" "$build" || stale="$stale ${box}_$build/model_$corner.lib"
+        done
+        wc_models="$wc_models $root/build/flow/${box}_$build/model_WC.lib"
+        bc_models="$bc_models $root/build/flow/${box}_$build/model_BC.lib"
+      done
+      if [ -n "$stale" ]; then
+        echo "synth: $nick has no current timing model for$stale, run them first" >&2
+        fail=1
+        continue
+      fi
+    elif [ "$flow" = boxed ]; then
+      expected=("${boxes[@]}")
+    fi
+
+    python3 syn/strip_params.py "$results/1_2_yosys.v" "$work/netlist.v" || { fail=1; continue; }
+    wc_libs=$(lib_files "$top" "$build" WC) || { fail=1; continue; }
+    bc_libs=$(lib_files "$top" "$build" BC) || { fail=1; continue; }
+    if PATH_COUNT=10 NETLIST="$work/netlist.v" DESIGN_NAME="$top" SDC_FILE="$root/syn/constraint.sdc" \
+        WC_LIB_FILES="$wc_libs" BC_LIB_FILES="$bc_libs" WC_MODELS="$wc_models" BC_MODELS="$bc_models" \
+        MODEL_STEM="$root/$work/model" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1; then
+      report_paths "$nick" "$work/paths.log" || fail=1
+      python3 syn/check_flow.py "$work" "$nick" netlist "$signoff" --boxes "${expected[@]}" || fail=1
+    else
+      echo "synth: netlist timing failed on $nick, see $work/paths.log" >&2
+      fail=1
+    fi
   fi
+  for corner in WC BC; do
+    [ -s "$work/model_$corner.lib" ] || { echo "synth: $nick wrote no $corner timing model" >&2; fail=1; }
+  done
 done < syn/synth_runs.txt
 
 exit "$fail"
