@@ -223,11 +223,13 @@ elab-%:
 	$(TIMED) syn/elab.sh $*
 
 # ASAP7 at 450 MHz through the OpenROAD flow: synthesis and timing before placement of the runs in
-# syn/synth_runs.txt, and layout unit by unit (the decoder is far past what this flow lays out in an
-# hour). Each layout is timed at both corners on its extracted parasitics (syn/corners.tcl), and
-# syn/check_flow.py fails on negative slack, DRC or a missing or unparsed report.
-# An entry is a unit of the large build, or unit:build for another build (irb_enc:small).
-PNR_UNITS ?= irb_ecn irb_out irb_vnu_back irb_prep irb_vnu_front irb_chan irb_dma irb_enc:small
+# syn/synth_runs.txt, each held to the floor of its sign-off, and layout unit by unit (the decoder is
+# far past what this flow lays out in an hour). Each layout is timed at both corners on its extracted
+# parasitics (syn/corners.tcl), and syn/check_flow.py fails on negative slack, DRC or a missing or
+# unparsed report.
+# The units laid out are the runs that syn/synth_runs.txt signs off on layout. An entry is a unit of
+# the large build, or unit:build for another build (irb_enc:small).
+PNR_UNITS ?= $(shell awk '$$1 !~ /^#/ && $$3 == "layout" { print $$2 ($$1 == "large" ? "" : ":" $$1) }' syn/synth_runs.txt)
 
 synth:
 	syn/synth.sh $(BUILDS)

@@ -1357,20 +1357,44 @@ The code tables in ``dv/codes`` keep word 6 at zero, because the host writes a m
 Synthesis and timing
 --------------------
 
-We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time the netlist at the slow corner after floorplanning.
-``syn/synth.sh`` takes every top listed in ``syn/synth_runs.txt`` through that flow with each module kept as its own hierarchy.
-``SYNTH_TOPS`` limits it to the tops named there (for example ``make synth BUILDS=large SYNTH_TOPS=irb_out``).
-It prints cells and area per module summed over instances (``syn/synth_report.py``), fails on negative setup or hold slack (``syn/check_flow.py``) and lists the worst setup endpoints (``syn/paths.tcl``).
-It also lists every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``), and fails when the worst endpoints or that list are missing from the run's log.
+We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time every run before placement at the slow (WC) and the fast (BC) corner.
+``make synth`` (``syn/synth.sh``) takes the runs of ``syn/synth_runs.txt`` in their order, and ``SYNTH_TOPS`` limits it to the tops named there (for example ``make synth BUILDS=large SYNTH_TOPS=irb_out``).
 There are no wires and no clock tree at this point, and only data pins are timed because resets are not buffered yet, so the slack bounds the logic depth of a stage and nothing more.
 No timing exception is set.
 
-The large build is synthesized unit by unit at full size, not as a whole.
-Its decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
-The levels above the units (``irb_top``, ``irb_core`` and ``irb_pipe``) are run with the units below them as black boxes, which ``syn/synth_runs.txt`` lists after the top.
-Such a run is flattened, because the flow's hierarchy pass needs a size for every module, and it is timed on the netlist with OpenSTA at the slow corner (``syn/sta_netlist.tcl``), because the floorplan cannot place a cell that has no library view.
-The paths that enter or leave a black box are therefore timed only inside the unit's own run, against the port delays of ``syn/constraint.sdc`` (30 % of the period on each side).
-The small build's units are the same RTL with narrower fields and are not run separately.
+The design is synthesized unit by unit at full size, not as a whole.
+The large build's decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
+So every unit of either build has a run of its own, and each level above the units (irb_pipe, irb_core and irb_top) has a run after its units, in which they are black boxes.
+A line of ``syn/synth_runs.txt`` gives the build, the top, what the run is signed off on (``synth`` or ``layout``, see Slack floor) and its flow, and then the level's black boxes and any top parameters (``INIT_LANES=3``).
+
+=====  ===============================================  ====================================================
+Flow   Synthesis                                        Timing
+=====  ===============================================  ====================================================
+hier   every module kept as its own hierarchy           by the flow at the floorplan (``syn/paths.tcl``)
+flat   flattened, the listed modules as black boxes     OpenSTA on the netlist (``syn/sta_netlist.tcl``)
+=====  ===============================================  ====================================================
+
+A level is flattened because the flow's hierarchy pass needs a size for every module, and it is timed on its netlist because the floorplan cannot place a cell that has no layout view.
+irb_sched and the small build's units are flattened too, because that is several times faster (irb_sched takes over two and a half hours hierarchically, against 20 minutes flattened), and the netlist timing of a flattened unit gives the same slacks as the floorplan.
+
+For every run the script prints cells and area, the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
+It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on negative hold slack at either corner, and on a run that gives no setup or no hold figure.
+
+Every run also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
+A model gives each input its setup and hold constraint against the clock, each output its delay from the clock, and each combinational path between two ports its delay, all as the unit's own netlist times them.
+A level run reads the models of its black boxes in place of the units, so every path from a register in one unit to a register in another is timed whole, through the port logic of both units and the level's own logic between them, such as irb_code_arb or the core's stores, and for hold at the fast corner.
+The level's own model is then read in the level above, irb_pipe's in irb_core and irb_core's in irb_top.
+For example, irb_sched's table position (``o_tab_pos``) reaches irb_code's row-table address (``i_tab_pos``) through two levels with no register, and only the irb_top run holds both ends.
+
+A model is right only for the parameters its unit was synthesized at.
+``syn/box_params.py`` elaborates the unit of every black box with slang at its run's parameters and fails the level where an instance has another value for any parameter or localparam.
+irb_core sets irb_dec's INIT_LANES to 3 against its default of 1, so irb_dec runs with ``INIT_LANES=3`` in both builds.
+The flow does not notice a change of top parameters, so ``syn/synth.sh`` records them in the run's folder (``top_params``) and refuses a folder made with others.
+A level also fails when a model is missing or older than any source of its build or the constraint, so after an RTL change the units must run again before their levels.
+
+The netlist timing reads the Liberty files that the flow reads at each corner, which are the standard cells and the fakeram and fakeregfile macros of ``syn/config.mk``.
+It names every instance that neither a Liberty file nor a model describes, and the check fails a run with such a black box, because the timer drops every path through it.
+So the RAM wrappers of irb_pipe (``irb_ram_sp``, the edge-message RAMs and extrinsic rings of every lane, with their write buffers, forwarding compares and read multiplexers) are synthesized inside its level run, and the posterior banks of ``irb_post_store`` and the sample store inside irb_core's, with their macros timed from their Liberty files.
 
 Results
 ~~~~~~~
@@ -1516,8 +1540,9 @@ None of these is built.
 Slack floor
 ~~~~~~~~~~~
 
-A unit that is laid out here is signed off on its routed timing at both corners (see Layout).
-The others are too large for this machine and are signed off on the timing of ``make synth`` alone, so each of them must close there with at least 500 ps of setup slack.
+A unit that is laid out here is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative slack.
+The other units and the levels above them are not laid out, and they are signed off on the timing of ``make synth`` alone.
+Each of them must close there with at least 500 ps of setup slack and with no negative hold slack at either corner.
 That is about what the laid-out units lost between synthesis and routing at the slow corner, where the wires, the clock tree and its skew add delay that synthesis does not see.
 The floor is an estimate from those losses and not a routed figure.
 Each row below compares the two runs of the same RTL.
@@ -1539,7 +1564,10 @@ irb_dma         +550.4 ps        +277.1 ps               273.3 ps
 The first five rows are runs on the RTL before this release's timing changes, and in them the four larger units (20,000 to 34,000 cells after layout) lost 420 to 500 ps and irb_ecn (14,225 cells) lost 140 ps.
 irb_out's row among them had the port delays on the ideal clock.
 The last four rows are the release RTL with the reference pin, on which irb_vnu_front, irb_chan, irb_out and irb_dma lost 213 to 372 ps.
-The floor applies to a unit's worst path, whether it starts and ends at a register or at a port.
+The floor applies to a run's worst path, whether it starts and ends at a register or at a port, and whether the run is timed at the floorplan or on its netlist.
+In a level run it also covers every path between two units, timed on their models (see Port-to-port paths).
+The third column of ``syn/synth_runs.txt`` gives each run's sign-off (``synth`` or ``layout``), ``make pnr`` lays out exactly the ``layout`` runs, and ``syn/check_flow.py`` holds the 500 ps (``SYNTH_FLOOR_PS``).
+The units signed off on synthesis are irb_cnu, irb_chan (too large to route since its QAM growth), irb_dec, irb_sched, irb_host, irb_harq and irb_code in both builds, irb_enc in the large build, and the small build's irb_vnu_front, irb_vnu_back, irb_dma and irb_out, whose large netlists are the ones laid out.
 
 irb_host fell below the floor on the current RTL, at +250.2 ps, on a path from a slot's valid bit (``i_slot_valid``) through the urgent ring's engine checks, which hold the bulk ring's HARQ offer in the same cycle, and the bulk ring's engine checks to the candidate register of its first dispatch stage (``irb_host_pick``).
 The first stage now picks the next candidate twice, once with the entry being dispatched in this cycle and once without it, and the dispatch decision only selects between the two at the candidate registers.
@@ -1551,6 +1579,7 @@ Port-to-port paths
 
 A combinational path from an input port to an output port has only 40 % of the period inside the unit, because the port delays give 30 % to each neighbour, and after layout it also carries the wires at both ends.
 ``make synth`` lists every such path of a run with the worst slack of each pair of ports, and the table gives them for the large build's units.
+A unit run shows only that the unit keeps inside its own 70 % of the period from a port to a register, or its 40 % between two ports.
 Most start at the reset, because the units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset.
 The others are ready or acknowledge outputs that answer a valid, a request or a context offered in the same cycle, and irb_host's input stream, which is passed to the core without a register.
 
@@ -1639,8 +1668,13 @@ irb_dma   ``i_rst_n``           ``m_axi_rready``     +867.4 ps
 
 irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep, irb_dec and irb_sched have none.
 irb_harq's and irb_dma's rows come from their own runs of the same flow steps with an OpenSTA report of the same paths, before ``syn/port_paths.tcl`` was part of ``make synth``, and irb_sched's from a check of its flattened netlist that found no path from an input to an output.
-Every listed path closes with more than 500 ps, so none of them is registered.
+Every listed path closes with more than 500 ps inside its unit.
 The closest is irb_out's beat ready, which answers the context of the offered beat with the state of that context's buffer.
+
+The unit runs together allow a path through two units 140 % of the period, because each run gives its side of the boundary 70 %, and the ports are not all registered.
+So the level runs time these paths whole, on the units' timing models (see Synthesis and timing), and hold each of them to the level's floor.
+The path that leaves irb_sched at ``o_tab_pos`` and forms irb_code's row-table RAM address from ``i_tab_req``, ``i_tab_slot`` and ``i_tab_pos`` is one of them, and so is a row request from irb_core or irb_enc through the priority choice of irb_code_arb to irb_code's pass port, whose ``o_pass_ack`` irb_code_arb turns into the client's acknowledge in the same cycle.
+irb_code_arb is synthesized only inside irb_top's level, so its logic is timed only there.
 
 Area reductions
 ~~~~~~~~~~~~~~~
@@ -1677,14 +1711,30 @@ Six units are beyond what this machine routes and are not laid out: irb_cnu (472
 Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.
 They are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +546.3 and +562.7 ps, see Slack floor), and the levels above the units and the whole top of either build are not laid out either.
 irb_enc is laid out at the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
+The large build's irb_enc is not laid out, so ``make synth`` holds it to the floor of Slack floor.
 
 Port delays
 ~~~~~~~~~~~
 
 Every port of a unit meets a register of a neighbouring unit, and that register hangs on the same clock tree as the unit's own.
 The constraint therefore takes every port delay from the clock pin of one of the unit's flip-flops (``-reference_pin``, the first flip-flop the timer lists), so the neighbour launches and captures with the propagated insertion delay of that pin at each corner.
-The values stay as they were: 30 % of the period outside for setup and 20 ps for the neighbour's clock-to-output.
-Before the clock tree exists the pin has no latency, so the timing of ``make synth`` does not change.
+Before the clock tree exists the pin has no latency, so in ``make synth`` the delays count from the ideal edge.
+The same budgets apply to every port of every unit and to the outer ports of each level.
+
+=====================  ===================  ================================================================
+Constraint             Value                Meaning
+=====================  ===================  ================================================================
+input delay, max       667 ps (30 %)        the neighbour's clock-to-output and logic before the port
+output delay, max      667 ps (30 %)        the neighbour's logic and setup after the port
+input delay, min       20 ps                a driver holds its output until 20 ps after the edge
+output delay, min      -20 ps               every output holds until 20 ps after the edge
+driving cell           BUFx2_ASAP7_75t_R    drives every input (the platform's ``ABC_DRIVER_CELL``)
+output load            3.898 fF             on every output (the platform's ``ABC_LOAD_IN_FF``)
+=====================  ===================  ================================================================
+
+The two hold budgets are one promise seen from both sides, so an output that holds until 20 ps after the edge meets every input that expects its driver to.
+The setup budgets are not: the two sides of a boundary get 70 % of the period each in their own runs.
+Inside a level the units meet on their timing models with no port delay between them, and the level run times the joined path against the whole period.
 
 With the delays on the ideal clock instead, every input that goes straight into a register fails hold after the clock tree by the whole insertion delay.
 irb_vnu_front then had 1,223 such endpoints at up to -188 ps and irb_vnu_back 1,006 at up to -166 ps, and the flow's hold repair stopped at its buffer limit in both.

@@ -85,13 +85,18 @@ while read -r build top signoff flow rest; do
   export SYNTH_HIERARCHICAL=$hierarchical SYNTH_BLACKBOXES="${boxes[*]}"
   export VERILOG_TOP_PARAMS="${params[*]/=/ }"
 
-  # The flow does not see a change of these settings, so a run made with others is started afresh
-  settings="hierarchical $hierarchical; black boxes ${boxes[*]}; parameters ${params[*]}"
-  if [ ! -f "$work/flow_settings" ] || [ "$(cat "$work/flow_settings")" != "$settings" ]; then
-    rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
+  # The flow does not see a change of top parameters, and a run without a record of them had none
+  if [ -d "$work/results" ]; then
+    made=""
+    [ ! -f "$work/top_params" ] || made=$(cat "$work/top_params")
+    if [ "$made" != "${params[*]}" ]; then
+      echo "synth: $work was synthesized with top parameters '${made:-none}', not '${params[*]}', remove it first" >&2
+      fail=1
+      continue
+    fi
   fi
   mkdir -p "$work"
-  echo "$settings" >"$work/flow_settings"
+  echo "${params[*]}" >"$work/top_params"
   rm -f "$work"/model_WC.lib "$work"/model_BC.lib
 
   if [ "$flow" = hier ]; then
