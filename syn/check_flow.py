@@ -96,7 +96,6 @@ def main():
     parser.add_argument("stage", choices=STAGES)
     parser.add_argument("signoff", nargs="?", choices=sorted(FLOORS), default="layout",
                         help="what the unit is signed off on, which sets the setup floor before layout")
-    parser.add_argument("--boxes", nargs="*", default=[], help="modules that the netlist may keep as black boxes")
     args = parser.parse_args()
     work, nick, stage = args.work, args.nick, args.stage
     logs = work / "logs" / "asap7" / nick / "base"
@@ -132,13 +131,10 @@ def main():
         named = ", ".join(f"{module} x{len(instances)}" for module, instances in sorted(found.items()))
         line += f", {sum(map(len, found.values()))} black boxes ({named or 'none'})"
         print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps")
-        unlisted = sorted(set(found) - set(args.boxes))
-        if unlisted:
-            failures.append("unlisted black boxes " + ", ".join(
-                f"{module} ({len(found[module])}, {found[module][0]})" for module in unlisted))
-        absent = sorted(set(args.boxes) - set(found))
-        if absent:
-            failures.append("listed black boxes not found: " + ", ".join(absent))
+        # A listed black box is read as its unit's model, so nothing may stay empty
+        if found:
+            failures.append("black boxes " + ", ".join(
+                f"{module} ({len(found[module])}, {found[module][0]})" for module in sorted(found)))
 
     else:
         metrics = load(nick, logs / "6_report.json")

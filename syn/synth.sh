@@ -57,16 +57,14 @@ while read -r build top signoff flow rest; do
     case "$item" in *=*) params+=("$item") ;; *) boxes+=("$item") ;; esac
   done
   case "$signoff" in synth|layout) ;; *) echo "synth: $nick has no sign-off kind (synth or layout)" >&2; fail=1; continue ;; esac
-  case "$flow:${#boxes[@]}" in hier:0|flat:*|boxed:*) ;; *) echo "synth: $nick has flow '$flow' with black boxes '${boxes[*]}'" >&2; fail=1; continue ;; esac
+  case "$flow:${#boxes[@]}" in hier:0|flat:*) ;; *) echo "synth: $nick has flow '$flow' with black boxes '${boxes[*]}'" >&2; fail=1; continue ;; esac
 
   # Each black box of a flat run is the model of a run above, and must match its parameters
   box_specs=()
   missing=""
   for box in "${boxes[@]}"; do
-    if [ "$flow" = flat ]; then
-      [ -n "${listed[${box}_$build]:-}" ] || missing="$missing $box"
-      box_specs+=("$box:${run_params[${box}_$build]:-}")
-    fi
+    [ -n "${listed[${box}_$build]:-}" ] || missing="$missing $box"
+    box_specs+=("$box:${run_params[${box}_$build]:-}")
   done
   listed[$nick]=1
   run_params[$nick]=$(IFS=,; echo "${params[*]}")
@@ -124,8 +122,7 @@ while read -r build top signoff flow rest; do
     # Models of the black boxes, checked against the instances and the sources
     wc_models=""
     bc_models=""
-    expected=()
-    if [ "$flow" = flat ] && [ ${#boxes[@]} -gt 0 ]; then
+    if [ ${#boxes[@]} -gt 0 ]; then
       if ! python3 syn/box_params.py "$nick" "$results/1_2_yosys.v" "rtl/irb_$build.f" "${box_specs[@]}"; then
         fail=1
         continue
@@ -143,8 +140,6 @@ while read -r build top signoff flow rest; do
         fail=1
         continue
       fi
-    elif [ "$flow" = boxed ]; then
-      expected=("${boxes[@]}")
     fi
 
     python3 syn/strip_params.py "$results/1_2_yosys.v" "$work/netlist.v" || { fail=1; continue; }
@@ -154,7 +149,7 @@ while read -r build top signoff flow rest; do
         WC_LIB_FILES="$wc_libs" BC_LIB_FILES="$bc_libs" WC_MODELS="$wc_models" BC_MODELS="$bc_models" \
         MODEL_STEM="$root/$work/model" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1; then
       report_paths "$nick" "$work/paths.log" || fail=1
-      python3 syn/check_flow.py "$work" "$nick" netlist "$signoff" --boxes "${expected[@]}" || fail=1
+      python3 syn/check_flow.py "$work" "$nick" netlist "$signoff" || fail=1
     else
       echo "synth: netlist timing failed on $nick, see $work/paths.log" >&2
       fail=1
