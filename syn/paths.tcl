@@ -12,8 +12,10 @@ source [file join [file dirname [info script]] port_paths.tcl]
 report_port_paths
 
 # Timing models
-# A level above reads these in place of this unit's black box, one per corner.
-foreach corner $::env(CORNERS) {
-  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
-    -cell_name $::env(DESIGN_NAME) $::env(MODEL_STEM)_$corner.lib
+# A level above reads these in place of this run's black box, one per corner.
+if {$::env(MODEL_STEM) ne ""} {
+  foreach corner $::env(CORNERS) {
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+      -cell_name $::env(DESIGN_NAME) $::env(MODEL_STEM)_$corner.lib
+  }
 }

@@ -46,7 +46,9 @@ foreach corner {WC BC} {
 
 # Timing models
 # A level above reads these in place of this run's black box, one per corner.
-foreach corner {WC BC} {
-  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
-    -cell_name $::env(DESIGN_NAME) $::env(MODEL_STEM)_$corner.lib
+if {$::env(MODEL_STEM) ne ""} {
+  foreach corner {WC BC} {
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+      -cell_name $::env(DESIGN_NAME) $::env(MODEL_STEM)_$corner.lib
+  }
 }

@@ -10,7 +10,15 @@ for tool in sta slang python3; do
   command -v "$tool" >/dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 fail=0
-declare -A listed=() run_params=()
+declare -A listed=() run_params=() modeled=()
+
+# Runs that a level reads as a black box write timing models
+while read -r build top signoff flow rest; do
+  case "$build" in ''|'#'*) continue ;; esac
+  for item in $rest; do
+    case "$item" in *=*) ;; *) modeled[${item}_$build]=1 ;; esac
+  done
+done < syn/synth_runs.txt
 
 # Worst endpoints and the port-to-port paths of one run's path log; a log without both sections fails
 report_paths() {
@@ -96,6 +104,8 @@ while read -r build top signoff flow rest; do
   mkdir -p "$work"
   echo "${params[*]}" >"$work/top_params"
   rm -f "$work"/model_WC.lib "$work"/model_BC.lib
+  model_stem=""
+  [ -z "${modeled[$nick]:-}" ] || model_stem="$root/$work/model"
 
   if [ "$flow" = hier ]; then
     if ! syn/flow.sh "$top" "$build" "$results/2_1_floorplan.odb" </dev/null >"$work/flow.log" 2>&1; then
@@ -104,7 +114,7 @@ while read -r build top signoff flow rest; do
       continue
     fi
     python3 syn/synth_report.py "$work" "$nick" || fail=1
-    if PATH_COUNT=10 MODEL_STEM="$root/$work/model" RUN_SCRIPT="$root/syn/paths.tcl" RUN_LOG_NAME_STEM=paths \
+    if PATH_COUNT=10 MODEL_STEM="$model_stem" RUN_SCRIPT="$root/syn/paths.tcl" RUN_LOG_NAME_STEM=paths \
         syn/flow.sh "$top" "$build" run </dev/null >"$work/paths.log" 2>&1; then
       report_paths "$nick" "$work/paths.log" || fail=1
     else
@@ -147,7 +157,7 @@ while read -r build top signoff flow rest; do
     bc_libs=$(lib_files "$top" "$build" BC) || { fail=1; continue; }
     if PATH_COUNT=10 NETLIST="$work/netlist.v" DESIGN_NAME="$top" SDC_FILE="$root/syn/constraint.sdc" \
         WC_LIB_FILES="$wc_libs" BC_LIB_FILES="$bc_libs" WC_MODELS="$wc_models" BC_MODELS="$bc_models" \
-        MODEL_STEM="$root/$work/model" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1; then
+        MODEL_STEM="$model_stem" sta -exit syn/sta_netlist.tcl </dev/null >"$work/paths.log" 2>&1; then
       report_paths "$nick" "$work/paths.log" || fail=1
       python3 syn/check_flow.py "$work" "$nick" netlist "$signoff" || fail=1
     else
@@ -156,7 +166,7 @@ while read -r build top signoff flow rest; do
     fi
   fi
   for corner in WC BC; do
-    [ -s "$work/model_$corner.lib" ] || { echo "synth: $nick wrote no $corner timing model" >&2; fail=1; }
+    [ -z "$model_stem" ] || [ -s "$work/model_$corner.lib" ] || { echo "synth: $nick wrote no $corner timing model" >&2; fail=1; }
   done
 done < syn/synth_runs.txt
 
