@@ -1375,16 +1375,16 @@ flat   flattened, the listed modules as black boxes     OpenSTA on the netlist (
 =====  ===============================================  ====================================================
 
 A level is flattened because the flow's hierarchy pass needs a size for every module, and it is timed on its netlist because the floorplan cannot place a cell that has no layout view.
-irb_sched and the small build's units are flattened too, because that is several times faster (irb_sched takes over two and a half hours hierarchically, against 20 minutes flattened), and the netlist timing of a flattened unit gives the same slacks as the floorplan.
+irb_sched and the small build's units are flattened too, because that is much faster (irb_sched takes over two and a half hours hierarchically, against 20 minutes flattened).
+On one netlist the two timings agree: irb_out's hierarchical netlist gives +500.9 ps of setup and +26.1 ps of hold slack both at the floorplan and in OpenSTA.
 
 For every run the script prints cells and area, the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
 It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on negative hold slack at either corner, and on a run that gives no setup or no hold figure.
 
-Every run also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
+Every run that a level lists as a black box also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
 A model gives each input its setup and hold constraint against the clock, each output its delay from the clock, and each combinational path between two ports its delay, all as the unit's own netlist times them.
 A level run reads the models of its black boxes in place of the units, so every path from a register in one unit to a register in another is timed whole, through the port logic of both units and the level's own logic between them, such as irb_code_arb or the core's stores, and for hold at the fast corner.
 The level's own model is then read in the level above, irb_pipe's in irb_core and irb_core's in irb_top.
-For example, irb_sched's table position (``o_tab_pos``) reaches irb_code's row-table address (``i_tab_pos``) through two levels with no register, and only the irb_top run holds both ends.
 
 A model is right only for the parameters its unit was synthesized at.
 ``syn/box_params.py`` elaborates the unit of every black box with slang at its run's parameters and fails the level where an instance has another value for any parameter or localparam.
@@ -1394,7 +1394,7 @@ A level also fails when a model is missing or older than any source of its build
 
 The netlist timing reads the Liberty files that the flow reads at each corner, which are the standard cells and the fakeram and fakeregfile macros of ``syn/config.mk``.
 It names every instance that neither a Liberty file nor a model describes, and the check fails a run with such a black box, because the timer drops every path through it.
-So the RAM wrappers of irb_pipe (``irb_ram_sp``, the edge-message RAMs and extrinsic rings of every lane, with their write buffers, forwarding compares and read multiplexers) are synthesized inside its level run, and the posterior banks of ``irb_post_store`` and the sample store inside irb_core's, with their macros timed from their Liberty files.
+The RAM wrappers of irb_pipe (``irb_ram_sp``, the edge-message RAMs and extrinsic rings of every lane, with their write buffers, forwarding compares and read multiplexers) are synthesized inside its level run at the core's parameters, and the posterior banks of ``irb_post_store`` and the sample store inside irb_core's, so their macros' address, write-data and read-data paths are timed there.
 
 Results
 ~~~~~~~
@@ -1567,7 +1567,7 @@ The last four rows are the release RTL with the reference pin, on which irb_vnu_
 The floor applies to a run's worst path, whether it starts and ends at a register or at a port, and whether the run is timed at the floorplan or on its netlist.
 In a level run it also covers every path between two units, timed on their models (see Port-to-port paths).
 The third column of ``syn/synth_runs.txt`` gives each run's sign-off (``synth`` or ``layout``), ``make pnr`` lays out exactly the ``layout`` runs, and ``syn/check_flow.py`` holds the 500 ps (``SYNTH_FLOOR_PS``).
-The units signed off on synthesis are irb_cnu, irb_chan (too large to route since its QAM growth), irb_dec, irb_sched, irb_host, irb_harq and irb_code in both builds, irb_enc in the large build, and the small build's irb_vnu_front, irb_vnu_back, irb_dma and irb_out, whose large netlists are the ones laid out.
+The runs signed off on synthesis are every level, irb_cnu, irb_chan (too large to route since its QAM growth), irb_dec, irb_sched, irb_host, irb_harq and irb_code in both builds, irb_enc in the large build, and the small build's irb_vnu_front, irb_vnu_back, irb_dma and irb_out, whose large netlists are the ones laid out.
 
 irb_host fell below the floor on the current RTL, at +250.2 ps, on a path from a slot's valid bit (``i_slot_valid``) through the urgent ring's engine checks, which hold the bulk ring's HARQ offer in the same cycle, and the bulk ring's engine checks to the candidate register of its first dispatch stage (``irb_host_pick``).
 The first stage now picks the next candidate twice, once with the entry being dispatched in this cycle and once without it, and the dispatch decision only selects between the two at the candidate registers.
@@ -1673,7 +1673,8 @@ The closest is irb_out's beat ready, which answers the context of the offered be
 
 The unit runs together allow a path through two units 140 % of the period, because each run gives its side of the boundary 70 %, and the ports are not all registered.
 So the level runs time these paths whole, on the units' timing models (see Synthesis and timing), and hold each of them to the level's floor.
-The path that leaves irb_sched at ``o_tab_pos`` and forms irb_code's row-table RAM address from ``i_tab_req``, ``i_tab_slot`` and ``i_tab_pos`` is one of them, and so is a row request from irb_core or irb_enc through the priority choice of irb_code_arb to irb_code's pass port, whose ``o_pass_ack`` irb_code_arb turns into the client's acknowledge in the same cycle.
+The path that leaves irb_sched at ``o_tab_pos`` and forms irb_code's row-table RAM address from ``i_tab_req``, ``i_tab_slot`` and ``i_tab_pos`` is one of them, and only the irb_top run holds both of its ends.
+So is a row request from irb_core or irb_enc through the priority choice of irb_code_arb to irb_code's pass port, whose ``o_pass_ack`` irb_code_arb turns into the client's acknowledge in the same cycle.
 irb_code_arb is synthesized only inside irb_top's level, so its logic is timed only there.
 
 Area reductions
@@ -1733,7 +1734,7 @@ output load            3.898 fF             on every output (the platform's ``AB
 =====================  ===================  ================================================================
 
 The two hold budgets are one promise seen from both sides, so an output that holds until 20 ps after the edge meets every input that expects its driver to.
-The setup budgets are not: the two sides of a boundary get 70 % of the period each in their own runs.
+The setup budgets do not pair up, because each side of a boundary gets 70 % of the period in its own run.
 Inside a level the units meet on their timing models with no port delay between them, and the level run times the joined path against the whole period.
 
 With the delays on the ideal clock instead, every input that goes straight into a register fails hold after the clock tree by the whole insertion delay.
