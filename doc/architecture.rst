@@ -1376,6 +1376,7 @@ flat   flattened, the listed modules as black boxes     OpenSTA on the netlist (
 
 A level is flattened because the flow's hierarchy pass needs a size for every module, and it is timed on its netlist because the floorplan cannot place a cell that has no layout view.
 irb_sched and the small build's units are flattened too, because that is much faster (irb_sched takes over two and a half hours hierarchically, against 20 minutes flattened).
+On a machine shared with several layouts, the Yosys step of the small units took from 37 s (irb_vnu_back) to 16 minutes (irb_dec) in ``make synth BUILDS=small``.
 On one netlist the two timings agree: irb_out's hierarchical netlist gives +500.9 ps of setup and +26.1 ps of hold slack both at the floorplan and in OpenSTA.
 
 For every run the script prints cells and area, the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
