@@ -37,8 +37,10 @@ def levels():
     found = []
     for line in (ROOT / "syn" / "synth_runs.txt").read_text().splitlines():
         fields = line.split()
-        if len(fields) > 2 and fields[0] == BUILD and fields[2] != "flat":
-            found.append((fields[1], tuple(fields[2:])))
+        if len(fields) > 4 and fields[0] == BUILD and fields[3] == "flat":
+            boxes = tuple(field for field in fields[4:] if "=" not in field)
+            if boxes:
+                found.append((fields[1], boxes))
     if not found:
         raise SynthError(f"syn/synth_runs.txt lists no {BUILD} level with black boxes")
     return found
