@@ -1733,11 +1733,8 @@ irb_code_arb is synthesized only inside irb_top's level, where all of these ends
 The pass hold takes the scheduler out of that loop, because ``o_pass_ack`` now depends only on ``i_pass_req`` and on flip-flops, and the clients' requests leave from their own registers.
 No cycle moved at irb_code's ports, at irb_sched's or at the clients', except the ack of a pass read that meets table reads of its slot, which now comes as soon as the hold is free, while its row comes in the same cycle as before.
 
-The unit runs together allow a path through two units 140 % of the period, because each run gives its side of the boundary 70 %, and the ports are not all registered.
-So the level runs time these paths whole, on the units' timing models (see Synthesis and timing), and hold each of them to the level's floor.
-The path that leaves irb_sched at ``o_tab_pos`` and forms irb_code's row-table RAM address from ``i_tab_req``, ``i_tab_slot`` and ``i_tab_pos`` is one of them, and only the irb_top run holds both of its ends.
-So is a row request from irb_core or irb_enc through the priority choice of irb_code_arb to irb_code's pass port, whose ``o_pass_ack`` irb_code_arb turns into the client's acknowledge in the same cycle.
-irb_code_arb is synthesized only inside irb_top's level, so its logic is timed only there.
+The level runs now time such paths whole, on the units' timing models (see Synthesis and timing), and hold each of them to the level's floor.
+Both paths above meet only in the irb_top run, which holds irb_sched (inside irb_core's model), irb_code, irb_code_arb and irb_enc together.
 
 Area reductions
 ~~~~~~~~~~~~~~~
