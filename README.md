@@ -97,7 +97,7 @@ Outside CI:
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make accuracy-qam` measures the FER 1e-2 crossings of the model and of a floating-point QSPA with exact symbol likelihoods for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, as figures without a target (`dv/accuracy/run.py --qam`; the channel lists come from the Python model and the rest of the decoder from the kernel).
-* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, and `make pnr` lays out the units of `PNR_UNITS` one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
+* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` in their order through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, and fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack, on a missing figure or on a black box, with each level timed on its units' timing models (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing). `make pnr` lays out the units that `syn/synth_runs.txt` signs off on layout one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
 * `make mutants-known` runs the known survivors of `dv/mutants/known.txt`, which the other mutant runs leave out, and fails while they survive. The list is empty today, and the target says so and passes.
 
@@ -142,15 +142,18 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
-| Units synthesized at full size (large build), slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +711 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +992 ps, irb_harq +567 ps, irb_enc +710 ps, irb_code +584 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
+| Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
+| Units synthesized at full size (large build) on the current constraint (paired hold budgets, driving cell and load), before placement | irb_cnu +818.7 ps (hold +11.4 ps), irb_chan +633.9 ps (+26.9 ps), irb_code +579.2 ps (+1.4 ps) with its registered row ports, irb_sched +558.3 ps (WC hold +5.9 ps, flattened) before its deadline change, irb_out +500.9 ps (+26.1 ps); the others are not rerun on it | 500 ps (synthesis sign-off), no negative slack (layout sign-off) | `make synth` |
+| Small build's units and levels on the current constraint, netlist timing at WC and BC, RTL before the deadline-cut and row-port changes | irb_cnu +782.6 ps, irb_chan +823.1 ps, irb_vnu_front +1,171.9 ps, irb_vnu_back +1,323.1 ps, irb_sched +558.1 ps, irb_dec +825.7 ps; irb_pipe +994.9 ps on its 19 unit models and irb_core +567.6 ps on its unit and irb_pipe models, with no hold slack below +5.9 ps; the other small units and irb_top not run | 500 ps | `make synth BUILDS=small` |
+| Units synthesized at full size (large build) on the earlier constraint, slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +711 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +992 ps, irb_harq +567 ps, irb_enc +710 ps, irb_code +584 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
 | Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Small build's whole irb_top as a synthesized netlist in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | release 1.1 (2,570,328 cells): reset passes, the decode fails with m_axis_tvalid at X (Known issues); release 1.0 (2,101,275 cells): both pass | | `make gls-top-small` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
-| Levels above the units with the units as black boxes, netlist timing | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
+| Levels above the units with the units as black boxes, netlist timing, before the timing models | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
 
-The layout rows are runs on release 1.0's RTL. Since then irb_chan and irb_prep have changed for QAM, and irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`).
+The layout rows are runs on release 1.0's RTL and its constraint. Since then irb_chan and irb_prep have changed for QAM, irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`), and the constraint of every unit has paired hold budgets, a driving cell and an output load (`doc/architecture.rst`, Port delays).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
@@ -217,6 +220,11 @@ The README's known issues are one line each, with the detail in the documents th
 The release checks do not all pass on this RTL, so 1.1 is not tagged: `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`, not yet traced), and irb_chan, now 83,942 cells, is not laid out (`make pnr`).
 irb_chan, irb_prep, irb_harq and irb_code keep more than the 500 ps floor in `make synth` (+711.0, +991.7, +567.0 and +584.2 ps).
 
+On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
+irb_code registers its row ports, so no path crosses it from the scheduler's table request or through the pass acknowledge in one cycle (row 39).
+`make synth` now holds each run to its sign-off floor and its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models, and every unit's constraint pairs its hold budgets and sets a driving cell and a load.
+These changes add release checks that have not passed yet: `make synth` has not been run in full on them, and no unit has been laid out again on the new constraint (Known issues).
+
 
 ### 1.0
 
@@ -256,8 +264,13 @@ Each issue is given with its reason, and the documents named hold the details.
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`), because the list caps of 16 and 24 that the requirements fix cost more than the target on their own (`doc/architecture.rst`, Decoding accuracy).
 * irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
-* The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed with the units as black boxes (`doc/architecture.rst`, Synthesis and timing).
+* The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
+* `make synth` has not been run in full on the current RTL and constraint, because the runs did not finish in the time on a loaded machine: the large irb_pipe, irb_core and irb_top levels and irb_top of the small build have not been timed on their units' models, and the large build's irb_vnu_front, irb_vnu_back, irb_dec, irb_prep, irb_host, irb_dma, irb_harq and irb_enc and the small build's irb_host, irb_dma, irb_code, irb_enc, irb_harq and irb_out have no run on the current constraint, so the paths between units that irb_code's registered row ports mend are checked only by the two units' own figures (about +1,185 ps joined, `doc/architecture.rst`, Paths between units).
+* No unit is laid out on the current constraint (paired hold budgets, driving cell and load), and every layout row is from the earlier one (`doc/architecture.rst`, Layout).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
+* A stream job whose last beat is in before its deadline gets its go 6 or 7 cycles after that beat, and the core's deadline rules apply only from the go, so such a job whose go comes after its deadline is cut after it. This was found by reading the rules and is not tested (`doc/interface.rst`, Stream jobs and Latency).
+* The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
+* `make gls-top-small` has not been run since `syn/synth_runs.txt` took its sign-off and flow columns, and irb_ram_sp now sits inside the irb_pipe level's netlist rather than as a unit of its own.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
 * `make gls-top-small` fails its decode test on release 1.1's RTL (traced into the pipelines' check nodes, cause not yet found, not rerun on the current RTL): the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
 * The layouts and most synthesis rows predate the resets of Registers without reset, and only irb_chan, irb_prep, irb_harq and irb_code were synthesized again (`doc/architecture.rst`, Synthesis and timing).
