@@ -23,6 +23,7 @@ from irbmodel.chan import chan_list, chan_par  # noqa: E402
 from irbmodel.codes import load_table  # noqa: E402
 from irbmodel.decoder import decode  # noqa: E402
 from irbmodel.encoder import encode  # noqa: E402
+from irbmodel.jobs import launch_span  # noqa: E402
 from irbmodel.params import COUNT_MAX, MBITS, T_ROW, l_row  # noqa: E402
 from irbmodel.planner import plan  # noqa: E402
 from irbmodel.ratematch import received_symbols  # noqa: E402
@@ -32,6 +33,8 @@ OUT_W = 128
 VT_MASK = 0xFFFF
 NOW_BASE = 2**32 - 5000
 TAB_LAT = 2
+SLOTS = 4
+SPAN_W = 16
 
 # Core sources in elaboration order, until the build's file list names them all
 CORE_FILES = [
@@ -236,6 +239,8 @@ class Bench:
         self.dec = None
         self.jobs_by_slot = {}
         self.slot_chan = 0
+        self.slot_span = 0
+        self.slot_loaded_for = None
 
     # Reset and hierarchy
 
@@ -245,7 +250,7 @@ class Bench:
 
         dut = self.dut
         for name in ("i_start_valid", "i_start_ctx", "i_start_slot", "i_start_par", "i_start_max_iter",
-                     "i_start_deadline", "i_start_info", "i_slot_chan", "i_go_valid", "i_go_ctx",
+                     "i_start_deadline", "i_start_info", "i_slot_chan", "i_slot_span", "i_go_valid", "i_go_ctx",
                      "i_smp_valid", "i_smp_ctx", "i_smp_bank", "i_smp_addr", "i_smp_data", "i_init_valid",
                      "i_init_ctx", "i_init_col", "i_init_sym", "i_tab_row", "i_tab_cols", "i_pass_ack",
                      "i_pass_rvalid", "i_pass_row", "i_pass_cols", "i_out_ready", "i_stat_ready"):
@@ -325,6 +330,9 @@ class Bench:
         dut.i_start_valid.value = int(start is not None)
         if start is not None:
             job, ctx = start
+            if job is not self.slot_loaded_for:
+                self.load_slot(job.slot, job.table)
+                self.slot_loaded_for = job
             dut.i_start_ctx.value = ctx
             dut.i_start_slot.value = job.slot
             dut.i_start_par.value = par_word(lay, job.table)
@@ -366,12 +374,6 @@ class Bench:
             self.started.append((c, start[0], start[1]))
             self.jobs_by_slot[start[0].slot] = start[0]
 
-            # The slot's channel constants, as irb_code holds them while the slot's jobs run
-            width = CHAN_PARS * (irb_unit.DIST_W + irb_unit.RECIP_W)
-            shift = start[0].slot * width
-            self.slot_chan &= ~(((1 << width) - 1) << shift)
-            self.slot_chan |= chan_par_word(start[0].table) << shift
-
         if irb_unit.bit(dut.o_tab_req):
             self.tab_due[c + TAB_LAT] = (self.job_of_slot(dut.o_tab_slot, "o_tab_slot"),
                                          dut.o_tab_pos.value.to_unsigned())
@@ -408,6 +410,25 @@ class Bench:
                 start_ts=dut.o_stat_start_ts.value.to_unsigned(),
                 stop_ts=dut.o_stat_stop_ts.value.to_unsigned(),
             )))
+
+    def load_slot(self, slot, table):
+        """The slot's channel constants and first-iteration span, as irb_code gives them after a table load.
+
+        The scheduler checks a new job's deadline on the span in its start cycle, so the slot is loaded when
+        the start is first offered, and both stay until the slot is loaded again.
+        """
+        assert 0 <= slot < SLOTS, f"slot {slot}"
+        width = CHAN_PARS * (irb_unit.DIST_W + irb_unit.RECIP_W)
+        shift = slot * width
+        self.slot_chan &= ~(((1 << width) - 1) << shift)
+        self.slot_chan |= chan_par_word(table) << shift
+
+        span = launch_span(table, self.lay.pipes)
+        assert 0 < span < (1 << SPAN_W), f"{table.name}: span {span} does not fit i_slot_span"
+        shift = slot * SPAN_W
+        self.slot_span &= ~(((1 << SPAN_W) - 1) << shift)
+        self.slot_span |= span << shift
+        self.dut.i_slot_span.value = self.slot_span
 
     def job_of_slot(self, handle, name):
         slot = handle.value.to_unsigned()
