@@ -601,6 +601,12 @@ a table reloaded, both banks' jobs queued       irb_host_pick        ``c_reload_
 a deadline expiring as an iteration starts      irb_sched            ``c_deadline_at_iteration_start_bulk``,
                                                                      ``_urgent``,
                                                                      ``c_deadline_at_launch_bulk``, ``_urgent``
+a deadline cut before the job's plan is ready   irb_sched            ``c_deadline_cut_before_span_bulk``,
+                                                                     ``_urgent``,
+                                                                     ``c_deadline_cut_on_span_bulk``,
+                                                                     ``_urgent``,
+                                                                     ``c_deadline_cut_suspended_without_plan``
+a deadline cut in the deadline's own cycle      irb_sched            ``c_deadline_cut_in_deadline_cycle_urgent``
 a column updated again within two operations    irb_harq_acc         ``c_repeat_next_gf64``, ``_gf256``,
                                                                      ``c_repeat_second_gf64``, ``_gf256``
 a flush at every phase of a bulk job            irb_sched            ``c_flush_in_first_iteration``,
