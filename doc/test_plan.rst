@@ -651,7 +651,7 @@ a paced QAM read waiting for room               irb_harq_rd          ``c_pace_wa
 
 The GF(256) properties are built only in the large build.
 The coverage data holds the copies of a property in a generate loop as one point, so the reload and deadline properties are written once per ring and once per context.
-That gives 54 points on the small build and 58 on the large build (the QAM ones included), and CI's run of release 1.1 hit every one.
+That gives 60 points on the small build and 64 on the large build (the QAM ones included). CI's run of release 1.1 hit every one of its 54 and 58, and the six deadline-cut points of the scheduler are hit by the unit group's dv/tests/unit/test_sched.py on both builds.
 
 Mutants
 -------

@@ -116,8 +116,10 @@ async def urgent_behind_urgent(dut):
     assert not failures, "\n".join(failures)
 
 
+# The test name in the id puts it in the groups' selection ("small-", "large-")
+@pytest.mark.parametrize("test", ["deadline_span"])
 @pytest.mark.parametrize("build", irb_unit.BUILDS)
-def test_irb_core_deadline_span(build):
+def test_irb_core_deadline_span(build, test):
     from cocotb_tools.check_results import get_results
 
     sim, build_dir = build_core(build)
