@@ -143,7 +143,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
-| Units synthesized at full size (large build) on the current constraint (paired hold budgets, driving cell and load), before placement | irb_cnu +818.7 ps (hold +11.4 ps), irb_chan +633.9 ps (+26.9 ps), irb_code +579.2 ps (+1.4 ps) with its registered row ports, irb_sched +558.3 ps (WC hold +5.9 ps, flattened) before its deadline change, irb_out +500.9 ps (+26.1 ps); the others are not rerun on it | 500 ps (synthesis sign-off), no negative slack (layout sign-off) | `make synth` |
+| Units synthesized at full size (large build) on the current constraint (paired hold budgets, driving cell and load), before placement | irb_cnu +818.7 ps (hold +11.4 ps), irb_chan +633.9 ps (+26.9 ps), irb_code +579.2 ps (+1.4 ps) with its registered row ports, irb_sched +558.3 ps (WC hold +5.9 ps, flattened) before its deadline change, irb_out +500.9 ps (+26.1 ps), irb_vnu_front +619.8 ps (+26.9 ps), irb_prep +1,160.6 ps (+27.2 ps, 27,321 cells); the others are not rerun on it | 500 ps (synthesis sign-off), no negative slack (layout sign-off) | `make synth` |
 | Small build's units and levels on the current constraint, netlist timing at WC and BC, RTL before the deadline-cut and row-port changes | irb_cnu +782.6 ps, irb_chan +823.1 ps, irb_vnu_front +1,171.9 ps, irb_vnu_back +1,323.1 ps, irb_sched +558.1 ps, irb_dec +825.7 ps; irb_pipe +994.9 ps on its 19 unit models and irb_core +567.6 ps on its unit and irb_pipe models, with no hold slack below +5.9 ps; the other small units and irb_top not run | 500 ps | `make synth BUILDS=small` |
 | Units synthesized at full size (large build) on the earlier constraint, slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +711 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +992 ps, irb_harq +567 ps, irb_enc +710 ps, irb_code +584 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
@@ -265,7 +265,7 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
-* `make synth` has not been run in full on the current RTL and constraint, because the runs did not finish in the time on a loaded machine: the large irb_pipe, irb_core and irb_top levels and irb_top of the small build have not been timed on their units' models, and the large build's irb_vnu_front, irb_vnu_back, irb_dec, irb_prep, irb_host, irb_dma, irb_harq and irb_enc and the small build's irb_host, irb_dma, irb_code, irb_enc, irb_harq and irb_out have no run on the current constraint, so the paths between units that irb_code's registered row ports mend are checked only by the two units' own figures (about +1,185 ps joined, `doc/architecture.rst`, Paths between units).
+* `make synth` has not been run in full on the current RTL and constraint, because the runs did not finish in the time on a loaded machine: the large irb_pipe, irb_core and irb_top levels and irb_top of the small build have not been timed on their units' models, and the large build's irb_vnu_back, irb_dec, irb_host, irb_dma, irb_harq and irb_enc and the small build's irb_host, irb_dma, irb_code, irb_enc, irb_harq and irb_out have no run on the current constraint, so the paths between units that irb_code's registered row ports mend are checked only by the two units' own figures (about +1,185 ps joined, `doc/architecture.rst`, Paths between units).
 * No unit is laid out on the current constraint (paired hold budgets, driving cell and load), and every layout row is from the earlier one (`doc/architecture.rst`, Layout).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
 * A stream job whose last beat is in before its deadline gets its go 6 or 7 cycles after that beat, and the core's deadline rules apply only from the go, so such a job whose go comes after its deadline is cut after it. This was found by reading the rules and is not tested (`doc/interface.rst`, Stream jobs and Latency).
