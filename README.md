@@ -139,9 +139,9 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
 | irb_dma (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 57,002 cells, 8,900 um2, utilization 42.0 %, 0 DRC; WC setup +277.1 ps, hold +1.5 ps; BC setup +637.4 ps, hold +8.1 ps; 30 min, 18.9 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
 | irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,362 cells, 3,244 um2, utilization 41.5 %, 0 DRC; WC setup +247.7 ps, hold +47.0 ps; BC setup +1,137 ps, hold +25.6 ps; 14 min, 8.4 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
-| irb_vnu_back (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 20,144 cells, 2,712 um2, utilization 42.6 %, 0 DRC; WC setup +839.1 ps, hold +49.0 ps; BC setup +1,218 ps, hold +28.3 ps; 66 min, 6.7 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
+| irb_vnu_back (large build) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 20,410 cells, 2,743 um2, utilization 42.5 %, 0 DRC; WC setup +876.4 ps, hold +57.7 ps; BC setup +1,216 ps, hold +33.5 ps; 198 min on two cores of a machine loaded at 15 to 27, 6.5 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
-| irb_ecn (large build, BANKS 2) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 14,225 cells, 1,716 um2, utilization 42.8 %, 0 DRC; WC setup +671.8 ps, hold +65.0 ps; BC setup +1,143 ps, hold +34.2 ps; 42 min, 5.1 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
+| irb_ecn (large build, BANKS 2) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 14,534 cells, 1,745 um2, utilization 43.2 %, 0 DRC; WC setup +640.9 ps, hold +70.0 ps; BC setup +1,132 ps, hold +34.8 ps; 190 min on two cores of a machine loaded at 15 to 27, 6.3 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
 | Units synthesized at full size (large build) on the current constraint (paired hold budgets, driving cell and load), before placement | irb_cnu +818.7 ps (hold +11.4 ps), irb_chan +633.9 ps (+26.9 ps), irb_code +579.2 ps (+1.4 ps) with its registered row ports, irb_sched +558.3 ps (WC hold +5.9 ps, flattened) before its deadline change, irb_out +500.9 ps (+26.1 ps), irb_vnu_front +619.8 ps (+26.9 ps), irb_prep +1,160.6 ps (+27.2 ps, 27,321 cells); the others are not rerun on it | 500 ps (synthesis sign-off), no negative slack (layout sign-off) | `make synth` |
 | Small build's units and levels on the current constraint, netlist timing at WC and BC, RTL before the deadline-cut and row-port changes | irb_cnu +782.6 ps, irb_chan +823.1 ps, irb_vnu_front +1,171.9 ps, irb_vnu_back +1,323.1 ps, irb_sched +558.1 ps, irb_dec +825.7 ps; irb_pipe +994.9 ps on its 19 unit models and irb_core +567.6 ps on its unit and irb_pipe models, with no hold slack below +5.9 ps; the other small units and irb_top not run | 500 ps | `make synth BUILDS=small` |
@@ -153,12 +153,14 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
 | Levels above the units with the units as black boxes, netlist timing, before the timing models | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
 
-The layout rows are runs on release 1.0's RTL and its constraint. Since then irb_chan and irb_prep have changed for QAM, irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`), and the constraint of every unit has paired hold budgets, a driving cell and an output load (`doc/architecture.rst`, Port delays).
+The layout rows except irb_ecn's and irb_vnu_back's are runs on release 1.0's RTL and its constraint. Since then irb_chan and irb_prep have changed for QAM, irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`), and the constraint of every unit has paired hold budgets, a driving cell and an output load (`doc/architecture.rst`, Port delays).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
+
+CI time on the current RTL: `.ci/run` on a clean clone (6863950) with an empty HOME on the eight-core development machine, shared with two layouts and a synthesis run, passed in 2,841 s (47 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.8 %, 64 of 64, and mutants-ci 332 s (55 killed, 5 proved). It was not run pinned to two cores.
 
 CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run took 3,973 s in all, with mutants-ci 547 s (55 killed, 2 waived, the three known survivors left out), so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
 
@@ -223,7 +225,7 @@ irb_chan, irb_prep, irb_harq and irb_code keep more than the 500 ps floor in `ma
 On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
 irb_code registers its row ports, so no path crosses it from the scheduler's table request or through the pass acknowledge in one cycle (row 39).
 `make synth` now holds each run to its sign-off floor and its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models, and every unit's constraint pairs its hold budgets and sets a driving cell and a load.
-These changes add release checks that have not passed yet: `make synth` has not been run in full on them, and no unit has been laid out again on the new constraint (Known issues).
+These changes add release checks that have not passed yet: `make synth` has not been run in full on them, and only irb_ecn and irb_vnu_back have been laid out again on the new constraint (Known issues).
 
 
 ### 1.0
@@ -266,7 +268,7 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
 * `make synth` has not been run in full on the current RTL and constraint, because the runs did not finish in the time on a loaded machine: the large irb_pipe, irb_core and irb_top levels and irb_top of the small build have not been timed on their units' models, and the large build's irb_vnu_back, irb_dec, irb_host, irb_dma, irb_harq and irb_enc and the small build's irb_host, irb_dma, irb_code, irb_enc, irb_harq and irb_out have no run on the current constraint, so the paths between units that irb_code's registered row ports mend are checked only by the two units' own figures (about +1,185 ps joined, `doc/architecture.rst`, Paths between units).
-* No unit is laid out on the current constraint (paired hold budgets, driving cell and load), and every layout row is from the earlier one (`doc/architecture.rst`, Layout).
+* Only irb_ecn and irb_vnu_back are laid out on the current constraint (paired hold budgets, driving cell and load), and the other layout rows are from the earlier one, because the machine had no room for the other layouts while the synthesis runs and tests ran (`doc/architecture.rst`, Layout).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
 * A stream job whose last beat is in before its deadline gets its go 6 or 7 cycles after that beat, and the core's deadline rules apply only from the go, so such a job whose go comes after its deadline is cut after it. This was found by reading the rules and is not tested (`doc/interface.rst`, Stream jobs and Latency).
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
