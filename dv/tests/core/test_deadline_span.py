@@ -7,8 +7,7 @@ import pytest
 # core_bench puts the unit testbench folder on the path for irb_unit
 from core_bench import NOW_BASE, Bench, code_table, make_job
 import irb_unit
-from irbmodel.params import T_ROW, l_row
-from irbmodel.planner import plan
+from irbmodel.jobs import launch_span
 from test_core import build_core
 
 CODES = {"small": "c64_142_small", "large": "c64_378_large"}
@@ -22,16 +21,6 @@ OUTPUT_AFTER_STOP = 64
 
 def ts_of(cycle):
     return (NOW_BASE + cycle) & TS_MASK
-
-
-def first_span(table, pipes):
-    """The exact first-iteration span that irb_code gives for the slot, the largest over the offsets."""
-    lrow = l_row(table.q, table.dc_max)
-    spans = []
-    for offset in range(pipes):
-        expected = plan(table, pipes, offset, 1, lrow, T_ROW[table.q])
-        spans.append(expected.last_wb[0] - expected.first_issue[0])
-    return max(spans)
 
 
 async def back_to_back(bench, first, second, deadline_after=None):
@@ -74,7 +63,7 @@ async def urgent_behind_urgent(dut):
     bench.stat_ready_rate = 1.0
     lay = bench.lay
     table = code_table(CODES[lay.build])
-    span = first_span(table, lay.pipes)
+    span = launch_span(table, lay.pipes)
     dut.i_slot_span.value = sum(span << (SPAN_W * slot) for slot in range(SLOTS))
 
     # Probe without a deadline: the second job starts once the first is done and decodes its iterations
