@@ -1414,7 +1414,8 @@ On a machine shared with several layouts, the Yosys step of the small units took
 On one netlist the two timings agree: irb_out's hierarchical netlist gives +500.9 ps of setup and +26.1 ps of hold slack both at the floorplan and in OpenSTA.
 
 For every run the script prints cells and area, the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
-It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on negative hold slack at either corner, and on a run that gives no setup or no hold figure.
+It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on a run that gives no setup or no hold figure, and, for a run signed off on synthesis, on negative hold slack at either corner.
+A run signed off on layout only prints its hold slack here, because its hold is signed off by ``make pnr`` after the clock tree and the flow's hold repair (irb_dma has -2.3 ps before placement and +1.5 ps after layout).
 
 Every run that a level lists as a black box also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
 A model gives each input its setup and hold constraint against the clock, each output its delay from the clock, and each combinational path between two ports its delay, all as the unit's own netlist times them.
@@ -1580,7 +1581,7 @@ None of these is built.
 Slack floor
 ~~~~~~~~~~~
 
-A unit that is laid out here is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative slack.
+A unit that is laid out here is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative setup slack.
 The other units and the levels above them are not laid out, and they are signed off on the timing of ``make synth`` alone.
 Each of them must close there with at least 500 ps of setup slack and with no negative hold slack at either corner.
 That is about what the laid-out units lost between synthesis and routing at the slow corner, where the wires, the clock tree and its skew add delay that synthesis does not see.

@@ -10,6 +10,10 @@ from pathlib import Path
 # Setup floor of a unit or level signed off on make synth alone (Slack floor)
 SYNTH_FLOOR_PS = 500.0
 FLOORS = {"synth": SYNTH_FLOOR_PS, "layout": 0.0}
+# Sign-offs whose hold slack before placement must not be negative. A unit signed off on layout gets its
+# hold from make pnr, after the clock tree and the hold repair, so before placement its hold figure must
+# still parse but a negative one does not fail.
+HOLD_HERE = ("synth",)
 STAGES = ("floorplan", "netlist", "finish")
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?[0-9.]+) ps hold (-?[0-9.]+) ps$")
@@ -22,6 +26,10 @@ NO_PATH_PS = 1e9
 
 def fail(nick, text):
     sys.exit(f"{nick}: {text}")
+
+
+def hold_note(signoff):
+    return "" if signoff in HOLD_HERE else ", hold signed off after layout"
 
 
 def load(nick, path):
@@ -94,10 +102,15 @@ def main():
     parser.add_argument("work", type=Path, help="the run's work folder")
     parser.add_argument("nick", help="DESIGN_NICKNAME of the run")
     parser.add_argument("stage", choices=STAGES)
-    parser.add_argument("signoff", nargs="?", choices=sorted(FLOORS), default="layout",
-                        help="what the unit is signed off on, which sets the setup floor before layout")
+    parser.add_argument("signoff", nargs="?", choices=sorted(FLOORS),
+                        help="what the run is signed off on, which sets the floor and the hold check before "
+                             "layout (needed there)")
     args = parser.parse_args()
     work, nick, stage = args.work, args.nick, args.stage
+    if stage == "finish":
+        args.signoff = args.signoff or "layout"
+    elif args.signoff is None:
+        parser.error(f"the {stage} stage needs the run's sign-off (synth or layout)")
     logs = work / "logs" / "asap7" / nick / "base"
     floor = FLOORS[args.signoff]
     failures = []
@@ -109,10 +122,10 @@ def main():
         setup = figure(nick, metrics, "floorplan__timing__setup__ws", stage)
         hold = figure(nick, metrics, "floorplan__timing__hold__ws", stage)
         print(f"{nick} {stage}: {cells} cells, {area:.1f} um2, setup slack {setup:.1f} ps, "
-              f"hold slack {hold:.1f} ps, {args.signoff} sign-off, floor {floor:.0f} ps")
+              f"hold slack {hold:.1f} ps, {args.signoff} sign-off, floor {floor:.0f} ps{hold_note(args.signoff)}")
         if setup < floor:
             failures.append(f"setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
-        if hold < 0:
+        if hold < 0 and args.signoff in HOLD_HERE:
             failures.append(f"hold slack {hold:.1f} ps")
 
     elif stage == "netlist":
@@ -126,11 +139,11 @@ def main():
             line += f", {corner} setup {setup:.1f} ps hold {hold:.1f} ps"
             if setup < floor:
                 failures.append(f"{corner} setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
-            if hold < 0:
+            if hold < 0 and args.signoff in HOLD_HERE:
                 failures.append(f"{corner} hold slack {hold:.1f} ps")
         named = ", ".join(f"{module} x{len(instances)}" for module, instances in sorted(found.items()))
         line += f", {sum(map(len, found.values()))} black boxes ({named or 'none'})"
-        print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps")
+        print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps{hold_note(args.signoff)}")
         # A listed black box is read as its unit's model, so nothing may stay empty
         if found:
             failures.append("black boxes " + ", ".join(
