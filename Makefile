@@ -230,6 +230,8 @@ elab-%:
 # The units laid out are the runs that syn/synth_runs.txt signs off on layout. An entry is a unit of
 # the large build, or unit:build for another build (irb_enc:small).
 PNR_UNITS ?= $(shell awk '$$1 !~ /^#/ && $$3 == "layout" { print $$2 ($$1 == "large" ? "" : ":" $$1) }' syn/synth_runs.txt)
+# Layouts are flattened and run in build/pnr, apart from the hierarchical runs of make synth in build/flow
+PNR_FLOW := FLOW_FOLDER=pnr SYNTH_HIERARCHICAL=0
 
 synth:
 	syn/synth.sh $(BUILDS)
@@ -237,17 +239,17 @@ synth:
 pnr:
 	status=0; for entry in $(PNR_UNITS); do \
 	  unit=$${entry%%:*}; build=large; case $$entry in *:*) build=$${entry#*:};; esac; \
-	  if syn/flow.sh $$unit $$build finish && \
-	    RUN_SCRIPT=$$PWD/syn/corners.tcl RUN_LOG_NAME_STEM=corners syn/flow.sh $$unit $$build run; then \
-	    python3 syn/check_flow.py build/flow/$${unit}_$$build $${unit}_$$build finish || status=1; \
+	  if $(PNR_FLOW) syn/flow.sh $$unit $$build finish && \
+	    $(PNR_FLOW) RUN_SCRIPT=$$PWD/syn/corners.tcl RUN_LOG_NAME_STEM=corners syn/flow.sh $$unit $$build run; then \
+	    python3 syn/check_flow.py build/pnr/$${unit}_$$build $${unit}_$$build finish || status=1; \
 	  else \
 	    echo "pnr: flow failed on $$entry" >&2; status=1; \
 	  fi; \
 	done; exit $$status
 
 # Gate-level simulation in Icarus of the large build's unit netlists, outside CI (dv/gls/run.py).
-# Each netlist is first brought up to date through the flow, which synthesizes again only when a
-# source has changed. The whole top's netlist is not simulated, because its synthesis does not
+# Each netlist is first brought up to date through the flow of make pnr and in its folders (build/pnr),
+# which synthesizes again only when a source has changed. The whole top's netlist is not simulated, because its synthesis does not
 # finish on this machine.
 GLS_UNITS ?= irb_ecn irb_out irb_chan irb_vnu_front irb_vnu_back irb_prep irb_enc
 GLS_JOBS ?= 2

@@ -1767,6 +1767,8 @@ Layout
 ------
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
+The layout flattens the unit in synthesis and runs in a folder of its own, ``build/pnr/<unit>_<build>``, apart from the unit's hierarchical run of ``make synth`` in ``build/flow``, because the flow does not notice a changed setting in a folder it has already run in.
+``make gls`` synthesizes the large build's unit netlists the same way and in the same folders.
 ``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
 Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (136,349) and irb_host (113,599).
 Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.

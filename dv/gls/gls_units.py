@@ -1,7 +1,7 @@
 # Units simulated at gate level, their control outputs and the unit test run on each netlist
 from dataclasses import dataclass
 
-# Unit netlists come from the large build's flow runs (syn/flow.sh UNIT large)
+# Unit netlists come from the large build's flow runs of make pnr's kind (dv/gls/run.py, build/pnr)
 BUILD = "large"
 
 

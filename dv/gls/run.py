@@ -30,6 +30,9 @@ CELL_FILES = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_20102
               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "empty.v")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+# Unit netlists are synthesized as make pnr synthesizes them, flattened and in its folders under build/pnr
+FLOW_FOLDER = "pnr"
+FLOW_ENV = {"FLOW_FOLDER": FLOW_FOLDER, "SYNTH_HIERARCHICAL": "0"}
 
 
 class GlsError(Exception):
@@ -40,7 +43,7 @@ class GlsError(Exception):
 
 def netlist_path(unit, variant="base"):
     nick = f"{unit}_{BUILD}"
-    return ROOT / "build" / "flow" / nick / "results" / "asap7" / nick / variant / "1_2_yosys.v"
+    return ROOT / "build" / FLOW_FOLDER / nick / "results" / "asap7" / nick / variant / "1_2_yosys.v"
 
 
 def synthesize(unit, variant="base", parameters=None):
@@ -50,7 +53,7 @@ def synthesize(unit, variant="base", parameters=None):
     """
     log = ROOT / "build" / "gls" / unit / f"synth_{variant}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ)
+    env = {**os.environ, **FLOW_ENV}
     if variant != "base":
         env["FLOW_VARIANT"] = variant
         env["VERILOG_TOP_PARAMS"] = " ".join(f"{key} {value}" for key, value in parameters.items())
