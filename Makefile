@@ -268,7 +268,8 @@ gls-top: venv
 # The small build's whole irb_top at gate level in Icarus, outside CI (dv/gls/top_small.py). Every unit
 # and every level above the units of syn/synth_runs.txt is synthesized on its own at the parameters of
 # its instances (dv/gls/top_synth.py, one run at a time, each stopped past 8 GB), and the netlists are
-# read together for a reset from X and one decode test.
+# read together for a reset from X and one decode test. Those are make synth's runs of the small build,
+# in its folders, so either target reuses the other's netlists.
 gls-top-small: venv
 	$(TIMED) $(PY) dv/gls/top_small.py --synth
 

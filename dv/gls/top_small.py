@@ -86,7 +86,7 @@ def renamed(unit, variant, boxes):
         if box not in boxes:
             return match.group(0)
         parameters = {name: top_synth.value_of(value) for name, value in top_synth.PARAMETER.findall(body)}
-        chosen = top_synth.variant_name(top_synth.overrides(box, parameters))
+        chosen, _ = top_synth.variant_of(box, parameters)
         return f"  {module_name(box, chosen)} {instance} ("
 
     return top_synth.INSTANCE.sub(rename, text)

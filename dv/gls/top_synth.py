@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 """Synthesis of the small build's irb_top unit by unit, for its netlist: dv/gls/top_synth.py [--only RUN...]"""
 import argparse
+import functools
 import hashlib
+import json
 import os
 import re
 import signal
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
@@ -14,6 +17,8 @@ GLS_DIR = Path(__file__).resolve().parent
 ROOT = GLS_DIR.parents[1]
 BUILD = "small"
 WORK = ROOT / "build" / "gls" / "top_small"
+# The runs are those of make synth for the small build, in its folders
+FLOW_FOLDER = "flow"
 GB = 1 << 30
 # The machine is shared with a layout and other runs, so a step that passes this is stopped
 MEMORY_LIMIT = 8 * GB
@@ -33,27 +38,62 @@ class SynthError(Exception):
 # Runs
 
 def levels():
-    """(top, black boxes) of the small build's levels above the units, from syn/synth_runs.txt."""
-    found = []
+    """(top, black boxes) of the small build's levels above the units, from syn/synth_runs.txt, top first.
+
+    The file lists a level after its black boxes, and we need the opposite order, because a level's netlist
+    gives the parameters of the levels below it.
+    """
+    found = {}
     for line in (ROOT / "syn" / "synth_runs.txt").read_text().splitlines():
         fields = line.split()
         if len(fields) > 4 and fields[0] == BUILD and fields[3] == "flat":
             boxes = tuple(field for field in fields[4:] if "=" not in field)
             if boxes:
-                found.append((fields[1], boxes))
+                found[fields[1]] = boxes
     if not found:
         raise SynthError(f"syn/synth_runs.txt lists no {BUILD} level with black boxes")
+    roots = [top for top in found if not any(top in boxes for boxes in found.values())]
+    if len(roots) != 1:
+        raise SynthError(f"syn/synth_runs.txt has {len(roots)} {BUILD} levels that no other level holds, not one")
+    ordered = []
+    while len(ordered) < len(found):
+        ready = [top for top in found if top not in ordered
+                 and all(top not in found[above] for above in found if above not in ordered)]
+        if not ready:
+            raise SynthError(f"the {BUILD} levels of syn/synth_runs.txt hold each other in a loop")
+        ordered += ready
+    return [(top, found[top]) for top in ordered]
+
+
+@functools.cache
+def run_settings():
+    """{top: NAME=VALUE fields} of the top parameters of the small build's runs in syn/synth_runs.txt."""
+    found = {}
+    for line in (ROOT / "syn" / "synth_runs.txt").read_text().splitlines():
+        fields = line.split()
+        if len(fields) > 3 and fields[0] == BUILD:
+            found[fields[1]] = tuple(field for field in fields[4:] if "=" in field)
     return found
+
+
+def run_parameters(top):
+    """{name: value} of a run's top parameters, in their order in syn/synth_runs.txt."""
+    pairs = (setting.split("=", 1) for setting in run_settings().get(top, ()))
+    return {name: value_of(value) for name, value in pairs}
+
+
+def work_path(top):
+    return ROOT / "build" / FLOW_FOLDER / f"{top}_{BUILD}"
 
 
 def netlist_path(top, variant="base"):
     nick = f"{top}_{BUILD}"
-    return ROOT / "build" / "flow" / nick / "results" / "asap7" / nick / variant / "1_2_yosys.v"
+    return work_path(top) / "results" / "asap7" / nick / variant / "1_2_yosys.v"
 
 
 def stat_path(top, variant="base"):
     nick = f"{top}_{BUILD}"
-    return ROOT / "build" / "flow" / nick / "reports" / "asap7" / nick / variant / "synth_stat.txt"
+    return work_path(top) / "reports" / "asap7" / nick / variant / "synth_stat.txt"
 
 
 def value_of(text):
@@ -78,32 +118,47 @@ def black_box_instances(netlist, units):
     return found
 
 
-def header_parameters(unit):
-    """Names of the parameters a module's header lets an instance set.
+@functools.cache
+def default_parameters(unit):
+    """{name: value} of the parameters an instance of `unit` can set, elaborated by slang at their defaults.
 
-    A black box lists every parameter of its module, localparams and the last value of each genvar among them.
+    Defaults are often expressions of the build's package, so the header's text cannot be compared.
     """
-    text = (ROOT / "rtl" / f"{unit}.sv").read_text()
-    start = re.search(rf"^module {unit}\b", text, re.M)
-    if not start:
-        raise SynthError(f"rtl/{unit}.sv holds no module {unit}")
-    header = text[start.end():re.compile(r"\)\s*;").search(text, start.end()).start()]
-    return dict(re.findall(r"^\s*parameter\s+(?:[\w:]+\s+)*?(\w+)\s*=\s*([^,\n]*?)\s*,?\s*(?://.*)?$", header, re.M))
+    with tempfile.TemporaryDirectory() as scratch:
+        dump = Path(scratch) / "ast.json"
+        result = subprocess.run(["slang", "-q", "-D", "SYNTHESIS", "-f", f"rtl/irb_{BUILD}.f", "--top", unit,
+                                 "--ast-json", str(dump), "--ast-json-scope", unit],
+                                cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0 or not dump.is_file():
+            raise SynthError(f"slang failed to elaborate {unit}: {result.stderr.strip()}")
+        members = json.loads(dump.read_text())["body"]["members"]
+    found = {}
+    for member in members:
+        if member.get("kind") == "Parameter" and member.get("isPort") and not member.get("isLocal"):
+            try:
+                found[member["name"]] = value_of(str(member.get("value", "")))
+            except SynthError:
+                found[member["name"]] = str(member.get("value", ""))
+    return found
 
 
 def overrides(unit, parameters):
-    """An instance's parameters, without localparams, genvars and values equal to a plain number default."""
-    settable = header_parameters(unit)
-    return {name: value for name, value in parameters.items()
-            if name in settable and settable[name] != str(value)}
+    """An instance's parameters, without localparams, genvars and values equal to the default."""
+    settable = default_parameters(unit)
+    return {name: value for name, value in parameters.items() if name in settable and settable[name] != value}
 
 
-def variant_name(parameters):
-    """base for an instance that sets no parameter, else a name from a digest of the values."""
-    if not parameters:
-        return "base"
-    text = " ".join(f"{name}={value}" for name, value in sorted(parameters.items()))
-    return "top_" + hashlib.sha1(text.encode()).hexdigest()[:8]
+def variant_of(unit, parameters):
+    """(variant, parameters it is synthesized at) of an instance with `parameters`.
+
+    The variant is base, make synth's own run, when they are the parameters of the unit's line in
+    syn/synth_runs.txt, and otherwise named from a digest of them.
+    """
+    chosen = overrides(unit, parameters)
+    if chosen == run_parameters(unit):
+        return "base", run_parameters(unit)
+    text = " ".join(f"{name}={value}" for name, value in sorted(chosen.items()))
+    return "top_" + hashlib.sha1(text.encode()).hexdigest()[:8], chosen
 
 
 def cell_count(top, variant="base"):
@@ -159,9 +214,16 @@ def run_flow(top, variant, env_extra, log):
     target = netlist_path(top, variant)
     out = WORK / "logs" / f"{top}_{variant}.log"
     out.parent.mkdir(parents=True, exist_ok=True)
-    env = {**os.environ, "NUM_CORES": os.environ.get("NUM_CORES", "2"), **env_extra}
+    env = {**os.environ, "NUM_CORES": os.environ.get("NUM_CORES", "2"), "FLOW_FOLDER": FLOW_FOLDER,
+           "SYNTH_HIERARCHICAL": "0", "SYNTH_BLACKBOXES": "", **env_extra}
     if variant != "base":
         env["FLOW_VARIANT"] = variant
+    else:
+        # The base variant is make synth's own run, and we keep its top parameters in syn/synth.sh's
+        # record, because the flow does not notice a change of them
+        made = base_record(top)
+        if made is not None:
+            return f"refused, made with '{made or 'none'}'", 0.0, 0, out
     wait_for_memory(log)
     began = time.monotonic()
     peak = 0
@@ -181,6 +243,20 @@ def run_flow(top, variant, env_extra, log):
     if status is None:
         status = "done" if process.returncode == 0 and target.is_file() else f"failed (exit {process.returncode})"
     return status, seconds, peak, out
+
+
+def base_record(top):
+    """Records a base run's top parameters as syn/synth.sh does, or gives those of a folder made with others."""
+    wanted = " ".join(run_settings().get(top, ()))
+    work = work_path(top)
+    record = work / "top_params"
+    if (work / "results").is_dir():
+        made = record.read_text().strip() if record.is_file() else ""
+        if made != wanted:
+            return made
+    work.mkdir(parents=True, exist_ok=True)
+    record.write_text(wanted + "\n")
+    return None
 
 
 def write_variants(variants):
@@ -223,7 +299,7 @@ def main():
     tops = levels()
     above = {top for top, _ in tops}
     units = sorted({unit for _, boxes in tops for unit in boxes} - above)
-    variants = {tops[0][0]: {"base": {}}}
+    variants = {tops[0][0]: {"base": run_parameters(tops[0][0])}}
 
     # Levels from the top down: each netlist gives the parameters of the units and levels below it
     for top, boxes in tops:
@@ -242,8 +318,8 @@ def main():
                 status = 1
                 continue
             for unit, _, parameters in black_box_instances(netlist, set(boxes)):
-                chosen = overrides(unit, parameters)
-                variants.setdefault(unit, {})[variant_name(chosen)] = chosen
+                name, chosen = variant_of(unit, parameters)
+                variants.setdefault(unit, {})[name] = chosen
     write_variants(variants)
     missing = [unit for unit in units if unit not in variants]
     if missing:
@@ -251,7 +327,7 @@ def main():
         status = 1
 
     # Units, smallest netlists first by their large-build size, so that a unit that cannot finish comes last
-    order = ["irb_ram_sp", "irb_out", "irb_chan", "irb_vnu_front", "irb_vnu_back", "irb_enc", "irb_dma", "irb_host",
+    order = ["irb_out", "irb_chan", "irb_vnu_front", "irb_vnu_back", "irb_enc", "irb_dma", "irb_host",
              "irb_cnu", "irb_code", "irb_harq", "irb_dec", "irb_sched"]
     for unit in sorted(set(variants) - above, key=lambda name: order.index(name) if name in order else len(order)):
         if not wanted(unit):
@@ -264,4 +340,7 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except SynthError as error:
+        sys.exit(f"top_synth: {error}")
