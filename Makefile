@@ -249,8 +249,8 @@ pnr:
 
 # Gate-level simulation in Icarus of the large build's unit netlists, outside CI (dv/gls/run.py).
 # Each netlist is first brought up to date through the flow of make pnr and in its folders (build/pnr),
-# which synthesizes again only when a source has changed. The whole top's netlist is not simulated, because its synthesis does not
-# finish on this machine.
+# which synthesizes again only when a source has changed. The whole top's netlist is not simulated,
+# because its synthesis does not finish on this machine.
 GLS_UNITS ?= irb_ecn irb_out irb_chan irb_vnu_front irb_vnu_back irb_prep irb_enc
 GLS_JOBS ?= 2
 
