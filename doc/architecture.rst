@@ -593,6 +593,10 @@ Unit contracts
 --------------
 
 Each unit below has one clock ``i_clk`` and a synchronous active-low reset ``i_rst_n``.
+Most units also gate their valid and ready outputs with ``i_rst_n``, so that these are low throughout reset.
+irb_harq and irb_host do not, because in units of their size the reset reaches those gates only through the buffer chain that synthesis puts on the reset net, which left them below the floor of ``make synth`` (see Slack floor).
+Their valids come from state that the reset clears, so they are low from the first edge in reset, and every receiver is reset at that same edge.
+irb_top_host gates irb_host's ports on the block's interface, so the block's outputs are still low throughout reset (interface specification, Reset).
 Latencies count from the cycle in which ``i_valid`` is high to the cycle in which ``o_valid`` is high.
 
 Flush
@@ -1525,8 +1529,8 @@ irb_dma gives each write client port a one-request buffer whose empty flag is th
 No cycle moved at any port of irb_harq or of irb_top, and at irb_dma's write client ports only the request handshake can come earlier, while every request starts, and every AXI transfer leaves, in the same cycle as before.
 irb_harq grows by about 2,000 um2 (9 %), almost all of it in irb_harq_load (the read multiplexers of the rings, the second bank choice and its registers), and irb_dma by 257 um2 for its request buffers.
 
-Both units now have their worst path between two ports, from the reset input through the gates that hold valids and readies low in reset, and in irb_harq on through the result multiplexer, whose select is the urgent engine's gated result valid.
-Those paths run through the chain of buffers that synthesis puts on the unbuffered reset net, and the reset tree of a layout replaces that chain.
+In these runs both units had their worst path between two ports, from the reset input through the gates that held valids and readies low in reset, and in irb_harq on through the result multiplexer, whose select was the urgent engine's gated result valid.
+irb_harq no longer gates its outputs with the reset (see Unit contracts).
 The paths between other ports are the ready of a read response (``i_rd_rsp_valid`` to ``o_rd_rsp_ready``, +624.4 ps), the hard-decision and sample valids (``i_init_ready`` and ``i_smp_ready``), the go (``i_expire``), TREADY (``i_strm_last`` and ``i_strm_hold_last``, +756.5 ps) and the job ready (``i_job_ctx``) in irb_harq, and none in irb_dma.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
@@ -1620,7 +1624,7 @@ Port-to-port paths
 A combinational path from an input port to an output port has only 40 % of the period inside the unit, because the port delays give 30 % to each neighbour, and after layout it also carries the wires at both ends.
 ``make synth`` lists every such path of a run with the worst slack of each pair of ports, and the table gives them for the large build's units.
 A unit run shows only that the unit keeps inside its own 70 % of the period from a port to a register, or its 40 % between two ports.
-Most start at the reset, because the units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset.
+Most start at the reset, because most units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset (see Unit contracts).
 The others are ready or acknowledge outputs that answer a valid, a request or a context offered in the same cycle, and irb_host's input stream, which is passed to the core without a register.
 
 ========  ====================  ===================  ===========

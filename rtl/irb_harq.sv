@@ -146,7 +146,7 @@ module irb_harq
   logic smp_fire;
 
   // Jobs go to their context's engine
-  assign o_job_ready = i_rst_n && job_ready[i_job_ctx];
+  assign o_job_ready = job_ready[i_job_ctx];
 
   for (genvar c = 0; c < CTX_N; c++) begin : g_job
     assign job_valid[c] = i_job_valid && i_job_ctx == ctx_t'(c);
@@ -251,7 +251,7 @@ module irb_harq
 
   // Column map, granted again every cycle
   assign col_pick   = col_req[URG] ? ctx_t'(URG) : ctx_t'(0);
-  assign o_col_req  = i_rst_n && |col_req;
+  assign o_col_req  = |col_req;
   assign o_col_slot = col_slot[col_pick];
   assign o_col_col  = col_col[col_pick];
 
@@ -263,7 +263,7 @@ module irb_harq
   // The pick takes the urgent engine's first lane, which comes from a flip-flop without the reset gate,
   // so the reset input does not reach the sample outputs through their multiplexer.
   assign smp_pick  = smp_hold_r ? smp_owner_r : (smp_lanes[URG][0] ? ctx_t'(URG) : ctx_t'(0));
-  assign smp_offer = i_rst_n && smp_valid[smp_pick] && i_init_ready[smp_pick];
+  assign smp_offer = smp_valid[smp_pick] && i_init_ready[smp_pick];
   assign smp_fire  = smp_offer && i_smp_ready;
 
   always_ff @(posedge i_clk) begin
@@ -288,7 +288,7 @@ module irb_harq
   assign o_init_sym = smp_hd[smp_pick];
 
   // Go, one pulse per cycle
-  assign o_go_valid = i_rst_n && |go_valid;
+  assign o_go_valid = |go_valid;
   assign o_go_ctx = go_valid[URG] ? ctx_t'(URG) : ctx_t'(0);
 
   // Results, held by their owner until taken
@@ -304,12 +304,12 @@ module irb_harq
     end
   end
 
-  assign o_done_valid = i_rst_n && done_valid[done_pick];
+  assign o_done_valid = done_valid[done_pick];
   assign o_done_ctx = done_pick;
   assign o_done_error = done_error[done_pick];
   assign o_done_detail = done_detail[done_pick];
 
-  assign o_strm_ready = i_rst_n && strm_ready[URG];
+  assign o_strm_ready = strm_ready[URG];
   assign o_busy = |busy;
 
   logic unused_ok;

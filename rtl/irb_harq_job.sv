@@ -246,7 +246,7 @@ module irb_harq_job
   logic wb_credit;
 
   // Job intake
-  assign o_job_ready = i_rst_n && state_r == HQ_IDLE;
+  assign o_job_ready = state_r == HQ_IDLE;
   assign job_take = i_job_valid && o_job_ready;
 
   always_ff @(posedge i_clk) begin
@@ -676,16 +676,16 @@ module irb_harq_job
     end
   end
 
-  assign o_go_valid = i_rst_n && state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err &&
+  assign o_go_valid = state_r == HQ_SETTLE && pipe_empty && error_r == ERR_NONE && !rd_err &&
       !passed;
 
   // Write-back end, which sets the process's modulation state
   assign o_proc = proc_r;
   assign o_mod = mod_r;
-  assign o_wb_end = i_rst_n && state_r == HQ_WB_DONE && i_wr_done;
+  assign o_wb_end = state_r == HQ_WB_DONE && i_wr_done;
   assign o_wb_ok = !i_wr_done_err;
 
-  assign o_done_valid = i_rst_n && state_r == HQ_RESULT;
+  assign o_done_valid = state_r == HQ_RESULT;
   assign o_done_error = error_r;
   assign o_done_detail = detail_r;
   assign o_busy = state_r != HQ_IDLE;

@@ -307,7 +307,7 @@ module irb_harq_load
     for (int b = 0; b < BANKS; b++) busy[b] = qcount_r[b] != '0;
   end
 
-  assign o_smp_valid = i_rst_n && pick_r.valid[0];
+  assign o_smp_valid = pick_r.valid[0];
   assign fire = o_smp_valid && i_smp_ready;
 
   always_comb begin

@@ -93,7 +93,7 @@ module irb_harq_rd
   // The record read goes out as soon as the core's decision half is free, which is at dispatch unless the
   // context still holds two jobs, so the record never waits in irb_dma's read buffer for the core and
   // never holds read slots that later reads need.
-  assign o_rd_req_valid = i_rst_n && pending_r;
+  assign o_rd_req_valid = pending_r;
   assign o_rd_req.addr = paced_r ? next_addr_r : (samples_r ? i_src_addr : i_base);
   assign o_rd_req.len = paced_r ? dma_len_t'(chunk_len) :
       (samples_r ? dma_len_t'(i_smp_bytes) : dma_len_t'(i_rec_bytes));
@@ -126,7 +126,7 @@ module irb_harq_rd
   assign ready = (i_pass && !samples_r && (rec_pop_beat || i_pass_done)) ||
       (i_samples && samples_r && i_samples_ready) || i_drain;
   assign take = i_rd_rsp_valid && ready;
-  assign o_rd_rsp_ready = i_rst_n && ready;
+  assign o_rd_rsp_ready = ready;
 
   assign o_mem_valid = i_rd_rsp_valid && samples_r;
   assign o_mem_data = i_rd_rsp.data;

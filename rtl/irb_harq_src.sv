@@ -93,8 +93,8 @@ module irb_harq_src
 
   assign at_end = idx_r == last_idx_r;
   assign is_last = at_end || i_strm_last;
-  assign o_strm_ready = i_rst_n && ((i_run && i_stream && !done_r && in_ready &&
-      !(i_strm_hold_last && is_last)) || (i_skip && !last_seen_r));
+  assign o_strm_ready = (i_run && i_stream && !done_r && in_ready &&
+      !(i_strm_hold_last && is_last)) || (i_skip && !last_seen_r);
   assign beat = i_strm_valid && o_strm_ready;
   assign take = beat && i_run;
 

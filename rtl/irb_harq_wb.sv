@@ -115,11 +115,11 @@ module irb_harq_wb
     else if (i_wr_req_ready) req_pending_r <= 1'b0;
   end
 
-  assign o_wr_req_valid = i_rst_n && req_pending_r;
+  assign o_wr_req_valid = req_pending_r;
   assign o_wr_req.addr = i_base;
   assign o_wr_req.len = i_len;
   assign o_wr_req.tag = '0;
-  assign o_wr_data_valid = i_rst_n && !empty;
+  assign o_wr_data_valid = !empty;
   assign o_wr_data = head;
 
   assign o_idle = empty && !req_pending_r;

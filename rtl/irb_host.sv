@@ -236,7 +236,6 @@ module irb_host
   logic job_err;
   logic cut;
   logic [15:0] irq_count;
-  logic irq;
   logic busy;
   logic [SLOTS-1:0] slot_gf256;
 
@@ -620,21 +619,14 @@ module irb_host
       .i_timer    (irq_timer),
       .i_fatal    (fatal),
       .o_count    (irq_count),
-      .o_irq      (irq)
+      .o_irq      (o_irq)
   );
-
-  assign o_irq = irq && i_rst_n;
 
   // Protection bits are not used
   logic unused;
   assign unused = ^{s_axil_awprot, s_axil_arprot};
 
 `ifndef SYNTHESIS
-  a_quiet_in_reset :
-  assert property (@(posedge i_clk)
-      !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-      !s_axil_rvalid && !s_axis_tready && !o_irq);
-
   a_records_in_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_pop |-> head_valid[ret_sel]);
 `endif

@@ -176,15 +176,15 @@ module irb_host_regs
   logic at_harq;
 
   // AXI4-Lite handshakes
-  assign wr_take = i_rst_n && s_axil_awvalid && s_axil_wvalid && !wr_pend_r && !bvalid_r;
-  assign rd_take = i_rst_n && s_axil_arvalid && !rvalid_r;
+  assign wr_take = s_axil_awvalid && s_axil_wvalid && !wr_pend_r && !bvalid_r;
+  assign rd_take = s_axil_arvalid && !rvalid_r;
 
   assign s_axil_awready = wr_take;
   assign s_axil_wready = wr_take;
-  assign s_axil_bvalid = bvalid_r && i_rst_n;
+  assign s_axil_bvalid = bvalid_r;
   assign s_axil_bresp = bresp_err_r ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_arready = rd_take;
-  assign s_axil_rvalid = rvalid_r && i_rst_n;
+  assign s_axil_rvalid = rvalid_r;
   assign s_axil_rdata = rdata_r;
   assign s_axil_rresp = RESP_OKAY;
 
@@ -512,7 +512,7 @@ module irb_host_regs
   // Accepted HARQ_BASE writes, in the cycle their register takes the new value
   always_comb begin
     o_harq_base_wr = '0;
-    if (i_rst_n && wr_pend_r && strb_ok && at_harq) o_harq_base_wr[wr_addr_r[PROC_W+1:2]] = 1'b1;
+    if (wr_pend_r && strb_ok && at_harq) o_harq_base_wr[wr_addr_r[PROC_W+1:2]] = 1'b1;
   end
 
   assign o_bulk_cfg = bulk_cfg_write;

@@ -79,7 +79,7 @@ module irb_host_stream
     end
   end
 
-  assign decide = i_rst_n && !i_fatal && (state_r == PKT_IDLE) && s_axis_tvalid && i_match_allow;
+  assign decide = !i_fatal && (state_r == PKT_IDLE) && s_axis_tvalid && i_match_allow;
   assign o_match = decide && found;
   assign o_match_idx = found_idx;
   assign o_drop = decide && !found;
@@ -89,7 +89,7 @@ module irb_host_stream
   logic pass;
 
   assign pass = (state_r == PKT_OWNED) && (i_owner_fwd || owner_sent_r);
-  assign s_axis_tready = i_rst_n && !i_fatal &&
+  assign s_axis_tready = !i_fatal &&
       (pass ? i_strm_ready : ((state_r == PKT_SKIP) || (state_r == PKT_DROP)));
   assign beat = s_axis_tvalid && s_axis_tready;
 

@@ -272,33 +272,51 @@ module irb_top_host
   ts_t                        out_done_end_ts;
   logic                       out_busy;
 
+  // Host ports, held low while the reset is low. The gates sit here rather than in irb_host, where the
+  // reset's fanout tree would come between the reset pin and every port.
+  logic                       host_irq;
+  logic                       host_awready;
+  logic                       host_wready;
+  logic                       host_bvalid;
+  logic                       host_arready;
+  logic                       host_rvalid;
+  logic                       host_tready;
+
+  assign o_irq = host_irq && i_rst_n;
+  assign s_axil_awready = host_awready && i_rst_n;
+  assign s_axil_wready = host_wready && i_rst_n;
+  assign s_axil_bvalid = host_bvalid && i_rst_n;
+  assign s_axil_arready = host_arready && i_rst_n;
+  assign s_axil_rvalid = host_rvalid && i_rst_n;
+  assign s_axis_tready = host_tready && i_rst_n;
+
   // Host
   irb_host u_host (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .o_now                   (o_now),
-      .o_irq                   (o_irq),
+      .o_irq                   (host_irq),
       .s_axil_awvalid          (s_axil_awvalid),
-      .s_axil_awready          (s_axil_awready),
+      .s_axil_awready          (host_awready),
       .s_axil_awaddr           (s_axil_awaddr),
       .s_axil_awprot           (s_axil_awprot),
       .s_axil_wvalid           (s_axil_wvalid),
-      .s_axil_wready           (s_axil_wready),
+      .s_axil_wready           (host_wready),
       .s_axil_wdata            (s_axil_wdata),
       .s_axil_wstrb            (s_axil_wstrb),
-      .s_axil_bvalid           (s_axil_bvalid),
+      .s_axil_bvalid           (host_bvalid),
       .s_axil_bready           (s_axil_bready),
       .s_axil_bresp            (s_axil_bresp),
       .s_axil_arvalid          (s_axil_arvalid),
-      .s_axil_arready          (s_axil_arready),
+      .s_axil_arready          (host_arready),
       .s_axil_araddr           (s_axil_araddr),
       .s_axil_arprot           (s_axil_arprot),
-      .s_axil_rvalid           (s_axil_rvalid),
+      .s_axil_rvalid           (host_rvalid),
       .s_axil_rready           (s_axil_rready),
       .s_axil_rdata            (s_axil_rdata),
       .s_axil_rresp            (s_axil_rresp),
       .s_axis_tvalid           (s_axis_tvalid),
-      .s_axis_tready           (s_axis_tready),
+      .s_axis_tready           (host_tready),
       .s_axis_tdata            (s_axis_tdata),
       .s_axis_tlast            (s_axis_tlast),
       .s_axis_tid              (s_axis_tid),

@@ -153,7 +153,7 @@ class Bench:
     A handshake seen in the sample phase of cycle n completes at the rising edge that ends cycle n.
     """
 
-    def __init__(self, dut, seed, quiet_in_reset=()):
+    def __init__(self, dut, seed, quiet_in_reset=(), quiet_after_reset_edge=()):
         self.dut = dut
         self.rng = random.Random(seed)
         self.bus = Bus(dut)
@@ -161,6 +161,7 @@ class Bench:
         self.cycle = 0
         self.in_reset = True
         self.quiet_in_reset = quiet_in_reset
+        self.quiet_after_reset_edge = quiet_after_reset_edge
         self.watchers = []
         self.has_now = hasattr(dut, "i_now")
         self.reset_faults = []
@@ -185,7 +186,8 @@ class Bench:
         for n in range(cycles):
             self.bus.set("i_rst_n", 0)
             await self.step()
-            for name in self.quiet_in_reset:
+            # Outputs of state that the reset clears are checked from the first edge in reset on
+            for name in self.quiet_in_reset + (self.quiet_after_reset_edge if n else ()):
                 value = self.bus.get(name)
                 if value:
                     self.reset_faults.append(f"cycle {self.cycle} (reset cycle {n}): {name} is {value:#x}")

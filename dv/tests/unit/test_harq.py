@@ -23,8 +23,10 @@ CTX_N = 2
 SMP_LANES = 3
 SAMPLES_W = irb_unit.MBITS_MAX * irb_unit.SUM_W + irb_unit.COUNT_W + 1
 
-QUIET = ("o_job_ready", "o_done_valid", "o_go_valid", "o_col_req", "o_rd_req_valid", "o_rd_rsp_ready",
-         "o_wr_req_valid", "o_wr_data_valid", "o_strm_ready", "o_smp_valid", "o_init_valid")
+# The valids come from state that the reset clears, and irb_harq does not gate its outputs with the reset
+# itself, because every receiver is reset at the same edge. Its readies are free in reset.
+QUIET = ("o_done_valid", "o_go_valid", "o_col_req", "o_rd_req_valid", "o_wr_req_valid", "o_wr_data_valid",
+         "o_smp_valid", "o_init_valid")
 
 
 def signed_bytes(values):
@@ -369,7 +371,7 @@ class HarqBench:
     def __init__(self, dut, seed):
         self.lay = irb_unit.current_layout()
         self.shapes = Shapes(self.lay)
-        self.bench = Bench(dut, seed + irb_unit.BUILDS.index(self.lay.build), quiet_in_reset=QUIET)
+        self.bench = Bench(dut, seed + irb_unit.BUILDS.index(self.lay.build), quiet_after_reset_edge=QUIET)
         self.rng = self.bench.rng
         self.memory = Memory()
         self.tables = {}
