@@ -595,7 +595,7 @@ Unit contracts
 Each unit below has one clock ``i_clk`` and a synchronous active-low reset ``i_rst_n``.
 Most units also gate their valid and ready outputs with ``i_rst_n``, so that these are low throughout reset.
 irb_harq and irb_host do not, because in units of their size the reset reaches those gates only through the buffer chain that synthesis puts on the reset net, which left them below the floor of ``make synth`` (see Slack floor).
-Their valids come from state that the reset clears, so they are low from the first edge in reset, and every receiver is reset at that same edge.
+irb_harq's valids come from state that the reset clears, so they are low from the first edge in reset, and every receiver is reset at that same edge.
 irb_top_host gates irb_host's ports on the block's interface, so the block's outputs are still low throughout reset (interface specification, Reset).
 Latencies count from the cycle in which ``i_valid`` is high to the cycle in which ``o_valid`` is high.
 
