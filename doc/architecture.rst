@@ -975,7 +975,9 @@ The engine takes no new job until TLAST is in.
 irb_host therefore passes the beats of a packet to irb_harq from its job's dispatch through TLAST, even when the job has ended, retired and left its window entry to a new job before then.
 It keeps the dispatch with the packet rather than read it from the entry, and the entry's new job does not count as the packet's owner, so it is dispatched only with a packet of its own.
 irb_host drains a packet itself, without counting a drop, only when its job ended before the dispatch.
-A job whose last beat is in decodes, and the core's deadline rule applies to it.
+Once the last beat is in, the engine ignores ``i_expire`` and runs the stream job to its end, with its go, its write-back under HARQ_EN and its result.
+Whether the job decodes is left to irb_host, which drops the go of a job whose deadline is reached before the core has that go and ends the job with DEADLINE_PASSED (DETAIL 2), as it does for a memory job.
+irb_host sees the TLAST handshake between itself and the engine and counts it as the job's last beat only once the engine has taken the job, because until then a TLAST that passes belongs to the rest of an earlier job's packet.
 
 A memory job can also end at its deadline before its go, with DEADLINE_PASSED from irb_host (see the interface specification, Deadlines of waiting jobs).
 irb_host then holds ``i_expire`` of the job's context high until it dispatches the context's next job, and it does so from the cycle in which it ends the job, so the engine withdraws a go it offers in that cycle just as irb_host drops it.

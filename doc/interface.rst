@@ -657,6 +657,11 @@ Deadlines of waiting jobs
   A job whose go comes before its deadline is under the core's rules below.
 
   An urgent stream job ends with MISSING_PACKET instead as long as its last beat is not in (see Stream jobs).
+  From the cycle after its last beat is accepted until the core has its go, it is checked in the same way as a memory job that waits for the core, and at its deadline it ends with DEADLINE_PASSED (DETAIL 2).
+  Its samples are all in with its last beat, so a stream job with HARQ_EN still writes its combined record back.
+  A last beat can still be accepted when the counter reads D or D + 1, and the job then ends in the cycle after that beat.
+  For example, the core's go of a stream job comes eight cycles after its last beat when nothing stalls, so a job with deadline 8,000 whose last beat is accepted in cycle 7,991 gets its go in cycle 7,999 and is cut by the core in cycle 8,000.
+  With its last beat in cycle 7,992 or later, its go would come too late, and it ends in cycle 8,000 with DETAIL 2 instead and is not decoded.
   JOB_ERR_COUNT counts both DETAIL values, and CUT_COUNT counts neither.
 
   A decode job whose samples are in and that the core has taken, and that waits to start or is suspended, is checked every cycle.
@@ -744,7 +749,8 @@ When its packet has been matched to it, the rest of the packet is consumed in th
 A job that is still in the stream queue, or whose packet has been matched to it before its dispatch, ends in the cycle in which the counter reads D + 2.
 A dispatched job is ended by its sample engine, which first finishes the stored HARQ record read of a combining job and lets the samples it has already formed pass to the decoder core.
 It ends at the earliest when the counter reads D + 5, and it does not wait for the rest of its packet, which is consumed afterwards.
-Once its last beat is in, a stream job no longer ends with MISSING_PACKET or DEADLINE_PASSED, and the decoder core's deadline rules (see Deadlines of waiting jobs) apply from its go.
+Once its last beat is in, a stream job no longer ends with MISSING_PACKET.
+Until the decoder core has its go, it ends at its deadline with DEADLINE_PASSED (DETAIL 2), and from its go the core's deadline rules apply (see Deadlines of waiting jobs).
 A packet that arrives after its job has ended, including one whose job ended in the stream queue at its deadline, matches no queued job, is dropped and adds one to DROP_COUNT.
 Tags need only be unique among the queued stream jobs, and when two match, the older one takes the packet.
 
@@ -778,8 +784,7 @@ The latency targets of the requirements are measured at the ports with the times
 * A stream job's first row issues within 64 cycles of the acceptance of its last input beat (START_TS).
 * A job with samples in memory starts within 64 cycles of the later of its last sample read beat and the stop of the previous urgent job.
 * Its last output beat leaves within 64 cycles of its stop (END_TS - STOP_TS).
-* When the deadline cuts a job whose last input beat was in before the deadline, STOP_TS is not later than the deadline.
-  A stream job whose last beat is accepted when the counter reads D + 1 still gets its go and is cut there with no iteration, so its STOP_TS is after D.
+* When the deadline ends a job whose last input beat was in before the deadline, by the deadline cut or with DEADLINE_PASSED, STOP_TS is not later than the deadline.
 
 From the cycle the last beat of an urgent packet is first offered to the cycle its last output beat is accepted, a job of I iterations takes at most
 

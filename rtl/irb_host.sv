@@ -368,6 +368,7 @@ module irb_host
   job_idx_t owner_idx;
   logic owner_fwd;
   logic owner_dead;
+  logic last_beat;
   logic urg_ctx_busy;
   logic [1:0] head_valid;
   job_view_t [1:0] head;
@@ -419,6 +420,7 @@ module irb_host
       .i_owner_idx             (owner_idx),
       .o_owner_fwd             (owner_fwd),
       .o_owner_dead            (owner_dead),
+      .i_last_beat             (last_beat),
       .o_urg_ctx_busy          (urg_ctx_busy),
       .o_head_valid            (head_valid),
       .o_head                  (head),
@@ -565,6 +567,9 @@ module irb_host
       .o_busy          (stream_busy),
       .o_wait          (stream_wait)
   );
+
+  // A packet's last beat taken by irb_harq
+  assign last_beat = o_strm_valid && i_strm_ready && o_strm_last;
 
   // ------------------------------------------------------------------
   // Retirement, urgent record first when both are ready

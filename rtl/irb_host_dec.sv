@@ -4,8 +4,8 @@
 // irb_core on the same context at dispatch, so the core plans the job while its samples load, and give the core
 // its go once irb_harq reports the samples in. A job that fails in its sample stage never gets a go, and irb_host
 // aborts it in the core instead. Two small FIFOs keep the window index of every job that had its go, because the
-// core and the output writer report their results in go order. A job from memory whose deadline is reached before
-// its go ends there. Its go is dropped, and its sample stage runs to its end.
+// core and the output writer report their results in go order. A job whose deadline is reached before its go ends
+// there, a stream job only once its last beat is in. Its go is dropped, and its sample stage runs to its end.
 module irb_host_dec
   import irb_pkg::*;
   import irb_dma_pkg::*;
@@ -59,6 +59,7 @@ module irb_host_dec
     output mod_e             o_harq_mod,
     input  logic             i_harq_go_valid,
     input  logic             i_harq_done_valid,
+    input  logic             i_last_beat,
 
     // irb_core
     output logic                o_core_start_valid,
@@ -94,6 +95,7 @@ module irb_host_dec
   logic due_r;
   logic go_late_r;
   logic passed_r;
+  logic last_in_r;
 
   logic go_pend_r;
   logic start_valid_r;
@@ -129,9 +131,9 @@ module irb_host_dec
   logic abort_issue;
 
   // The core takes a start and a go only in a cycle before the job's deadline. A job the core has started is
-  // aborted there like one that failed in its sample stage. Stream jobs are left to irb_harq, which ends them at
-  // the deadline until their last beat is in, and their go follows that beat.
-  assign job_passed = (start_valid_r || started_r) && due_r && !harq_desc_r.src_stream;
+  // aborted there like one that failed in its sample stage. A stream job is left to irb_harq until its last beat
+  // is in, because irb_harq ends it with MISSING_PACKET before that.
+  assign job_passed = (start_valid_r || started_r) && due_r && (!harq_desc_r.src_stream || last_in_r);
   assign start_take = start_valid_r && !job_passed && i_core_start_ready;
   assign go_kept = i_harq_go_valid && !passed_r && !job_passed;
 
@@ -141,10 +143,9 @@ module irb_host_dec
   assign start_cancel = sample_fail && start_valid_r && !start_take;
   assign abort_issue = sample_fail && (started_r || start_take);
 
-  // The core sees the go a cycle after its issue, so a memory job's go is held back from the cycle
-  // before its deadline, and the job ends at the deadline instead
-  assign go_issue = go_pend_r && (started_r || start_take) && !job_passed &&
-      !(go_late_r && !harq_desc_r.src_stream) && !out_valid_r &&
+  // The core sees the go a cycle after its issue, so the go is held back from the cycle before the
+  // job's deadline, and the job ends at the deadline instead
+  assign go_issue = go_pend_r && (started_r || start_take) && !job_passed && !go_late_r && !out_valid_r &&
       (core_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH)) && (out_cnt_r != DEC_CNT_W'(DEC_FIFO_DEPTH));
 
   always_ff @(posedge i_clk) begin
@@ -155,6 +156,7 @@ module irb_host_dec
       lock_r <= '0;
       go_seen_r <= 1'b0;
       passed_r <= 1'b0;
+      last_in_r <= 1'b0;
       go_pend_r <= 1'b0;
       start_valid_r <= 1'b0;
       started_r <= 1'b0;
@@ -177,6 +179,7 @@ module irb_host_dec
         harq_lock_en_r <= i_disp_desc.harq_en;
         go_seen_r <= 1'b0;
         passed_r <= 1'b0;
+        last_in_r <= 1'b0;
         if (i_disp_desc.harq_en) begin
           lock_r[i_disp_desc.harq_proc] <= 1'b1;
         end
@@ -192,6 +195,11 @@ module irb_host_dec
       end
       if (job_passed) begin
         passed_r <= 1'b1;
+      end
+
+      // A last beat before irb_harq has taken the job is the rest of an earlier job's packet
+      if (i_last_beat && harq_busy_r && !harq_valid_r) begin
+        last_in_r <= 1'b1;
       end
 
       // Core start at dispatch, go after the samples, abort after a failed sample stage
@@ -341,10 +349,9 @@ module irb_host_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disp && !i_disp_desc.src_stream |-> !disp_due);
 
-  // The core's go comes before a memory job's deadline
+  // The core's go comes before the job's deadline
   a_core_go_before_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      core_go_r && !harq_desc_r.src_stream |-> !due_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) core_go_r |-> !due_r);
 
   a_passed_no_go :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r |-> !go_pend_r && !started_r && !core_go_r);
@@ -379,8 +386,9 @@ module irb_host_dec
   a_go_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_harq_go_valid |-> !go_pend_r && !go_seen_r);
 
-  a_passed_from_memory :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_passed |-> !o_harq_src_stream);
+  // irb_harq gives a stream job its go only after the packet's TLAST
+  a_stream_go_after_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) core_go_r && harq_desc_r.src_stream |-> last_in_r);
 
   a_fifo_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -84,6 +84,7 @@ module irb_host_ring
     input  job_idx_t                 i_owner_idx,
     output logic                     o_owner_fwd,
     output logic                     o_owner_dead,
+    input  logic                     i_last_beat,
 
     // Code table slots
     input logic      [SLOTS-1:0] i_slot_valid,
@@ -545,6 +546,7 @@ module irb_host_ring
       .o_harq_mod           (o_harq_mod),
       .i_harq_go_valid      (i_harq_go_valid),
       .i_harq_done_valid    (i_harq_done_valid),
+      .i_last_beat          (i_last_beat),
       .o_core_start_valid   (o_core_start_valid),
       .i_core_start_ready   (i_core_start_ready),
       .o_core_start_slot    (o_core_start_slot),

@@ -59,6 +59,7 @@ module irb_host_rings
     input  job_idx_t                 i_owner_idx,
     output logic                     o_owner_fwd,
     output logic                     o_owner_dead,
+    input  logic                     i_last_beat,
     output logic                     o_urg_ctx_busy,
 
     // Retirement, 0 bulk, 1 urgent
@@ -410,6 +411,7 @@ module irb_host_rings
         .i_owner_idx             (r == 1 ? i_owner_idx : '0),
         .o_owner_fwd             (ring_owner_fwd[r]),
         .o_owner_dead            (ring_owner_dead[r]),
+        .i_last_beat             (r == 1 && i_last_beat),
         .i_slot_valid            (i_slot_valid),
         .i_slot_par              (i_slot_par),
         .o_load_valid            (load_valid[r]),
