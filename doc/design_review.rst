@@ -10,6 +10,7 @@ Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush 
 Row 32 was found by a proof of the stream matching written after release testing, not by a review of the plan, and it is applied.
 Rows 33 to 37 (Q1 to Q5) came from a review of the symbol-level demapping from 16- and 64-QAM (microarchitecture specification, Symbol-level demapping), done from the requirements and the plan before the change was designed, and they are applied.
 Rows 38 and 39 were found after release testing, row 38 by a top-level probe of the deadline rule and row 39 by joining the port budgets of neighbouring units' synthesis runs, and they are applied.
+Row 40 was found by reading the stream rules of the interface specification against its Latency rule. It is applied, and its top-level test is still to be written.
 
 A covering test is named with the make target that runs it. None of them is marked as a known issue.
 
@@ -217,3 +218,8 @@ A covering test is named with the make target that runs it. None of them is mark
      - medium
      - irb_code registers its table and pass requests and reads the row memory in the next cycle, so a row still arrives two cycles after its request. A pass request waits in a one-row hold, so its acknowledge depends only on the request and registers. The level runs of ``make synth`` read the units' timing models, so every path between units is timed against the level's floor.
      - the irb_top, irb_core and irb_pipe level runs on the units' timing models (``make synth``), ``dv/tests/unit/test_code.py`` (``make unit``) and the encode, decode and load tests at the top level (``make top``)
+   * - 40
+     - A stream job with deadline D whose last beat is accepted in cycle D - 5 has the core's go eight cycles later, in D + 3, because irb_host held back only a memory job's go and the core's deadline rules start at the go. The core cuts the job in D + 4 with zero iterations, so its STOP_TS is after D although its last beat was in before D. On the small build every last beat from D - 8 to D - 1 gave a STOP_TS from D + 1 to D + 8.
+     - medium
+     - irb_host holds the go of every decode job back from the cycle before its deadline. A stream job whose last beat is in and whose go has not reached the core ends with DEADLINE_PASSED (DETAIL 2) at its deadline, or in the cycle after a last beat accepted at D or D + 1, as a memory job that waits for the core does. Its samples are in, so with HARQ_EN its record is still written back.
+     - no committed test yet. A top-level probe of last beats from D - 14 to D + 1 on the small build gives DETAIL 2 at D for D - 8 to D - 1 and a cut at or before D for D - 14 to D - 9. ``dv/tests/top/test_stream_timing.py::last_beat_at_deadline`` (``make top``) still expects a last beat at D + 1 to be cut at its go, and it fails until it follows the new rule
