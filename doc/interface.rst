@@ -659,9 +659,9 @@ Deadlines of waiting jobs
   An urgent stream job ends with MISSING_PACKET instead as long as its last beat is not in (see Stream jobs).
   From the cycle after its last beat is accepted until the core has its go, it is checked in the same way as a memory job that waits for the core, and at its deadline it ends with DEADLINE_PASSED (DETAIL 2).
   Its samples are all in with its last beat, so a stream job with HARQ_EN still writes its combined record back.
-  A last beat can still be accepted when the counter reads D or D + 1, and the job then ends in the cycle after that beat.
-  For example, the core's go of a stream job comes eight cycles after its last beat when nothing stalls, so a job with deadline 8,000 whose last beat is accepted in cycle 7,991 gets its go in cycle 7,999 and is cut by the core in cycle 8,000.
-  With its last beat in cycle 7,992 or later, its go would come too late, and it ends in cycle 8,000 with DETAIL 2 instead and is not decoded.
+  A last beat can still be accepted when the counter reads the deadline D or D + 1 (see Stream jobs), and the job then ends in the cycle after that beat.
+  For example, the core's go of a stream job comes eight or nine cycles after its last beat when nothing stalls (microarchitecture specification, Scheduler, Urgent start path).
+  A job with deadline 8,000 whose last beat is accepted in cycle 7,995 would have its go in cycle 8,003 or 8,004, so it ends in cycle 8,000 with DETAIL 2 instead and is not decoded.
   JOB_ERR_COUNT counts both DETAIL values, and CUT_COUNT counts neither.
 
   A decode job whose samples are in and that the core has taken, and that waits to start or is suspended, is checked every cycle.
