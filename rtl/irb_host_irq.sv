@@ -21,21 +21,25 @@ module irb_host_irq (
   logic [AGE_W-1:0] age_r;
   logic irq_r;
 
-  logic [COUNT_W:0] count_sum;
-  logic [COUNT_W:0] count_left;
+  logic [COUNT_W-1:0] count_kept;
+  logic [COUNT_W-1:0] count_added;
   logic [COUNT_W-1:0] count_nxt;
   logic [AGE_W-1:0] age_nxt;
   logic irq_nxt;
 
   // Unacknowledged records, saturating at the field width
-  always_comb begin
-    count_sum  = {1'b0, count_r} + (COUNT_W + 1)'(i_record);
-    count_left = count_sum;
-    if (i_ack) begin
-      count_left = ({1'b0, i_ack_count} > count_sum) ? '0 : count_sum - (COUNT_W + 1)'(i_ack_count);
-    end
-    count_nxt = count_left[COUNT_W] ? '1 : count_left[COUNT_W-1:0];
-  end
+  function automatic logic [COUNT_W-1:0] count_after(logic [COUNT_W:0] sum, logic ack,
+                                                     logic [COUNT_W-1:0] taken);
+    logic [COUNT_W:0] left;
+    left = sum;
+    if (ack) left = ({1'b0, taken} > sum) ? '0 : sum - (COUNT_W + 1)'(taken);
+    return left[COUNT_W] ? '1 : left[COUNT_W-1:0];
+  endfunction
+
+  // The record comes late from the completion write's B response, so both outcomes are formed ahead of it
+  assign count_kept  = count_after({1'b0, count_r}, i_ack, i_ack_count);
+  assign count_added = count_after({1'b0, count_r} + 1'b1, i_ack, i_ack_count);
+  assign count_nxt   = i_record ? count_added : count_kept;
 
   // Age of the oldest unacknowledged record
   always_comb begin
