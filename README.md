@@ -90,14 +90,14 @@ Outside CI:
 
 * `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the tests marked `known_issue` (none today).
 * `make formal-known` runs the proofs listed in `dv/formal/known.txt`, none today.
-* `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit again when its sources have changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
+* `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit through the flow of `make pnr` and in its folders, again whenever a source has changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
 * `make gls-top` builds the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (`dv/gls/top.py`, or the netlists of `GLS_TOP_UNITS`), checks that every control output leaves reset the same under four random starts, and runs a decode test and a reset in mid-traffic on the RTL and on the netlists (`doc/test_plan.rst`, Netlists in the top).
-* `make gls-top-small` simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13 from X (`dv/gls/top_small.py`, see `doc/test_plan.rst`, The small top's netlist). Every unit and every level above the units is synthesized on its own at the parameters of its instances (`dv/gls/top_synth.py`, one run at a time, 16 minutes in the last run), the 17 netlists are read together with each cell replaced by its library model's gates or UDP (`dv/gls/inline_cells.py`), and the top must leave a one-cycle reset with every control output known and then load a code and decode one frame against the model.
+* `make gls-top-small` simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13 from X (`dv/gls/top_small.py`, see `doc/test_plan.rst`, The small top's netlist). Every unit and every level above the units is synthesized on its own at the parameters of its instances (`dv/gls/top_synth.py`, one run at a time, 16 minutes in the last run), the netlists are read together with each cell replaced by its library model's gates or UDP (`dv/gls/inline_cells.py`), and the top must leave a one-cycle reset with every control output known and then load a code and decode one frame against the model.
 * `make coverage` runs every test group of both builds on coverage models, the large decoder-core group included, and writes a table per module and build, with the hits of every cover point, to `build/coverage/small/summary.txt` and `build/coverage/large/summary.txt` (`dv/coverage/report.py --build`), with the thresholds of CI.
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make accuracy-qam` measures the FER 1e-2 crossings of the model and of a floating-point QSPA with exact symbol likelihoods for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, as figures without a target (`dv/accuracy/run.py --qam`; the channel lists come from the Python model and the rest of the decoder from the kernel).
-* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` in their order through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, and fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack, on a missing figure or on a black box, with each level timed on its units' timing models (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing). `make pnr` lays out the units that `syn/synth_runs.txt` signs off on layout one by one, times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
+* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` in their order through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, and fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack of a run signed off on synthesis (a unit signed off on its layout prints its hold there and is held to it by `make pnr`), on a missing figure or on a black box, with each level timed on its units' timing models (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing). `make pnr` lays out the units that `syn/synth_runs.txt` signs off on layout one by one, flattened and in folders of their own (`build/pnr/<unit>_<build>`), times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
 * `make mutants-known` runs the known survivors of `dv/mutants/known.txt`, which the other mutant runs leave out, and fails while they survive. The list is empty today, and the target says so and passes.
 
