@@ -9,6 +9,32 @@ read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
+# Reset of the units in a level
+# The constraint's driving cell would otherwise drive the reset pins of every unit model at once,
+# which a layout never leaves unbuffered, so each model's reset gets a buffer of its own, the same
+# driving cell that the unit's own run assumes at its reset.
+set reset_buffers 0
+set boxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : ""}]
+foreach cell [get_cells -hierarchical *] {
+  if {[lsearch -exact $boxes [get_property $cell ref_name]] < 0} {
+    continue
+  }
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin lib_pin_name] ne "i_rst_n"} {
+      continue
+    }
+    set reset_net [get_nets -of_objects $pin]
+    incr reset_buffers
+    set buffer reset_buffer_$reset_buffers
+    make_instance $buffer BUFx2_ASAP7_75t_R
+    make_net ${buffer}_y
+    disconnect_pin $reset_net $pin
+    connect_pin $reset_net $buffer/A
+    connect_pin ${buffer}_y $pin
+  }
+}
+puts "reset buffers: $reset_buffers"
+
 # Black boxes
 # A module that no Liberty file or unit model describes is linked as an empty cell, and every path
 # through it is lost, so each one is named here for the run's check.
