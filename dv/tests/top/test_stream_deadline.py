@@ -1,0 +1,325 @@
+# Deadlines of urgent stream jobs whose last beat is taken just before them
+import cocotb
+import pytest
+
+import irb_image
+import irb_regs as regs
+import top_bench
+from test_deadline_cut import planned_offset, sync, unconverged_job
+from test_stream_timing import LastBeatHold
+from top_bench import Bench, code_table, ts_diff, ts_later
+
+TESTS = ("queued_last_beat_sweep", "idle_last_beat_sweep")
+
+KNOWN = {test: "a stream job whose last beat is taken 1 to 8 cycles before its deadline gets its go after the "
+              "deadline and is cut there, with STOP_TS after it" for test in TESTS}
+
+# C64[142,71] on both builds keeps every point short
+CODES = {"small": "c64_142_small", "large": "c64_142_large"}
+
+# Deadlines of the second job after the first job's STOP_TS. The second job's last beat is taken a few
+# cycles after that stop and its go follows, so the first twenty cycles are taken one by one.
+DENSE = range(-4, 21)
+SPARSE = (24, 32, 48, 64, 100, 200, 400, 800, 1500)
+
+# Last beat first offered this many cycles before the deadline, on an idle context 1
+OFFER_BEFORE = range(0, 13)
+
+# Far enough out for the descriptor fetch and all but the last beat
+IDLE_AHEAD = 800
+
+# Fixed read latency and no back-pressure, so a pair's timing after its doorbell repeats exactly
+READ_LATENCY = 8
+FIRST_ITER = 1
+SECOND_ITER = 3
+IDLE_ITER = 2
+
+LIMIT = top_bench.URGENT_LIMIT
+PASSED = top_bench.job_model.DEADLINE_PASSED
+MISSING = regs.const("ERROR_MISSING_PACKET")
+MISSING_DEADLINE = regs.const("MISSING_DEADLINE")
+
+# A dispatched stream job is ended by its sample engine no earlier than D + 5
+ENGINE_END = 5
+
+
+def later_by(a, b):
+    """a - b as a signed cycle count."""
+    diff = ts_diff(a, b)
+    return diff - 2**32 if diff >= 2**31 else diff
+
+
+async def stream_bench(dut, seed):
+    bench = Bench(dut, seed)
+    bench.check_end_ts = True
+    bench.collect_limit = 60_000
+    await bench.start(busy=0.0)
+    bench.mem.set_latency(READ_LATENCY, READ_LATENCY)
+    bench.set_stream_gaps(0.0)
+    await bench.configure(urgent_log2=5)
+    name = CODES[bench.build]
+    load = bench.load_job(f"load {name} into slot 0", 0, irb_image.read_hex(name))
+    await bench.run_jobs([load])
+    assert not bench.failures, "code table did not load:\n" + "\n".join(bench.failures)
+    return bench, code_table(name)
+
+
+def nothing_written(bench, job):
+    addr, length = job.dst
+    written = bench.monitor.first_write_cycle(addr, addr + length)
+    bench.expect(job, written is None, f"ended with an error but wrote its output in cycle {written}")
+    bench.expect(job, job.record.words[1] & 0xFFFF == 0 and job.record.words[2] == 0,
+                 f"status words 0x{job.record.words[1]:08x} 0x{job.record.words[2]:08x} with an error")
+
+
+def deadline_outcome(writebacks=None):
+    """A stream job with deadline D against the outcomes that the specification allows for the cycle L of its
+    last beat's handshake, and against the Latency rule.
+
+    With L before D the job decodes, is cut, or ends with DEADLINE_PASSED (DETAIL 2) at D, and its STOP_TS is
+    not after D. With L at D or D + 1 its go comes after D and it is cut there with no iteration. A last beat
+    not taken by D + 1 ends the job with MISSING_PACKET (DETAIL 2). `writebacks` are the planned W_t from the
+    job's first row.
+    """
+    def check(bench, job):
+        record, packet, deadline = job.record, job.in_packet, job.deadline
+        last = packet.last if packet is not None and packet.beats == len(job.packet) // 8 else None
+        before = last is not None and ts_later(deadline, last)
+        in_time = last is not None and not ts_later(last, (deadline + 1) % 2**32)
+        taken = "not taken" if last is None else f"taken at D {later_by(last, deadline):+d}"
+        job.outcome = "decoded"
+        stamps = f"START_TS/STOP_TS/END_TS D {later_by(record.start, deadline):+d}/" \
+                 f"{later_by(record.stop, deadline):+d}/{later_by(record.end, deadline):+d}"
+
+        if record.error == PASSED and record.detail == top_bench.job_model.DEADLINE_PASSED_LOADED:
+            job.outcome = "DEADLINE_PASSED/2"
+            bench.expect(job, in_time, f"DEADLINE_PASSED with its last beat {taken}, where MISSING_PACKET "
+                         "applies")
+            equal = record.start == record.stop == record.end
+
+            # We also take it for L at D or D + 1, because a core that ends a late go this way would end
+            # these jobs so too
+            if before:
+                bench.expect(job, equal and record.stop == deadline,
+                             f"DEADLINE_PASSED with its last beat {taken} and {stamps}, expected all at D")
+            else:
+                bench.expect(job, equal and 0 <= later_by(record.stop, deadline) <= LIMIT,
+                             f"DEADLINE_PASSED with its last beat {taken} and {stamps}, expected all equal and "
+                             f"within {LIMIT} cycles after D")
+            nothing_written(bench, job)
+            return
+
+        if record.error == MISSING and record.detail == MISSING_DEADLINE:
+            job.outcome = "MISSING_PACKET/2"
+            bench.expect(job, not in_time, f"MISSING_PACKET with its last beat {taken}, by D + 1")
+            dispatched = packet is not None and not ts_later(packet.first, (deadline + 1) % 2**32)
+            earliest = ENGINE_END if dispatched else 2
+            bench.expect(job, record.start == record.stop == record.end
+                         and earliest <= later_by(record.stop, deadline) <= LIMIT,
+                         f"MISSING_PACKET with {stamps}, expected all equal and D + {earliest} to D + {LIMIT}")
+            bench.expect(job, packet is not None and packet.beats == len(job.packet) // 8,
+                         "its packet was not taken through TLAST")
+            nothing_written(bench, job)
+            return
+
+        if record.error:
+            job.outcome = regs.ERROR_NAMES.get(record.error, hex(record.error)) + f"/{record.detail}"
+            bench.fail(f"{job}: error {job.outcome} with its last beat {taken}, which no rule gives")
+            return
+
+        # Decoded, or cut by the core
+        if not bench.expect(job, in_time, f"decoded with its last beat {taken}, after D + 1"):
+            return
+        job.outcome = "cut" if record.cut else "decoded"
+        if before:
+            bench.expect(job, not ts_later(record.stop, deadline),
+                         f"{job.outcome} with its last beat {taken} and STOP_TS at D "
+                         f"{later_by(record.stop, deadline):+d}, after the deadline")
+        else:
+            bench.expect(job, record.cut and record.iterations == 0,
+                         f"its last beat {taken}, so its go comes after D, and it has cut {record.cut} with "
+                         f"{record.iterations} iterations, expected a cut with none")
+        bench.expect(job, ts_diff(record.end, record.stop) <= LIMIT,
+                     f"END_TS - STOP_TS is {ts_diff(record.end, record.stop)}")
+        if before:
+            bench.expect(job, later_by(record.end, deadline) <= LIMIT,
+                         f"END_TS is {later_by(record.end, deadline)} cycles after the deadline")
+
+        # The model at the rows kept
+        row_limit = record.rows if record.cut else None
+        result, _ = top_bench.model_decode(job.table, job.samples, *job.params, job.max_iter, row_limit=row_limit)
+        seen = (record.iterations, record.converged, record.weight, record.rows)
+        want = (result.iterations, int(result.converged), result.syndrome_weight, result.rows)
+        bench.expect(job, seen == want, f"(iterations, converged, weight, rows) {seen}, the model at the rows "
+                     f"kept gives {want}")
+        if record.cut:
+            bench.expect(job, not result.converged, f"cut after {record.rows} rows, where the model has converged")
+        if record.iterations == 0:
+            bench.expect(job, record.start == record.stop,
+                         f"no iteration with START_TS {record.start} and STOP_TS {record.stop}")
+        elif record.cut and writebacks is not None:
+            runs = sum(1 for w in writebacks[:job.max_iter] if not ts_later((record.start + w) % 2**32, deadline))
+            bench.expect(job, runs == record.iterations,
+                         f"START_TS {record.start} and the plan give {runs} iterations by the deadline, the "
+                         f"record has {record.iterations}")
+        job.out_bytes = top_bench.job_model.info_bytes(job.table, result.decisions, job.params[0])
+        bench.check_output(job)
+    return check
+
+
+def outcome_line(name, job, deadline, extra=""):
+    record, packet = job.record, job.in_packet
+    if record is None:
+        return f"{name}  {extra}  no record"
+
+    def at(cycle):
+        return "-" if cycle is None else f"{later_by(cycle, deadline):+d}"
+
+    offered = at(packet.offered) if packet is not None else "-"
+    last = at(packet.last) if packet is not None else "-"
+    return (f"{name}  {extra}  {offered}  {last}  {getattr(job, 'outcome', '?')}  {record.iterations}  "
+            f"{at(record.start)}  {at(record.stop)}  {at(record.end)}")
+
+
+def write_report(bench, case, header, lines):
+    report = "\n".join([header] + lines) + "\n"
+    out = top_bench.ROOT / "build" / "measure" / f"top_stream_deadline_{case}_{bench.build}.txt"
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(report)
+    bench.log.info("\n%s", report)
+
+
+async def stream_pair(bench, table, label, deadline_at=None):
+    """Two urgent stream jobs for one doorbell, the second's packet sent behind the first's, so its last
+    beat waits while the first decodes. The second's deadline is `deadline_at` cycles after the doorbell."""
+    await sync(bench)
+    posted = bench.now
+    deadline = 0 if deadline_at is None else (posted + deadline_at) % 2**32
+    first = unconverged_job(bench, f"{label}: first job", table, FIRST_ITER, queue="urgent", from_stream=True)
+    second = unconverged_job(bench, f"{label}: second job", table, SECOND_ITER, queue="urgent", from_stream=True,
+                             deadline=deadline)
+    return first, second, posted
+
+
+@cocotb.test()
+async def queued_last_beat_sweep(dut):
+    """The second of two urgent stream jobs, its last beat held while the first decodes, with its deadline
+    swept over the first job's stop."""
+    bench, table = await stream_bench(dut, 1601)
+
+    # Reference pair without a deadline
+    first, second, posted = await stream_pair(bench, table, "reference")
+    await bench.submit([first, second])
+    await bench.collect()
+    await bench.check_all([first, second])
+    assert first.record is not None and second.record is not None, "the reference pair did not complete"
+    assert second.in_packet is not None, "the reference second job's packet was not taken"
+    assert second.record.iterations == SECOND_ITER, f"reference second job: {second.record}"
+    stop_at = ts_diff(first.record.stop, posted)
+    last_at = ts_diff(second.in_packet.last, posted)
+    offset = planned_offset(bench, second, table)
+    writebacks = top_bench.job_model.last_writebacks(table, bench.pipes, SECOND_ITER, offset)
+    bench.log.info("reference: first STOP_TS %d, second job's last beat offered %d and taken %d, START_TS %d "
+                   "cycles after the doorbell, offset %d, W_t %s", stop_at,
+                   ts_diff(second.in_packet.offered, posted), last_at, ts_diff(second.record.start, posted),
+                   offset, writebacks)
+    bench.expect(second, ts_later(second.in_packet.last, second.in_packet.offered),
+                 "the reference second job's last beat was not held")
+
+    lines = []
+    cuts = int(second.record.cut) + int(first.record.cut)
+    for delta in list(DENSE) + list(SPARSE):
+        first, second, posted = await stream_pair(bench, table, f"deadline at first STOP_TS {delta:+d}",
+                                                  stop_at + delta)
+        second.expect_error = (0, None)
+        second.checks.append(deadline_outcome(writebacks))
+        failed = len(bench.failures)
+        await bench.submit([first, second])
+        await bench.collect()
+        await bench.check_all([first, second])
+
+        # The stimulus: the first job's stop where the reference had it, and the last beat held past it
+        if first.record is not None:
+            seen = ts_diff(first.record.stop, posted)
+            bench.expect(first, seen == stop_at, f"STOP_TS {seen} cycles after the doorbell, the reference "
+                         f"{stop_at}, so the deadline does not fall where the point puts it")
+        packet = second.in_packet
+        if packet is not None and first.record is not None:
+            bench.expect(second, ts_later(first.record.stop, packet.offered),
+                         f"last beat offered in cycle {packet.offered}, after the first job's STOP_TS "
+                         f"{first.record.stop}, so it was not held")
+        for job in (first, second):
+            if job.record is not None:
+                cuts += job.record.cut
+        lines.append(outcome_line(f"{delta:+d}", second, second.deadline,
+                                  f"{len(bench.failures) - failed}"))
+
+    write_report(bench, "queued", "D - first STOP_TS  failures  last beat offered  taken  outcome  iterations  "
+                 "START_TS  STOP_TS  END_TS (cycles after D)", lines)
+    await bench.expect_register("CUT_COUNT", cuts)
+    await bench.expect_register("DROP_COUNT", 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def idle_last_beat_sweep(dut):
+    """A stream job on an idle context 1, its last beat first offered 0 to 12 cycles before its deadline."""
+    bench, table = await stream_bench(dut, 1602)
+
+    # Cycles from the release of the held last beat to its offer and handshake
+    probe = bench.decode_job("probe without a deadline", table, 0, 4.0, IDLE_ITER, queue="urgent",
+                             from_stream=True)
+    probe.send = False
+    await bench.post([probe])
+    hold = LastBeatHold(bench, probe)
+    await bench.send_packet(probe)
+    await hold.wait_rest()
+    await bench.cycles(50)
+    released = await hold.release_at(bench.now + 2)
+    await bench.collect()
+    await bench.check_all([probe])
+    assert probe.in_packet is not None, "the probe's packet was never taken"
+    offer_delay = probe.in_packet.offered - released
+    bench.log.info("last beat offered %d and taken %d cycles after its release", offer_delay,
+                   probe.in_packet.last - released)
+
+    lines = []
+    cuts = 0
+    for before in OFFER_BEFORE:
+        deadline = (bench.now + IDLE_AHEAD) % 2**32
+        job = unconverged_job(bench, f"last beat offered at D - {before}", table, IDLE_ITER, queue="urgent",
+                              from_stream=True, deadline=deadline)
+        job.send = False
+        job.expect_error = (0, None)
+        job.checks.append(deadline_outcome())
+        failed = len(bench.failures)
+        await bench.post([job])
+        hold = LastBeatHold(bench, job)
+        await bench.send_packet(job)
+        await hold.wait_rest()
+        if not bench.expect(job, bench.now + 20 < deadline, f"all but its last beat in only by cycle "
+                            f"{bench.now}, too close to its deadline {deadline}"):
+            break
+        await hold.release_at(deadline - before - offer_delay)
+        await bench.collect()
+        await bench.check_all([job])
+
+        # The stimulus: the first offer of the last beat where the point puts it
+        if bench.expect(job, job.in_packet is not None, "its packet was never taken"):
+            bench.expect(job, job.in_packet.offered == deadline - before,
+                         f"last beat first offered in cycle {job.in_packet.offered}, the point needs "
+                         f"{deadline - before}")
+        if job.record is not None:
+            cuts += job.record.cut
+        lines.append(outcome_line(f"D - {before}", job, deadline, f"{len(bench.failures) - failed}"))
+
+    write_report(bench, "idle", "offered  failures  last beat offered  taken  outcome  iterations  START_TS  "
+                 "STOP_TS  END_TS (cycles after D)", lines)
+    await bench.expect_register("CUT_COUNT", cuts)
+    await bench.expect_register("DROP_COUNT", 0)
+    bench.finish()
+
+
+@pytest.mark.parametrize("build,test", top_bench.test_params(TESTS, KNOWN))
+def test_stream_deadline(build, test):
+    top_bench.run_top(build, "test_stream_deadline", test)
