@@ -593,6 +593,10 @@ Unit contracts
 --------------
 
 Each unit below has one clock ``i_clk`` and a synchronous active-low reset ``i_rst_n``.
+Most units also gate their valid and ready outputs with ``i_rst_n``, so that these are low throughout reset.
+irb_harq and irb_host do not, because in units of their size the reset reaches those gates only through the buffer chain that synthesis puts on the reset net, which left them below the floor of ``make synth`` (see Slack floor).
+irb_harq's valids come from state that the reset clears, so they are low from the first edge in reset, and every receiver is reset at that same edge.
+irb_top_host gates irb_host's ports on the block's interface, so the block's outputs are still low throughout reset (interface specification, Reset).
 Latencies count from the cycle in which ``i_valid`` is high to the cycle in which ``o_valid`` is high.
 
 Flush
@@ -975,7 +979,9 @@ The engine takes no new job until TLAST is in.
 irb_host therefore passes the beats of a packet to irb_harq from its job's dispatch through TLAST, even when the job has ended, retired and left its window entry to a new job before then.
 It keeps the dispatch with the packet rather than read it from the entry, and the entry's new job does not count as the packet's owner, so it is dispatched only with a packet of its own.
 irb_host drains a packet itself, without counting a drop, only when its job ended before the dispatch.
-A job whose last beat is in decodes, and the core's deadline rule applies to it.
+Once the last beat is in, the engine ignores ``i_expire`` and runs the stream job to its end, with its go, its write-back under HARQ_EN and its result.
+Whether the job decodes is left to irb_host, which drops the go of a job whose deadline is reached before the core has that go and ends the job with DEADLINE_PASSED (DETAIL 2), as it does for a memory job.
+irb_host sees the TLAST handshake between itself and the engine and counts it as the job's last beat only once the engine has taken the job, because until then a TLAST that passes belongs to the rest of an earlier job's packet.
 
 A memory job can also end at its deadline before its go, with DEADLINE_PASSED from irb_host (see the interface specification, Deadlines of waiting jobs).
 irb_host then holds ``i_expire`` of the job's context high until it dispatches the context's next job, and it does so from the cycle in which it ends the job, so the engine withdraws a go it offers in that cycle just as irb_host drops it.
@@ -1414,7 +1420,8 @@ On a machine shared with several layouts, the Yosys step of the small units took
 On one netlist the two timings agree: irb_out's hierarchical netlist gives +500.9 ps of setup and +26.1 ps of hold slack both at the floorplan and in OpenSTA.
 
 For every run the script prints cells and area, the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
-It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on negative hold slack at either corner, and on a run that gives no setup or no hold figure.
+It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on a run that gives no setup or no hold figure, and, for a run signed off on synthesis, on negative hold slack at either corner.
+A run signed off on layout only prints its hold slack here, because its hold is signed off by ``make pnr`` after the clock tree and the flow's hold repair (irb_dma has -2.3 ps before placement and +1.5 ps after layout).
 
 Every run that a level lists as a black box also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
 A model gives each input its setup and hold constraint against the clock, each output its delay from the clock, and each combinational path between two ports its delay, all as the unit's own netlist times them.
@@ -1525,8 +1532,8 @@ irb_dma gives each write client port a one-request buffer whose empty flag is th
 No cycle moved at any port of irb_harq or of irb_top, and at irb_dma's write client ports only the request handshake can come earlier, while every request starts, and every AXI transfer leaves, in the same cycle as before.
 irb_harq grows by about 2,000 um2 (9 %), almost all of it in irb_harq_load (the read multiplexers of the rings, the second bank choice and its registers), and irb_dma by 257 um2 for its request buffers.
 
-Both units now have their worst path between two ports, from the reset input through the gates that hold valids and readies low in reset, and in irb_harq on through the result multiplexer, whose select is the urgent engine's gated result valid.
-Those paths run through the chain of buffers that synthesis puts on the unbuffered reset net, and the reset tree of a layout replaces that chain.
+In these runs both units had their worst path between two ports, from the reset input through the gates that held valids and readies low in reset, and in irb_harq on through the result multiplexer, whose select was the urgent engine's gated result valid.
+irb_harq no longer gates its outputs with the reset (see Unit contracts).
 The paths between other ports are the ready of a read response (``i_rd_rsp_valid`` to ``o_rd_rsp_ready``, +624.4 ps), the hard-decision and sample valids (``i_init_ready`` and ``i_smp_ready``), the go (``i_expire``), TREADY (``i_strm_last`` and ``i_strm_hold_last``, +756.5 ps) and the job ready (``i_job_ctx``) in irb_harq, and none in irb_dma.
 
 irb_prep loses the per-context copies of the channel constants, which it now reads from irb_code's slot table (43 % of it is flip-flops).
@@ -1580,7 +1587,7 @@ None of these is built.
 Slack floor
 ~~~~~~~~~~~
 
-A unit that is laid out here is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative slack.
+A unit that is laid out here is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative setup slack.
 The other units and the levels above them are not laid out, and they are signed off on the timing of ``make synth`` alone.
 Each of them must close there with at least 500 ps of setup slack and with no negative hold slack at either corner.
 That is about what the laid-out units lost between synthesis and routing at the slow corner, where the wires, the clock tree and its skew add delay that synthesis does not see.
@@ -1620,7 +1627,7 @@ Port-to-port paths
 A combinational path from an input port to an output port has only 40 % of the period inside the unit, because the port delays give 30 % to each neighbour, and after layout it also carries the wires at both ends.
 ``make synth`` lists every such path of a run with the worst slack of each pair of ports, and the table gives them for the large build's units.
 A unit run shows only that the unit keeps inside its own 70 % of the period from a port to a register, or its 40 % between two ports.
-Most start at the reset, because the units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset.
+Most start at the reset, because most units gate their valid and ready outputs with ``i_rst_n`` so that these are low throughout reset (see Unit contracts).
 The others are ready or acknowledge outputs that answer a valid, a request or a context offered in the same cycle, and irb_host's input stream, which is passed to the core without a register.
 
 ========  ====================  ===================  ===========
@@ -1766,6 +1773,8 @@ Layout
 ------
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
+The layout flattens the unit in synthesis and runs in a folder of its own, ``build/pnr/<unit>_<build>``, apart from the unit's hierarchical run of ``make synth`` in ``build/flow``, because the flow does not notice a changed setting in a folder it has already run in.
+``make gls`` synthesizes the large build's unit netlists the same way and in the same folders.
 ``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
 Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (136,349) and irb_host (113,599).
 Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.

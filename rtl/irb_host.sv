@@ -236,7 +236,6 @@ module irb_host
   logic job_err;
   logic cut;
   logic [15:0] irq_count;
-  logic irq;
   logic busy;
   logic [SLOTS-1:0] slot_gf256;
 
@@ -368,6 +367,7 @@ module irb_host
   job_idx_t owner_idx;
   logic owner_fwd;
   logic owner_dead;
+  logic last_beat;
   logic urg_ctx_busy;
   logic [1:0] head_valid;
   job_view_t [1:0] head;
@@ -419,6 +419,7 @@ module irb_host
       .i_owner_idx             (owner_idx),
       .o_owner_fwd             (owner_fwd),
       .o_owner_dead            (owner_dead),
+      .i_last_beat             (last_beat),
       .o_urg_ctx_busy          (urg_ctx_busy),
       .o_head_valid            (head_valid),
       .o_head                  (head),
@@ -566,6 +567,9 @@ module irb_host
       .o_wait          (stream_wait)
   );
 
+  // A packet's last beat taken by irb_harq
+  assign last_beat = o_strm_valid && i_strm_ready && o_strm_last;
+
   // ------------------------------------------------------------------
   // Retirement, urgent record first when both are ready
   // ------------------------------------------------------------------
@@ -620,21 +624,14 @@ module irb_host
       .i_timer    (irq_timer),
       .i_fatal    (fatal),
       .o_count    (irq_count),
-      .o_irq      (irq)
+      .o_irq      (o_irq)
   );
-
-  assign o_irq = irq && i_rst_n;
 
   // Protection bits are not used
   logic unused;
   assign unused = ^{s_axil_awprot, s_axil_arprot};
 
 `ifndef SYNTHESIS
-  a_quiet_in_reset :
-  assert property (@(posedge i_clk)
-      !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-      !s_axil_rvalid && !s_axis_tready && !o_irq);
-
   a_records_in_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_pop |-> head_valid[ret_sel]);
 `endif
