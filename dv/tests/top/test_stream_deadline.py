@@ -7,12 +7,12 @@ import irb_regs as regs
 import top_bench
 from test_deadline_cut import planned_offset, sync, unconverged_job
 from test_stream_timing import LastBeatHold
-from top_bench import Bench, code_table, ts_diff, ts_later
+from top_bench import Bench, code_table, ts_diff, ts_later, ts_offset
 
 TESTS = ("queued_last_beat_sweep", "idle_last_beat_sweep")
 
-KNOWN = {test: "a stream job whose last beat is taken 1 to 8 cycles before its deadline gets its go after the "
-              "deadline and is cut there, with STOP_TS after it" for test in TESTS}
+KNOWN = {"queued_last_beat_sweep": "a dispatched stream job whose held last beat is taken at D + 2 or D + 3 ends "
+                                   "with MISSING_PACKET in the cycle after that beat, before D + 5"}
 
 # C64[142,71] on both builds keeps every point short
 CODES = {"small": "c64_142_small", "large": "c64_142_large"}
@@ -43,12 +43,6 @@ MISSING_DEADLINE = regs.const("MISSING_DEADLINE")
 ENGINE_END = 5
 
 
-def later_by(a, b):
-    """a - b as a signed cycle count."""
-    diff = ts_diff(a, b)
-    return diff - 2**32 if diff >= 2**31 else diff
-
-
 async def stream_bench(dut, seed):
     bench = Bench(dut, seed)
     bench.check_end_ts = True
@@ -76,8 +70,8 @@ def deadline_outcome(writebacks=None):
     """A stream job with deadline D against the outcomes that the specification allows for the cycle L of its
     last beat's handshake, and against the Latency rule.
 
-    With L before D the job decodes, is cut, or ends with DEADLINE_PASSED (DETAIL 2) at D, and its STOP_TS is
-    not after D. With L at D or D + 1 its go comes after D and it is cut there with no iteration. A last beat
+    With L before D the job decodes or is cut with its STOP_TS not after D, or ends with DEADLINE_PASSED
+    (DETAIL 2) at D. With L at D or D + 1 it ends with DEADLINE_PASSED (DETAIL 2) in cycle L + 1. A last beat
     not taken by D + 1 ends the job with MISSING_PACKET (DETAIL 2). `writebacks` are the planned W_t from the
     job's first row.
     """
@@ -86,26 +80,14 @@ def deadline_outcome(writebacks=None):
         last = packet.last if packet is not None and packet.beats == len(job.packet) // 8 else None
         before = last is not None and ts_later(deadline, last)
         in_time = last is not None and not ts_later(last, (deadline + 1) % 2**32)
-        taken = "not taken" if last is None else f"taken at D {later_by(last, deadline):+d}"
+        taken = "not taken" if last is None else f"taken at D {ts_offset(last, deadline):+d}"
         job.outcome = "decoded"
-        stamps = f"START_TS/STOP_TS/END_TS D {later_by(record.start, deadline):+d}/" \
-                 f"{later_by(record.stop, deadline):+d}/{later_by(record.end, deadline):+d}"
+        stamps = f"START_TS/STOP_TS/END_TS D {ts_offset(record.start, deadline):+d}/" \
+                 f"{ts_offset(record.stop, deadline):+d}/{ts_offset(record.end, deadline):+d}"
 
         if record.error == PASSED and record.detail == top_bench.job_model.DEADLINE_PASSED_LOADED:
             job.outcome = "DEADLINE_PASSED/2"
-            bench.expect(job, in_time, f"DEADLINE_PASSED with its last beat {taken}, where MISSING_PACKET "
-                         "applies")
-            equal = record.start == record.stop == record.end
-
-            # We also take it for L at D or D + 1, because a core that ends a late go this way would end
-            # these jobs so too
-            if before:
-                bench.expect(job, equal and record.stop == deadline,
-                             f"DEADLINE_PASSED with its last beat {taken} and {stamps}, expected all at D")
-            else:
-                bench.expect(job, equal and 0 <= later_by(record.stop, deadline) <= LIMIT,
-                             f"DEADLINE_PASSED with its last beat {taken} and {stamps}, expected all equal and "
-                             f"within {LIMIT} cycles after D")
+            bench.check_stream_passed(job)
             nothing_written(bench, job)
             return
 
@@ -115,7 +97,7 @@ def deadline_outcome(writebacks=None):
             dispatched = packet is not None and not ts_later(packet.first, (deadline + 1) % 2**32)
             earliest = ENGINE_END if dispatched else 2
             bench.expect(job, record.start == record.stop == record.end
-                         and earliest <= later_by(record.stop, deadline) <= LIMIT,
+                         and earliest <= ts_offset(record.stop, deadline) <= LIMIT,
                          f"MISSING_PACKET with {stamps}, expected all equal and D + {earliest} to D + {LIMIT}")
             bench.expect(job, packet is not None and packet.beats == len(job.packet) // 8,
                          "its packet was not taken through TLAST")
@@ -128,22 +110,17 @@ def deadline_outcome(writebacks=None):
             return
 
         # Decoded, or cut by the core
-        if not bench.expect(job, in_time, f"decoded with its last beat {taken}, after D + 1"):
-            return
         job.outcome = "cut" if record.cut else "decoded"
-        if before:
-            bench.expect(job, not ts_later(record.stop, deadline),
-                         f"{job.outcome} with its last beat {taken} and STOP_TS at D "
-                         f"{later_by(record.stop, deadline):+d}, after the deadline")
-        else:
-            bench.expect(job, record.cut and record.iterations == 0,
-                         f"its last beat {taken}, so its go comes after D, and it has cut {record.cut} with "
-                         f"{record.iterations} iterations, expected a cut with none")
+        if not bench.expect(job, before, f"{job.outcome} with its last beat {taken}, where DEADLINE_PASSED at "
+                            "the cycle after the beat or MISSING_PACKET applies"):
+            return
+        bench.expect(job, not ts_later(record.stop, deadline),
+                     f"{job.outcome} with its last beat {taken} and STOP_TS at D "
+                     f"{ts_offset(record.stop, deadline):+d}, after the deadline")
         bench.expect(job, ts_diff(record.end, record.stop) <= LIMIT,
                      f"END_TS - STOP_TS is {ts_diff(record.end, record.stop)}")
-        if before:
-            bench.expect(job, later_by(record.end, deadline) <= LIMIT,
-                         f"END_TS is {later_by(record.end, deadline)} cycles after the deadline")
+        bench.expect(job, ts_offset(record.end, deadline) <= LIMIT,
+                     f"END_TS is {ts_offset(record.end, deadline)} cycles after the deadline")
 
         # The model at the rows kept
         row_limit = record.rows if record.cut else None
@@ -173,7 +150,7 @@ def outcome_line(name, job, deadline, extra=""):
         return f"{name}  {extra}  no record"
 
     def at(cycle):
-        return "-" if cycle is None else f"{later_by(cycle, deadline):+d}"
+        return "-" if cycle is None else f"{ts_offset(cycle, deadline):+d}"
 
     offered = at(packet.offered) if packet is not None else "-"
     last = at(packet.last) if packet is not None else "-"
@@ -227,6 +204,7 @@ async def queued_last_beat_sweep(dut):
                  "the reference second job's last beat was not held")
 
     lines = []
+    taken_at = set()
     cuts = int(second.record.cut) + int(first.record.cut)
     for delta in list(DENSE) + list(SPARSE):
         first, second, posted = await stream_pair(bench, table, f"deadline at first STOP_TS {delta:+d}",
@@ -248,11 +226,18 @@ async def queued_last_beat_sweep(dut):
             bench.expect(second, ts_later(first.record.stop, packet.offered),
                          f"last beat offered in cycle {packet.offered}, after the first job's STOP_TS "
                          f"{first.record.stop}, so it was not held")
+        if packet is not None:
+            taken_at.add(ts_offset(packet.last, second.deadline))
         for job in (first, second):
             if job.record is not None:
                 cuts += job.record.cut
         lines.append(outcome_line(f"{delta:+d}", second, second.deadline,
                                   f"{len(bench.failures) - failed}"))
+
+    # The stimulus: last beats taken just before D, at D and at D + 1
+    unreached = sorted({-1, 0, 1} - taken_at)
+    if unreached:
+        bench.fail(f"no point has its last beat taken at D {', '.join(f'{at:+d}' for at in unreached)}")
 
     write_report(bench, "queued", "D - first STOP_TS  failures  last beat offered  taken  outcome  iterations  "
                  "START_TS  STOP_TS  END_TS (cycles after D)", lines)

@@ -95,31 +95,22 @@ def check_deadline_end(bench, job):
                      f"{packet.beats} beats of its {len(job.packet) // 8}-beat packet taken")
 
 
-def check_cut_at_go(bench, job):
-    """The job went on to its go after its deadline, so the core cut it there with zero iterations and the
-    channel hard decisions. Its STOP_TS is later than the deadline, which the Latency rule cannot hold for a
-    packet that ends after it."""
-    record = job.record
-    result = top_bench.job_model.decode_job(job.table, job.samples, *job.params, job.max_iter, stored=job.stored,
-                                            row_limit=0)
-    seen = (record.error, record.iterations, record.converged, record.cut, record.rows, record.weight)
-    want = (0, 0, 0, 1, 0, result.syndrome_weight)
-    bench.expect(job, seen == want, f"(error, iterations, converged, cut, rows, weight) {seen}, expected {want}")
-    bench.expect(job, record.start == record.stop, f"START_TS {record.start} and STOP_TS {record.stop} differ")
-    bench.expect(job, ts_later(record.stop, job.deadline),
-                 f"cut in cycle {record.stop}, not after its deadline {job.deadline}")
-    packet = job.in_packet
-    if packet is not None:
-        bench.expect(job, ts_diff(record.stop, packet.last) <= top_bench.URGENT_LIMIT,
-                     f"cut {ts_diff(record.stop, packet.last)} cycles after its last beat")
-    job.out_bytes = top_bench.job_model.info_bytes(job.table, result.decisions, job.params[0])
-    bench.check_output(job)
+def check_end_after_beat(bench, job):
+    """A last beat taken at D or D + 1 ends the job with DEADLINE_PASSED (DETAIL 2) in the next cycle, with no
+    output."""
+    record, packet = job.record, job.in_packet
+    if bench.expect(job, packet is not None, "its last beat was never taken"):
+        want = (packet.last + 1) % 2**32
+        bench.expect(job, record.start == record.stop == record.end == want,
+                     f"timestamps {record.start}/{record.stop}/{record.end}, expected all in cycle {want}, the "
+                     f"cycle after its last beat")
+    bench.check_stream_passed(job)
 
 
 @cocotb.test()
 async def last_beat_at_deadline(dut):
-    """A last beat accepted when TIMESTAMP reads D + 1 still leads to the go, and one offered at D + 2 ends
-    the job with MISSING_PACKET."""
+    """A last beat accepted when TIMESTAMP reads D or D + 1 ends the job with DEADLINE_PASSED in the next
+    cycle, and one offered at D + 2 ends it with MISSING_PACKET."""
     bench, slots = await urgent_bench(dut, 1501)
     table, slot = slots["c64_142"]
 
@@ -138,11 +129,12 @@ async def last_beat_at_deadline(dut):
         bench.finish()
 
     # Monitor cycles count as TIMESTAMP does, which check_output holds every END_TS to
-    delays = {1: probe.in_packet.last - released, 2: probe.in_packet.offered - released}
-    bench.log.info("last beat offered %d and accepted %d cycles after its release", delays[2], delays[1])
+    accepted = probe.in_packet.last - released
+    delays = {0: accepted, 1: accepted, 2: probe.in_packet.offered - released}
+    bench.log.info("last beat offered %d and accepted %d cycles after its release", delays[2], accepted)
 
     jobs = [probe]
-    for offset, name in ((1, "accepted at D + 1"), (2, "offered at D + 2")):
+    for offset, name in ((0, "accepted at D"), (1, "accepted at D + 1"), (2, "offered at D + 2")):
         now = await bench.read("TIMESTAMP")
         deadline = (now + DEADLINE_AHEAD) % 2**32
         job = bench.decode_job(f"last beat {name}", table, slot, 4.0, 2, queue="urgent", from_stream=True,
@@ -160,12 +152,13 @@ async def last_beat_at_deadline(dut):
         await hold.release_at(deadline + offset - delays[offset])
         await bench.collect()
         packet = job.in_packet
-        if offset == 1:
-            job.expect_error = (0, None)
-            job.checks.append(check_cut_at_go)
+        if offset < 2:
+            job.expect_error = error("DEADLINE_PASSED", top_bench.job_model.DEADLINE_PASSED_LOADED)
+            job.checks.append(check_end_after_beat)
             if bench.expect(job, packet is not None, "its last beat was never taken"):
-                bench.expect(job, packet.last == deadline + 1,
-                             f"last beat taken in cycle {packet.last}, the stimulus needs D + 1 = {deadline + 1}")
+                bench.expect(job, packet.last == deadline + offset,
+                             f"last beat taken in cycle {packet.last}, the stimulus needs D + {offset} = "
+                             f"{deadline + offset}")
         else:
             job.expect_error = error("MISSING_PACKET", regs.const("MISSING_DEADLINE"))
             job.checks.append(check_deadline_end)

@@ -94,6 +94,12 @@ def ts_diff(a, b):
     return (a - b) % 2**32
 
 
+def ts_offset(a, b):
+    """a - b as a signed cycle count."""
+    diff = ts_diff(a, b)
+    return diff - 2**32 if diff >= 2**31 else diff
+
+
 # Packing
 
 def pack_symbols(symbols, m):
@@ -1084,8 +1090,12 @@ class Bench:
         return self.monitor.first_ar_cycle(addr, addr + length) if length else None
 
     def check_dispatch(self, job):
-        """A decode job that decoded had its go before its deadline, so its samples were all read by then."""
+        """A decode job that decoded had its go before its deadline, so its samples were all in by then."""
         if job.packet is not None:
+            if self.expect(job, job.in_packet is not None, "decoded with no input packet seen"):
+                self.expect(job, ts_later(job.deadline, job.in_packet.last),
+                            f"decoded with its last beat taken in cycle {job.in_packet.last}, not before its "
+                            f"deadline {job.deadline}, where it should have ended with DEADLINE_PASSED")
             return
         last = self.monitor.last_read_cycle(job.words[4], job.words[4] + job.words[5])
         if not self.expect(job, last is not None, "decoded with no read of its samples"):
@@ -1095,16 +1105,55 @@ class Bench:
                     f"{job.deadline}, so its go came after the deadline and it should have ended with DEADLINE_PASSED")
 
     def resolve_deadline(self, job):
-        """A decode job from memory with a deadline may end with DEADLINE_PASSED while it waits for its
-        dispatch, which depends on the timing of the jobs ahead of it; check_waiting_end holds it to the rule."""
+        """A decode job with a deadline may end with DEADLINE_PASSED, which depends on the timing of the jobs
+        ahead of it. A job from memory can end so while it waits for its dispatch or for the core
+        (check_waiting_end), and a stream job once its last beat is in and before the core's go
+        (check_stream_passed)."""
         record = job.record
-        if (job.kind != "decode" or not job.deadline or record is None or job.packet is not None
+        if (job.kind != "decode" or not job.deadline or record is None
                 or job.expect_error != (0, 0) or record.error != job_model.DEADLINE_PASSED):
             return
         job.expect_error = (job_model.DEADLINE_PASSED, record.detail)
+        if job.packet is not None:
+            job.checks.append(Bench.check_stream_passed)
+            return
         if record.detail not in (job_model.DEADLINE_PASSED_WAITING, job_model.DEADLINE_PASSED_LOADED):
             self.fail(f"{job}: DEADLINE_PASSED with DETAIL {record.detail}")
         job.checks.append(Bench.check_waiting_end)
+
+    @staticmethod
+    def stream_passed_end(job):
+        """The cycle in which a stream job with deadline D ends with DEADLINE_PASSED (DETAIL 2) if its go has
+        not come first: D for a last beat taken before D, and the cycle after the beat for one taken at D or
+        D + 1. None when no last beat was taken by D + 1, because MISSING_PACKET applies then."""
+        packet = job.in_packet
+        if packet is None or packet.beats != len(job.packet) // 8:
+            return None
+        taken = ts_offset(packet.last, job.deadline)
+        if taken < 0:
+            return job.deadline
+        if taken <= 1:
+            return (packet.last + 1) % 2**32
+        return None
+
+    def check_stream_passed(self, job):
+        """DEADLINE_PASSED (DETAIL 2) of a stream job at the cycle that stream_passed_end gives, with all three
+        timestamps there and no output."""
+        record, packet = job.record, job.in_packet
+        if record.error != job_model.DEADLINE_PASSED:
+            return
+        taken = "not taken" if packet is None else f"taken in cycle {packet.last}"
+        self.expect(job, record.detail == job_model.DEADLINE_PASSED_LOADED,
+                    f"DEADLINE_PASSED with DETAIL {record.detail}, a stream job only ends with DETAIL 2")
+        end = self.stream_passed_end(job)
+        if self.expect(job, end is not None, f"DEADLINE_PASSED with its last beat {taken} and its deadline "
+                       f"{job.deadline}, where MISSING_PACKET applies"):
+            self.expect(job, record.start == record.stop == record.end == end,
+                        f"DEADLINE_PASSED with timestamps {record.start}/{record.stop}/{record.end}, its last beat "
+                        f"{taken} and its deadline {job.deadline}, expected all in cycle {end}")
+        if job.dst is not None and not job.to_stream:
+            written = self.monitor.first_write_cycle(job.dst[0], job.dst[0] + job.dst[1])
+            self.expect(job, written is None, f"ended with DEADLINE_PASSED but wrote its output in cycle {written}")
 
     def check_waiting_end(self, job):
         """DEADLINE_PASSED in the first cycle the deadline is reached after the fetch, having written nothing,
