@@ -202,10 +202,10 @@ test_latency.py        the output of bulk jobs within 64 cycles of the stop, END
                        that start as early as the same jobs without one, on an idle context and queued behind
                        another urgent job, and the ten-iteration C64[142,71] frame, alone and behind the
                        build's longest rows, against 7,500 cycles
-test_stream_timing.py  a last beat accepted when TIMESTAMP reads D + 1 (the job goes on to its go and is cut
-                       there) and one first offered at D + 2 (MISSING_PACKET, the beat still taken), a queued
-                       stream job with no packet and one matched while context 1 is full, both ending at
-                       D + 2, the timestamps of stream jobs that fail in their sample stage (a long packet and
+test_stream_timing.py  last beats accepted when TIMESTAMP reads D and D + 1 (DEADLINE_PASSED DETAIL 2 in the
+                       next cycle, with no output) and one first offered at D + 2 (MISSING_PACKET, the beat
+                       still taken), a queued stream job with no packet and one matched while context 1 is
+                       full, both ending at D + 2, the timestamps of stream jobs that fail in their sample stage (a long packet and
                        a HARQ read error) two cycles after their TLAST handshake, and those of packets cut
                        short by 1 to 106 beats two to eight cycles after it
 test_stream_reuse.py   an urgent stream job whose source stops in mid-packet after 1, 10, half or all but one of
@@ -228,6 +228,22 @@ test_weights.py        codes of row weight 6, 7 and 8 decoded end to end, and L_
                        one-iteration jobs on tables in natural row order
 test_qam.py            symbol-level demapping, below
 =====================  =========================================================================================
+
+``test_stream_deadline.py`` holds urgent stream jobs whose last beat is taken close to their deadline D to the outcome that the interface specification (Stream jobs, Deadlines of waiting jobs and Latency) gives for the cycle L of that beat's handshake.
+A job with L before D decodes or is cut with STOP_TS not after D, or ends with DEADLINE_PASSED (DETAIL 2) with all three timestamps at D.
+One with L at D or D + 1 ends with DEADLINE_PASSED (DETAIL 2) in cycle L + 1, and a later last beat gives MISSING_PACKET (DETAIL 2), from D + 5 for a dispatched job.
+A job that ends with an error writes no output, and a decoded or cut one matches the model at the rows it kept.
+``queued_last_beat_sweep`` fails on both builds and is marked ``known_issue``, because a job whose held last beat is taken at D + 2 or D + 3 ends with MISSING_PACKET in the cycle after that beat, before D + 5.
+
+=========================  =====================================================================================
+Case                       What it runs
+=========================  =====================================================================================
+queued_last_beat_sweep     two urgent stream jobs on one doorbell, the second's last beat held while the first
+                           decodes and its deadline swept from 4 cycles before to 1,500 cycles after the first
+                           job's stop, so that the last beat is taken from D + 6 to well before D
+idle_last_beat_sweep       a stream job on an idle context 1 whose held last beat is first offered 0 to 12
+                           cycles before its deadline
+=========================  =====================================================================================
 
 Symbol-level demapping
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -680,7 +696,7 @@ The same run on the large build (``--build large``, 899 s) fails it too, with tw
 It passed before the bulk span check and the wider random run of Decoder core and top level, because its bulk bounds were too loose to see a bulk job held through the urgent jobs' sample intake.
 
 The p5 rows move each of the two stream deadline compares by one cycle.
-The compare in irb_host_rings ends a dispatched stream job whose last beat is not in by D + 1, and p5-01 ends it a cycle early (a last beat at D + 1 is refused) and p5-02 a cycle late (a last beat at D + 2 still goes).
+The compare in irb_host_rings ends a dispatched stream job whose last beat is not in by D + 1, and p5-01 ends it a cycle early (a last beat at D + 1 is refused, and the job ends with MISSING_PACKET instead of DEADLINE_PASSED) and p5-02 a cycle late (a last beat at D + 2 is still taken as the job's own, and the job ends with DEADLINE_PASSED instead of MISSING_PACKET).
 The compare in irb_host_window ends a queued stream job, or one whose packet is matched before its dispatch, at D + 2, and p5-03 ends it at D + 1 and p5-04 at D + 3.
 p5-05 (a long packet) and p5-06 (a HARQ read error) give a stream job that fails in its sample stage its result at the error, and p5-07 leaves such a job with the timestamps that its window entry held before.
 In irb_harq_job only a job ended by its deadline gives its result before the rest of its packet is drained, so p5-05 and p5-06 also leave that rest at the port.
@@ -708,6 +724,7 @@ p5-07 run alone against ``sample_stage_failure_timestamps`` (``--case``, 117 s) 
 d1-08 is proved equivalent on both builds by ``make equiv`` (199 s on the same RTL), whose control run, without one rule of the input contract, must and does find a difference.
 After this release's timing changes and the stream owner fix, the runner found the rows on the scheduler, irb_dma, irb_harq and the stream matcher again by their text and context (nine of them repointed to their moved lines), and they ran on the changed RTL.
 p3-02, p3-03, p4-01 to p4-04, d1-01, d1-25, d1-14, d1-20, d3-01, d3-03, p2-08, p2-09, p1-01 to p1-11 and p5-03 to p5-06 were all killed.
+On the RTL that ends a stream job with DEADLINE_PASSED before the core's go, p5-01 and p5-02 ran against ``last_beat_at_deadline`` as it is now (``run.py --ids p5-01,p5-02 --jobs 1``, 332 s with the file's baseline, which passed, their line found two lines further down), and both were killed.
 The logic that release 1.0 added (the go register of irb_sched, the write request buffers of irb_dma, the registered ready and bank choice of irb_harq, the owner record of irb_host_stream and the two candidates of irb_host_pick) had no row until the draw of rows d4-01 to d4-20 below, and ``test_mixed.py::cut_while_suspended`` has no row.
 The last column names the tests that failed on the copy, from the run's log (``build/mutants/results.csv``), and for the rows on the flush, the latency rules and the stream deadline also the check that failed.
 A unit test file runs all its cases, while a decoder-core or top-level file stops at its first failing case.
@@ -872,8 +889,8 @@ p4-01  irb_sched         control   make mutants-all  test_preempt: urgent_back_t
 p4-02  irb_sched         control   make mutants-all  test_preempt: phases (a converging write-back with rows in flight and no flush)
 p4-03  irb_sched_ctx     control   make mutants-all  test_preempt: phases (cycle watchdog, the bulk job held behind the started urgent job)
 p4-04  irb_sched         control   make mutants-all  test_preempt: urgent_spacing (no bulk row kept between flushes at the progress gap, one expected)
-p5-01  irb_host_rings    control   make mutants-all  test_stream_timing: last_beat_at_deadline (the last beat at D + 1 ends the job with MISSING_PACKET)
-p5-02  irb_host_rings    control   make mutants-all  test_stream_timing: last_beat_at_deadline (a last beat first offered at D + 2 still goes, with no error)
+p5-01  irb_host_rings    control   make mutants-all  test_stream_timing: last_beat_at_deadline (the last beat at D + 1 ends the job with MISSING_PACKET, DEADLINE_PASSED expected)
+p5-02  irb_host_rings    control   make mutants-all  test_stream_timing: last_beat_at_deadline (a last beat at D + 2 ends the job with DEADLINE_PASSED, MISSING_PACKET expected)
 p5-03  irb_host_window   control   make mutants-all  test_stream_timing: queued_job_at_deadline (both waiting jobs end at D + 1)
 p5-04  irb_host_window   control   make mutants-all  test_stream_timing: queued_job_at_deadline (both waiting jobs end at D + 3)
 p5-05  irb_harq_job      control   make mutants-all  test_stream_timing: sample_stage_failure_timestamps (cycle watchdog, the stream job after the long packet never ends)

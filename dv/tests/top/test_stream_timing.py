@@ -84,7 +84,8 @@ check_tlast_timestamps = tlast_timestamps(AFTER_TLAST, AFTER_TLAST)
 
 def check_deadline_end(bench, job):
     """A dispatched stream job whose last beat missed D + 1 ends once, not before D + 1, and its whole
-    packet is still taken. The cycle of the end is not specified for a job that its sample engine ends."""
+    packet is still taken. The specification's floor of D + 5 for a job that its sample engine ends is held in
+    test_stream_deadline.py, not here."""
     record, packet = job.record, job.in_packet
     bench.expect(job, record.start == record.stop == record.end, f"timestamps {record.start}/{record.stop}/"
                  f"{record.end} differ")
