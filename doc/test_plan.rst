@@ -313,7 +313,7 @@ Every urgent job of every top-level test that runs without write back-pressure i
 The tests with random write back-pressure check only that their jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
-A test that fails is marked ``known_issue`` and listed in the README, and none is marked today.
+A test that fails is marked ``known_issue`` and listed in the README, which today is ``test_stream_deadline.py::queued_last_beat_sweep`` on both builds.
 The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
 
 Gate-level simulation

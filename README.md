@@ -75,7 +75,7 @@ Every shard records its tests and its outcome, and a report fails when a shard o
 A report fails below 90 % of the build's procedural lines or branch arms, on a cover property of `doc/test_plan.rst` (Coverage) that was not hit or that the RTL does not declare, and when a group or a module in scope left no data, and every module left out of its scope is listed with a reason in `dv/coverage/exclude.txt`.
 `make test` runs the same groups and the model's tests on plain models, outside CI.
 Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL in 424 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build. CI's coverage of the large build therefore comes without them.
-A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. None is marked today.
+A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. One is marked today (`test_stream_deadline.py::queued_last_beat_sweep`, both builds).
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test, unless the row is proved equivalent by `make equiv`.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 In CI the same run (`make mutants-ci`) follows the unit groups' coverage runs, which are the same tests on the same RTL with counters added, and its copies build plain models.
@@ -88,7 +88,7 @@ The testbench models are built at -O1 with only the top's ports public (the deco
 
 Outside CI:
 
-* `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the tests marked `known_issue` (none today).
+* `make regress` runs the large decoder-core group and the large-build top-level tests left out of CI, and `make known` the tests marked `known_issue`.
 * `make formal-known` runs the proofs listed in `dv/formal/known.txt`, none today.
 * `make gls` simulates the synthesized netlists of seven units of the large build (irb_ecn, irb_out, irb_chan, irb_vnu_front, irb_vnu_back, irb_prep and irb_enc) in Icarus Verilog 13 with the ASAP7 cell models (`dv/gls/run.py`, see `doc/test_plan.rst`, Gate-level simulation). Each netlist starts from X, must have every control output known after a one-cycle reset, and then passes a unit test of its own against the model, or, for irb_out, against its RTL's outputs cycle by cycle. The target synthesizes a unit through the flow of `make pnr` and in its folders, again whenever a source has changed, and took 606 s, synthesis of all seven included, with two units at a time (GLS_JOBS, default 2). `dv/gls/run.py --netlist FILE UNIT` runs the same checks on another netlist, and irb_vnu_front's netlist after layout (6_final.v) passes them too.
 * `make gls-top` builds the large build's irb_top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL (`dv/gls/top.py`, or the netlists of `GLS_TOP_UNITS`), checks that every control output leaves reset the same under four random starts, and runs a decode test and a reset in mid-traffic on the RTL and on the netlists (`doc/test_plan.rst`, Netlists in the top).
@@ -270,14 +270,14 @@ Each issue is given with its reason, and the documents named hold the details.
 * `make synth` has not been run in full on the current RTL and constraint, because the runs did not finish in the time on a loaded machine: the large irb_pipe, irb_core and irb_top levels and irb_top of the small build have not been timed on their units' models, and the large build's irb_vnu_back, irb_dec, irb_host, irb_dma, irb_harq and irb_enc and the small build's irb_host, irb_dma, irb_code, irb_enc, irb_harq and irb_out have no run on the current constraint, so the paths between units that irb_code's registered row ports mend are checked only by the two units' own figures (about +1,185 ps joined, `doc/architecture.rst`, Paths between units).
 * Only irb_ecn and irb_vnu_back are laid out on the current constraint (paired hold budgets, driving cell and load), and the other layout rows are from the earlier one, because the machine had no room for the other layouts while the synthesis runs and tests ran (`doc/architecture.rst`, Layout).
 * irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
-* A stream job whose last beat is in before its deadline gets its go 6 or 7 cycles after that beat, and the core's deadline rules apply only from the go, so such a job whose go comes after its deadline is cut after it. This was found by reading the rules and is not tested (`doc/interface.rst`, Stream jobs and Latency).
+* A dispatched stream job whose held last beat is accepted after D + 1 ends with MISSING_PACKET in the cycle after that beat, at D + 3 or D + 4, before the D + 5 that the interface specification gives (Stream jobs). It came with the repair that ends a stream job waiting for its go at its deadline (design review row 40), is not yet traced, and fails `dv/tests/top/test_stream_deadline.py::queued_last_beat_sweep` on both builds, which is marked `known_issue`.
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
 * `make gls-top-small` has not been run since `syn/synth_runs.txt` took its sign-off and flow columns, and irb_ram_sp now sits inside the irb_pipe level's netlist rather than as a unit of its own.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
 * `make gls-top-small` fails its decode test on release 1.1's RTL (traced into the pipelines' check nodes, cause not yet found, not rerun on the current RTL): the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
 * The layouts and most synthesis rows predate the resets of Registers without reset, and only irb_chan, irb_prep, irb_harq and irb_code were synthesized again (`doc/architecture.rst`, Synthesis and timing).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
-* A stream job's deadline is taken two cycles after a memory job's, because a last beat accepted at D + 1 still goes on to its go and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
+* A stream job's deadline is taken two cycles after a memory job's, because its last beat can still be accepted at D + 1 and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
 * The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
 * Coverage counts procedural lines, branch arms and cover properties only, because Verilator measures no continuous assignments, expressions or toggles (`doc/test_plan.rst`, Coverage).
 * CI's coverage of the large build has no large decoder-core runs and none of `top_bench.REGRESS_ONLY`, because those groups run outside CI for time (`doc/test_plan.rst`, Coverage).
