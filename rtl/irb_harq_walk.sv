@@ -125,13 +125,18 @@ module irb_harq_walk
     end
   end
 
-  assign o_ready = state_r == WALK_RUN && !i_init;
+  // The ready ignores i_init, so the engine's checks at init do not reach its sample buffer through the
+  // step. The engine inits only in its check state and steps only in its sample pass, never both at once.
+  assign o_ready = state_r == WALK_RUN;
   assign o_cols  = cols_r;
   assign o_run   = run_r;
 
 `ifndef SYNTHESIS
   a_step_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step != '0 |-> o_ready && i_step <= o_run);
+
+  a_no_step_at_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> i_step == '0);
 
   a_init_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> 32'(i_k) + 32'(i_m) > 32'(i_s) + 32'(i_pn));
