@@ -1528,6 +1528,7 @@ In the ``RAMs`` rows irb_harq missed it by its stream ready and irb_dma by its w
 irb_harq formed TREADY from the job's beat count, which it computed from E every cycle (1,116 ps from the clock edge at ``e_r`` to the port), and its core sample write left through the round-robin choice of bank queues (+463.6 ps).
 irb_dma's write request ready came from the round-robin arbiter of its write queue, a path of 553 ps from ``i_wr_req_valid`` to ``o_wr_req_ready`` between two ports.
 irb_harq now keeps the index of the packet's last beat in a register set at the job's check, and it forms the bank choice of the next core write a cycle ahead, once for a write taken and once for none, so the core's ready only selects between two registered values (see Core writes under irb_harq).
+The walk's ready now comes from its state alone, so the engine's length check no longer reaches the sample buffer through the step, and the large build's irb_harq closes at +511.8 ps on the port path from ``i_rst_n`` to ``o_col_col`` (``SYNTH_TOPS=irb_harq make synth BUILDS=large``).
 irb_dma gives each write client port a one-request buffer whose empty flag is the port's ready (see irb_dma buffers).
 No cycle moved at any port of irb_harq or of irb_top, and at irb_dma's write client ports only the request handshake can come earlier, while every request starts, and every AXI transfer leaves, in the same cycle as before.
 irb_harq grows by about 2,000 um2 (9 %), almost all of it in irb_harq_load (the read multiplexers of the rings, the second bank choice and its registers), and irb_dma by 257 um2 for its request buffers.
@@ -1620,6 +1621,7 @@ irb_host fell below the floor on the current RTL, at +250.2 ps, on a path from a
 The first stage now picks the next candidate twice, once with the entry being dispatched in this cycle and once without it, and the dispatch decision only selects between the two at the candidate registers.
 The function is the same: a Yosys equivalence check of the old and the new ``irb_host_pick`` (``equiv_simple`` and ``equiv_induct``) proved them equal for both rings in both builds, and it is not part of any make target.
 The bulk ring's candidate now closes at +564.9 ps and irb_host at +562.7 ps, on a path from the stream ID input (``s_axis_tid``) to the urgent ring's result register, for 644 um2 more.
+irb_host_dec forms the late flag of the go hold-back (``go_late_r``) from the job register alone and from the same deadline difference as the due flag, so neither the dispatch nor a timestamp increment comes ahead of its adder, and the large build's irb_host closes at +553.3 ps on that same kind of path (``SYNTH_TOPS=irb_host make synth BUILDS=large``).
 
 Port-to-port paths
 ~~~~~~~~~~~~~~~~~~

@@ -249,15 +249,21 @@ module irb_host_dec
       {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
   assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
 
-  // Deadline reached, and reached by the next cycle, registered from the dispatch on
+  // Deadline reached, and reached by the next cycle
+  // The late flag reads the job register alone, to keep the dispatch off its adder, so in the cycle after a
+  // dispatch it still holds the previous job's value. No go is pending in that cycle, so it is not read then.
+  // It equals ts_due_next(d, now + 1) but is formed from d - now - 1 to avoid an increment ahead of the adder.
+  // d - now - 2 is not positive exactly when d - now - 1 is 0 or 1, or negative but not the most negative value.
+  function automatic logic due_after_next(ts_t d, ts_t now);
+    ts_t diff;
+    diff = d + ~now;
+    return (d != '0) && ((diff[TS_W-1:1] == '0) || (diff[TS_W-1] && (diff[TS_W-2:0] != '0)));
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    if (i_disp) begin
-      due_r     <= ts_due_next(i_disp_desc.deadline, i_now);
-      go_late_r <= ts_due_next(i_disp_desc.deadline, i_now + 1'b1);
-    end else begin
-      due_r     <= ts_due_next(harq_desc_r.deadline, i_now);
-      go_late_r <= ts_due_next(harq_desc_r.deadline, i_now + 1'b1);
-    end
+    if (i_disp) due_r <= ts_due_next(i_disp_desc.deadline, i_now);
+    else due_r <= ts_due_next(harq_desc_r.deadline, i_now);
+    go_late_r <= due_after_next(harq_desc_r.deadline, i_now);
   end
 
   always_ff @(posedge i_clk) begin
@@ -348,6 +354,14 @@ module irb_host_dec
   a_dispatch_before_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disp && !i_disp_desc.src_stream |-> !disp_due);
+
+  a_late_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_late_r == ts_due_next(
+      $past(harq_desc_r.deadline), $past(i_now) + 1'b1
+  ));
+
+  a_no_go_after_dispatch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp |=> !go_pend_r);
 
   // The core's go comes before the job's deadline
   a_core_go_before_deadline :
