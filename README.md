@@ -134,26 +134,27 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 16) | Eb/N0 6.60 dB against 6.16 dB (0.44 dB) | no target | `make accuracy-qam` |
 | The same, C256[106,53] on 16-QAM (dmax 64) | Eb/N0 4.53 dB against 3.79 dB (0.74 dB) | no target | `make accuracy-qam` |
-| irb_out (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at the slow (WC) and fast (BC) corners on extracted parasitics | 30,186 cells, 4,166 um2, utilization 41.4 %, 0 DRC; WC setup +333.4 ps, hold +44.5 ps; BC setup +633.5 ps, hold +25.7 ps; 32 min, 9.6 GB | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_out (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 30,212 cells, 4,166 um2, utilization 41.5 %, 0 DRC; WC setup +300.6 ps, hold +53.2 ps; BC setup +624.3 ps, hold +31.6 ps; second run, the first was stopped by the machine's memory limit in detailed routing | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
 | irb_dma (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 57,002 cells, 8,900 um2, utilization 42.0 %, 0 DRC; WC setup +277.1 ps, hold +1.5 ps; BC setup +637.4 ps, hold +8.1 ps; 30 min, 18.9 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
-| irb_vnu_front (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 25,362 cells, 3,244 um2, utilization 41.5 %, 0 DRC; WC setup +247.7 ps, hold +47.0 ps; BC setup +1,137 ps, hold +25.6 ps; 14 min, 8.4 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
+| irb_vnu_front (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 25,363 cells, 3,241 um2, utilization 41.5 %, 0 DRC; WC setup +253.2 ps, hold +56.5 ps; BC setup +1,067 ps, hold +32.5 ps; 102 min on three cores of a loaded machine | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 20,410 cells, 2,743 um2, utilization 42.5 %, 0 DRC; WC setup +876.4 ps, hold +57.7 ps; BC setup +1,216 ps, hold +33.5 ps; 198 min on two cores of a machine loaded at 15 to 27, 6.5 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
-| irb_prep (large build) placed and routed at 450 MHz, port delays from a register's clock pin, pins one track apart on a die at 30 %: setup and hold slack at WC and BC on extracted parasitics | 32,924 cells, 4,329 um2, utilization 35.8 %, 0 DRC; WC setup +704.8 ps, hold +49.1 ps; BC setup +1,139 ps, hold +29.2 ps; 174 min, 12.7 GB | no negative slack | `make pnr PNR_UNITS=irb_prep` |
+| irb_prep (large build) placed and routed at 450 MHz on the current RTL and constraint, pins one track apart on a die at 40 %: setup and hold slack at WC and BC on extracted parasitics | 33,752 cells, 4,727 um2, utilization 45.6 %, 0 DRC; WC setup +577.7 ps, hold +50.1 ps; BC setup +1,042 ps, hold +30.3 ps; its first detailed routing was stopped by the machine's memory limit and the second went on from the global route | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 14,534 cells, 1,745 um2, utilization 43.2 %, 0 DRC; WC setup +640.9 ps, hold +70.0 ps; BC setup +1,132 ps, hold +34.8 ps; 190 min on two cores of a machine loaded at 15 to 27, 6.3 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
 | Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
-| Units synthesized at full size (large build) on the current constraint (paired hold budgets, driving cell and load), before placement | irb_cnu +818.7 ps (hold +11.4 ps), irb_chan +633.9 ps (+26.9 ps), irb_code +579.2 ps (+1.4 ps) with its registered row ports, irb_sched +558.3 ps (WC hold +5.9 ps, flattened) before its deadline change, irb_out +500.9 ps (+26.1 ps), irb_vnu_front +619.8 ps (+26.9 ps), irb_prep +1,160.6 ps (+27.2 ps, 27,321 cells); the others are not rerun on it | 500 ps (synthesis sign-off), no negative slack (layout sign-off) | `make synth` |
-| Small build's units and levels on the current constraint, netlist timing at WC and BC, RTL before the deadline-cut and row-port changes | irb_cnu +782.6 ps, irb_chan +823.1 ps, irb_vnu_front +1,171.9 ps, irb_vnu_back +1,323.1 ps, irb_sched +558.1 ps, irb_dec +825.7 ps; irb_pipe +994.9 ps on its 19 unit models and irb_core +567.6 ps on its unit and irb_pipe models, with no hold slack below +5.9 ps; the other small units and irb_top not run | 500 ps | `make synth BUILDS=small` |
+| Units of the large build on the current constraint, before placement (one `make synth` pass, each top run with `SYNTH_TOPS`, on the RTL before the reset and stream-deadline changes of irb_host and irb_harq) | irb_cnu +818.7 ps, irb_chan +633.9, irb_vnu_front +619.8, irb_vnu_back +1,186.9, irb_ecn +788.7, irb_prep +1,160.6, irb_dma +515.7 (hold -2.3 ps, signed off on layout), irb_enc +622.9, irb_out +500.9, irb_sched +528.3 (flattened), irb_dec +852.4, irb_code +579.2, with no negative hold slack in any run signed off on synthesis; irb_host +363.5 and irb_harq +350.8 before those changes | 500 ps (synthesis sign-off), no negative setup slack (layout sign-off) | `make synth` |
+| irb_host and irb_harq on the current RTL and constraint, before placement | large irb_host +553.3 ps, irb_harq +511.8 ps; small irb_host +631.8 ps, irb_harq +567.4 ps; no negative hold slack | 500 ps | `make synth SYNTH_TOPS="irb_host irb_harq"` |
+| Small build's units on the current constraint, netlist timing at WC and BC (same pass as the large units) | irb_cnu +782.6 ps, irb_chan +823.1, irb_vnu_front +1,171.9, irb_vnu_back +1,323.1, irb_sched +615.0, irb_dec +825.7, irb_enc +641.5 (signed off on layout), irb_dma +527.8 with hold -2.3 ps at BC (Known issues) | 500 ps | `make synth BUILDS=small` |
 | Units synthesized at full size (large build) on the earlier constraint, slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +711 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +992 ps, irb_harq +567 ps, irb_enc +710 ps, irb_code +584 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
 | Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Small build's whole irb_top as a synthesized netlist in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | release 1.1 (2,570,328 cells): reset passes, the decode fails with m_axis_tvalid at X (Known issues); release 1.0 (2,101,275 cells): both pass | | `make gls-top-small` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
-| Levels above the units with the units as black boxes, netlist timing, before the timing models | irb_top +2,103 ps (both builds), irb_core +802 ps (large) and +766 ps (small), irb_pipe +991 ps (large) and +1,027 ps (small) | no negative slack | `make synth` |
+| Levels on their units' timing models, netlist timing (same pass; the figures after the arrow are `syn/sta_netlist.tcl` with a reset buffer per unit model, on the same netlists and models) | small irb_pipe +994.9 ps, irb_core +549.9 ps, irb_top -109.9 -> +608.9 ps; large irb_pipe +207.3 -> +305.9 ps, irb_core -3,263.9 ps (not timed again), irb_top -7,085.0 -> +550.5 ps | 500 ps | `make synth` |
 
-The layout rows except irb_ecn's and irb_vnu_back's are runs on release 1.0's RTL and its constraint. Since then irb_chan and irb_prep have changed for QAM, irb_ecn, irb_vnu_back, irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`), and the constraint of every unit has paired hold budgets, a driving cell and an output load (`doc/architecture.rst`, Port delays).
+The layout rows of irb_chan, irb_dma and irb_enc are runs on release 1.0's RTL and its constraint, and the others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). Since release 1.0 irb_chan has changed for QAM, and irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
@@ -267,15 +268,16 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
-* `make synth` has not been run in full on the current RTL and constraint, because the runs did not finish in the time on a loaded machine: the large irb_pipe, irb_core and irb_top levels and irb_top of the small build have not been timed on their units' models, and the large build's irb_vnu_back, irb_dec, irb_host, irb_dma, irb_harq and irb_enc and the small build's irb_host, irb_dma, irb_code, irb_enc, irb_harq and irb_out have no run on the current constraint, so the paths between units that irb_code's registered row ports mend are checked only by the two units' own figures (about +1,185 ps joined, `doc/architecture.rst`, Paths between units).
-* Only irb_ecn and irb_vnu_back are laid out on the current constraint (paired hold budgets, driving cell and load), and the other layout rows are from the earlier one, because the machine had no room for the other layouts while the synthesis runs and tests ran (`doc/architecture.rst`, Layout).
-* irb_dma reports -2.3 ps of hold slack in `make synth`, because the flow repairs hold only after the clock tree, and its layout has +1.5 ps at WC (`doc/architecture.rst`, Layout).
+* `make synth` has not passed in full on the current RTL. Its last whole pass (each top run with `SYNTH_TOPS`, all runs of both builds) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and in it irb_host (+363.5 ps large, +476.5 ps small) and irb_harq (+350.8 ps large, +489.9 ps small) missed the 500 ps floor, which their runs on the current RTL now keep (+553.3, +631.8, +511.8 and +567.4 ps). The levels above them were not timed again on the current RTL, because every unit of a build must run again first, about four hours on this machine (`doc/architecture.rst`, Synthesis and timing).
+* irb_pipe of the large build misses the 500 ps floor on its units' models, at +305.9 ps with a reset buffer per unit model (+207.3 ps in the pass without them), on a path from the issue register through one buffer that synthesis left driving 65 RAM macro address pins, and irb_core of the large build was timed only in that pass (-3,263.9 ps, all on the unbuffered reset of its four irb_pipe models). Only the reset buffers have been tried, and a layout's electrical repair or a duplicated address register is the next step (`doc/architecture.rst`, Synthesis and timing).
+* irb_dma and the small build's irb_enc are not laid out again on the current constraint, and their layout rows are from release 1.0, because the machine's 23 GB did not hold irb_dma's detailed routing (18.9 GB before) next to the other runs, and irb_enc's was still running at the end (`doc/architecture.rst`, Layout).
+* The small build's irb_dma, which is signed off on synthesis, has -2.3 ps of hold slack at BC in `make synth`, at a register-file macro's address pin driven straight from a flip-flop with ideal clocks, so `make synth` fails it. The flow repairs such hold after the clock tree (the large irb_dma's release 1.0 layout has +1.5 ps at WC), and the small irb_dma is not laid out.
 * A dispatched stream job whose held last beat is accepted after D + 1 ends with MISSING_PACKET in the cycle after that beat, at D + 3 or D + 4, before the D + 5 that the interface specification gives (Stream jobs). It came with the repair that ends a stream job waiting for its go at its deadline (design review row 40), is not yet traced, and fails `dv/tests/top/test_stream_deadline.py::queued_last_beat_sweep` on both builds, which is marked `known_issue`.
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
 * `make gls-top-small` has not been run since `syn/synth_runs.txt` took its sign-off and flow columns, and irb_ram_sp now sits inside the irb_pipe level's netlist rather than as a unit of its own.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
 * `make gls-top-small` fails its decode test on release 1.1's RTL (traced into the pipelines' check nodes, cause not yet found, not rerun on the current RTL): the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
-* The layouts and most synthesis rows predate the resets of Registers without reset, and only irb_chan, irb_prep, irb_harq and irb_code were synthesized again (`doc/architecture.rst`, Synthesis and timing).
+* The layouts of irb_chan, irb_dma and irb_enc predate the resets of Registers without reset (`doc/architecture.rst`, Layout).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
 * A stream job's deadline is taken two cycles after a memory job's, because its last beat can still be accepted at D + 1 and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
 * The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
