@@ -226,7 +226,9 @@ irb_chan, irb_prep, irb_harq and irb_code keep more than the 500 ps floor in `ma
 On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
 irb_code registers its row ports, so no path crosses it from the scheduler's table request or through the pass acknowledge in one cycle (row 39).
 `make synth` now holds each run to its sign-off floor and its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models, and every unit's constraint pairs its hold budgets and sets a driving cell and a load.
-These changes add release checks that have not passed yet: `make synth` has not been run in full on them, and only irb_ecn and irb_vnu_back have been laid out again on the new constraint (Known issues).
+irb_host ends a stream job whose last beat is in but whose go has not reached the core at its deadline with DEADLINE_PASSED, as a memory job (row 40, `dv/tests/top/test_stream_deadline.py`), and irb_harq and irb_host leave their own outputs ungated by the reset while irb_top_host gates the block's ports (row 41).
+`make synth` now holds each run to its sign-off floor and, for a run signed off on synthesis, its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models with a reset buffer per unit, and every unit's constraint pairs its hold budgets and sets a driving cell and a load. `make pnr` lays out in folders of its own.
+These changes add release checks that have not passed yet: `make synth` has not passed in full on the current RTL (the large irb_pipe and irb_core levels, the small irb_dma's hold), irb_dma and the small irb_enc are not laid out again on the new constraint, and the gate-level targets were not run (Known issues).
 
 
 ### 1.0
