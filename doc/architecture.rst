@@ -1438,10 +1438,40 @@ The netlist timing reads the Liberty files that the flow reads at each corner, w
 It names every instance that neither a Liberty file nor a model describes, and the check fails a run with such a black box, because the timer drops every path through it.
 The RAM wrappers of irb_pipe (``irb_ram_sp``, the edge-message RAMs and extrinsic rings of every lane, with their write buffers, forwarding compares and read multiplexers) are synthesized inside its level run at the core's parameters, and the posterior banks of ``irb_post_store`` and the sample store inside irb_core's, so their macros' address, write-data and read-data paths are timed there.
 
+In a level run the constraint's driving cell would drive the reset pins of all unit models at once, a net that no layout leaves unbuffered, so ``syn/sta_netlist.tcl`` gives each model's reset a buffer of its own, the driving cell that the unit's own run assumes at its reset.
+
 Results
 ~~~~~~~
 
-Each row is the flow run that ``syn/synth.sh`` makes for the unit, before placement.
+The last whole pass of ``make synth`` (every run of both builds, each top started with ``SYNTH_TOPS``) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and the two units were run again on the current RTL.
+In it every unit keeps its floor except those two, whose current runs do, and the small build's irb_dma fails on -2.3 ps of hold at BC (README, Known issues).
+
+==================  ===============  ===============  ==================================================
+Run                 Large build      Small build      Note
+==================  ===============  ===============  ==================================================
+irb_cnu             +818.7 ps        +782.6 ps
+irb_chan            +633.9 ps        +823.1 ps
+irb_vnu_front       +619.8 ps        +1,171.9 ps      large signed off on layout
+irb_vnu_back        +1,186.9 ps      +1,323.1 ps      large signed off on layout
+irb_ecn             +788.7 ps                         signed off on layout
+irb_prep            +1,160.6 ps                       signed off on layout
+irb_sched           +528.3 ps        +615.0 ps        flattened
+irb_dec             +852.4 ps        +825.7 ps
+irb_dma             +515.7 ps        +527.8 ps        large signed off on layout, hold -2.3 ps in both
+irb_enc             +622.9 ps        +641.5 ps        small signed off on layout
+irb_code            +579.2 ps
+irb_out             +500.9 ps                         signed off on layout
+irb_host            +553.3 ps        +631.8 ps        current RTL (+363.5 and +476.5 ps in the pass)
+irb_harq            +511.8 ps        +567.4 ps        current RTL (+350.8 and +489.9 ps in the pass)
+irb_pipe            +305.9 ps        +994.9 ps        large below the floor, see below
+irb_core            -3,263.9 ps      +549.9 ps        large without the reset buffers
+irb_top             +550.5 ps        +608.9 ps        with the reset buffers
+==================  ===============  ===============  ==================================================
+
+The level figures of the large irb_pipe and of irb_top come from ``syn/sta_netlist.tcl`` with the reset buffers on the pass's netlists and models, which gave +207.3, -7,085.0 and -109.9 ps without them, and the large irb_core was not timed again.
+The large irb_pipe's worst path runs from the issue register through a buffer chain whose last BUFx2 drives 65 RAM macro address pins (942 ps), and it stays below the floor.
+
+The rows below are the runs that led there, each the flow run that ``syn/synth.sh`` makes for the unit, before placement.
 The rows of irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_host, irb_out, irb_prep, irb_enc, irb_code and irb_dec are from the current RTL.
 irb_vnu_front's worst path (``top_r``) does not pass through its running sum, and it moved from +768.7 to +619.8 ps when that sum got a reset, so the move comes from the synthesis mapping a changed netlist differently, not from a longer path.
 irb_host has a row before and after its candidate was picked for both outcomes of the dispatch (see Slack floor).
@@ -1780,7 +1810,7 @@ The layout flattens the unit in synthesis and runs in a folder of its own, ``bui
 ``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
 Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (136,349) and irb_host (113,599).
 Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.
-They are signed off on their synthesis slack (+770.8, +808.4, +543.6, +564.4, +579.2 and +562.7 ps, see Slack floor), and the levels above the units and the whole top of either build are not laid out either.
+They are signed off on their synthesis slack in the large build (+818.7, +852.4, +511.8, +528.3, +579.2 and +553.3 ps, see Slack floor and Results), and the levels above the units and the whole top of either build are not laid out either.
 irb_enc is laid out at the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
 The large build's irb_enc is not laid out, so ``make synth`` holds it to the floor of Slack floor.
 
