@@ -1852,26 +1852,30 @@ Results
 Each row is one ``make pnr PNR_UNITS=<unit>`` run.
 Slacks are the worst over all paths at each corner after routing, and run time and peak memory are the flow's own totals for the run on two to four cores of a loaded machine.
 
-==================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
-Unit                Cells   Area um2  Utilization  WC setup   WC hold   BC setup   BC hold   DRC  Run time  Peak memory
-==================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
-irb_vnu_front       25,362  3,244     41.5 %       +247.7 ps  +47.0 ps  +1,137 ps  +25.6 ps  0    14 min    8.4 GB
-irb_vnu_back        20,144  2,712     42.6 %       +839.1 ps  +49.0 ps  +1,218 ps  +28.3 ps  0    66 min    6.7 GB
-irb_vnu_back (new)  20,410  2,743     42.5 %       +876.4 ps  +57.7 ps  +1,216 ps  +33.5 ps  0    198 min   6.5 GB
-irb_prep            32,924  4,329     35.8 %       +704.8 ps  +49.1 ps  +1,139 ps  +29.2 ps  0    174 min   12.7 GB
-irb_ecn             14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
-irb_ecn (new)       14,534  1,745     43.2 %       +640.9 ps  +70.0 ps  +1,132 ps  +34.8 ps  0    190 min   6.3 GB
-irb_out             30,186  4,166     41.4 %       +333.4 ps  +44.5 ps  +633.5 ps  +25.7 ps  0    32 min    9.6 GB
-irb_chan            30,724  4,159     41.0 %       +687.9 ps  +55.0 ps  +1,269 ps  +33.4 ps  0    17 min    10.1 GB
-irb_enc, small      32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 ps  +9.6 ps   0    18 min    10.7 GB
-irb_dma             57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +8.1 ps   0    30 min    18.9 GB
-==================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
+===================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
+Unit                 Cells   Area um2  Utilization  WC setup   WC hold   BC setup   BC hold   DRC  Run time  Peak memory
+===================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
+irb_vnu_front        25,362  3,244     41.5 %       +247.7 ps  +47.0 ps  +1,137 ps  +25.6 ps  0    14 min    8.4 GB
+irb_vnu_front (new)  25,363  3,241     41.5 %       +253.2 ps  +56.5 ps  +1,067 ps  +32.5 ps  0    102 min   8.1 GB
+irb_vnu_back         20,144  2,712     42.6 %       +839.1 ps  +49.0 ps  +1,218 ps  +28.3 ps  0    66 min    6.7 GB
+irb_vnu_back (new)   20,410  2,743     42.5 %       +876.4 ps  +57.7 ps  +1,216 ps  +33.5 ps  0    198 min   6.5 GB
+irb_prep             32,924  4,329     35.8 %       +704.8 ps  +49.1 ps  +1,139 ps  +29.2 ps  0    174 min   12.7 GB
+irb_prep (new)       33,752  4,727     45.6 %       +577.7 ps  +50.1 ps  +1,042 ps  +30.3 ps  0    partial   partial
+irb_ecn              14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
+irb_ecn (new)        14,534  1,745     43.2 %       +640.9 ps  +70.0 ps  +1,132 ps  +34.8 ps  0    190 min   6.3 GB
+irb_out              30,186  4,166     41.4 %       +333.4 ps  +44.5 ps  +633.5 ps  +25.7 ps  0    32 min    9.6 GB
+irb_out (new)        30,212  4,166     41.5 %       +300.6 ps  +53.2 ps  +624.3 ps  +31.6 ps  0    partial   partial
+irb_chan             30,724  4,159     41.0 %       +687.9 ps  +55.0 ps  +1,269 ps  +33.4 ps  0    17 min    10.1 GB
+irb_enc, small       32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 ps  +9.6 ps   0    18 min    10.7 GB
+irb_dma              57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +8.1 ps   0    30 min    18.9 GB
+===================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
 The rows of irb_vnu_front and irb_chan are their runs on the release RTL, with their sums reset, on four cores. Their earlier runs, before that reset, gave +327.6 ps at WC in 90 minutes on two cores (irb_vnu_front) and +790.1 ps in 55 minutes on three (irb_chan).
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
-The ``new`` rows of irb_ecn and irb_vnu_back are the current RTL on the current constraint, with paired hold budgets, a driving cell and an output load (see Port delays), on two cores of a machine shared with synthesis runs and tests.
+The ``new`` rows are the current RTL on the current constraint, with paired hold budgets, a driving cell and an output load (see Port delays), irb_ecn and irb_vnu_back on two cores and the others on three, of a machine shared with synthesis runs and tests.
+The first runs of irb_out and irb_prep on it were stopped in detailed routing when the machine ran out of memory (at 8.8 and 11.1 GB). irb_out was run again from the start, and irb_prep went on from its global route, so their run time and peak memory are given as partial.
 irb_out and irb_enc ran on three and four cores.
 irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine, and was stopped by hand when the machine's free memory fell to 1 GB, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).
