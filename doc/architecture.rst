@@ -1443,7 +1443,7 @@ In a level run the constraint's driving cell would drive the reset pins of all u
 Results
 ~~~~~~~
 
-The last whole pass of ``make synth`` (every run of both builds, each top started with ``SYNTH_TOPS``) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and the two units were run again on the current RTL.
+The last whole pass of ``make synth`` (every run of both builds, each top started with ``SYNTH_TOPS``) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and the two units were run again on the current RTL. No other unit's RTL has changed since that pass, but irb_top_host, inside the irb_top level, has.
 In it every unit keeps its floor except those two, whose current runs do, and the small build's irb_dma fails on -2.3 ps of hold at BC (README, Known issues).
 
 ==================  ===============  ===============  ==================================================
