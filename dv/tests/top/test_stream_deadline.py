@@ -6,7 +6,7 @@ import irb_image
 import irb_regs as regs
 import top_bench
 from test_deadline_cut import planned_offset, sync, unconverged_job
-from test_stream_timing import LastBeatHold
+from test_stream_timing import LastBeatHold, held_probe
 from top_bench import Bench, code_table, ts_diff, ts_later, ts_offset
 
 TESTS = ("queued_last_beat_sweep", "idle_last_beat_sweep")
@@ -252,16 +252,7 @@ async def idle_last_beat_sweep(dut):
     bench, table = await stream_bench(dut, 1602)
 
     # Cycles from the release of the held last beat to its offer and handshake
-    probe = bench.decode_job("probe without a deadline", table, 0, 4.0, IDLE_ITER, queue="urgent",
-                             from_stream=True)
-    probe.send = False
-    await bench.post([probe])
-    hold = LastBeatHold(bench, probe)
-    await bench.send_packet(probe)
-    await hold.wait_rest()
-    await bench.cycles(50)
-    released = await hold.release_at(bench.now + 2)
-    await bench.collect()
+    probe, released = await held_probe(bench, table, 0, IDLE_ITER)
     await bench.check_all([probe])
     assert probe.in_packet is not None, "the probe's packet was never taken"
     offer_delay = probe.in_packet.offered - released

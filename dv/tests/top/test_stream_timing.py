@@ -61,6 +61,22 @@ class LastBeatHold:
         return self.bench.now
 
 
+async def held_probe(bench, table, slot, iterations):
+    """Runs a stream job with no deadline whose last beat is held and released on an idle context 1, and
+    gives the job and the cycle of the release, from which the last beat's offer and handshake are timed."""
+    probe = bench.decode_job("probe without a deadline", table, slot, 4.0, iterations, queue="urgent",
+                             from_stream=True)
+    probe.send = False
+    await bench.post([probe])
+    hold = LastBeatHold(bench, probe)
+    await bench.send_packet(probe)
+    await hold.wait_rest()
+    await bench.cycles(50)
+    released = await hold.release_at(bench.now + 2)
+    await bench.collect()
+    return probe, released
+
+
 def tlast_timestamps(first, last):
     """A check that the job's three timestamps are equal and `first` to `last` cycles after its packet's
     TLAST handshake, and that the whole packet was taken."""
@@ -116,15 +132,7 @@ async def last_beat_at_deadline(dut):
     table, slot = slots["c64_142"]
 
     # Cycles from the release of a held last beat to its handshake, on an idle context 1
-    probe = bench.decode_job("probe without a deadline", table, slot, 4.0, 2, queue="urgent", from_stream=True)
-    probe.send = False
-    await bench.post([probe])
-    hold = LastBeatHold(bench, probe)
-    await bench.send_packet(probe)
-    await hold.wait_rest()
-    await bench.cycles(50)
-    released = await hold.release_at(bench.now + 2)
-    await bench.collect()
+    probe, released = await held_probe(bench, table, slot, 2)
     if probe.in_packet is None:
         bench.fail("the probe's packet was never taken")
         bench.finish()
