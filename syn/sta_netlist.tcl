@@ -15,7 +15,7 @@ read_sdc $::env(SDC_FILE)
 # driving cell that the unit's own run assumes at its reset.
 set reset_buffers 0
 set boxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : ""}]
-foreach cell [get_cells -hierarchical *] {
+foreach cell [expr {$boxes eq "" ? {} : [get_cells -hierarchical *]}] {
   if {[lsearch -exact $boxes [get_property $cell ref_name]] < 0} {
     continue
   }
