@@ -1399,8 +1399,8 @@ Synthesis and timing
 
 We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time every run before placement at the slow (WC) and the fast (BC) corner.
 ``make synth`` (``syn/synth.sh``) takes the runs of ``syn/synth_runs.txt`` in their order, and ``SYNTH_TOPS`` limits it to the tops named there (for example ``make synth BUILDS=large SYNTH_TOPS=irb_out``).
-There are no wires and no clock tree at this point, and only data pins are timed because resets are not buffered yet, so the slack bounds the logic depth of a stage and nothing more.
-No timing exception is set.
+There are no wires and no clock tree at this point, so the slack bounds the logic depth of a stage and nothing more.
+No timing exception is set, so the reset input is timed like every other input, and in a level run each unit model's reset gets a buffer of its own (see below).
 
 The design is synthesized unit by unit at full size, not as a whole.
 The large build's decoder has four check nodes and 32 lanes of channel generator and VNU, about three million generic gates by ``syn/area.sh``, and a hierarchical run of the small top, a third of that size, had not finished synthesis after 85 minutes on an eight-core machine.
@@ -1418,14 +1418,16 @@ A level is flattened because the flow's hierarchy pass needs a size for every mo
 irb_sched and the small build's units are flattened too, because that is much faster (irb_sched takes over two and a half hours hierarchically, against 20 minutes flattened).
 On a machine shared with several layouts, the Yosys step of the small units took from 37 s (irb_vnu_back) to 16 minutes (irb_dec) in ``make synth BUILDS=small``.
 On one netlist the two timings agree: irb_out's hierarchical netlist gives +500.9 ps of setup and +26.1 ps of hold slack both at the floorplan and in OpenSTA.
+Note that the two flows do not time the same netlist.
+A hierarchical run is timed at the floorplan, after the flow's own setup repair there (gate sizing, pin and threshold-voltage swaps and buffer removal, ``$FLOW_HOME/scripts/floorplan.tcl``), while a flat run, and so every level, is timed on the netlist as Yosys and ABC left it, with no repair.
 
-For every run the script prints cells and area, the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
+For every run the script prints the cell count (and the area for a hierarchical run), the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
 It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on a run that gives no setup or no hold figure, and, for a run signed off on synthesis, on negative hold slack at either corner.
 A run signed off on layout only prints its hold slack here, because its hold is signed off by ``make pnr`` after the clock tree and the flow's hold repair (irb_dma has -2.3 ps before placement and +1.5 ps after layout).
 
 Every run that a level lists as a black box also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
 A model gives each input its setup and hold constraint against the clock, each output its delay from the clock, and each combinational path between two ports its delay, all as the unit's own netlist times them.
-A level run reads the models of its black boxes in place of the units, so every path from a register in one unit to a register in another is timed whole, through the port logic of both units and the level's own logic between them, such as irb_code_arb or the core's stores, and for hold at the fast corner.
+A level run reads the models of its black boxes in place of the units, so every path from a register in one unit to a register in another is timed whole, through the port logic of both units and the level's own logic between them, such as irb_code_arb or the core's stores, for setup and hold at both corners.
 The level's own model is then read in the level above, irb_pipe's in irb_core and irb_core's in irb_top.
 
 A model is right only for the parameters its unit was synthesized at.
@@ -1443,8 +1445,10 @@ In a level run the constraint's driving cell would drive the reset pins of all u
 Results
 ~~~~~~~
 
-The last whole pass of ``make synth`` (every run of both builds, each top started with ``SYNTH_TOPS``) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and the two units were run again on the current RTL. No other unit's RTL has changed since that pass, but irb_top_host, inside the irb_top level, has.
-In it every unit keeps its floor except those two, whose current runs do, and the small build's irb_dma fails on -2.3 ps of hold at BC (README, Known issues).
+The table gives the last pass of ``make synth`` over both builds (each top started with ``SYNTH_TOPS``), which was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, with those two units run again on the current RTL.
+It has no figures for the small build's irb_code and irb_out.
+No other unit's RTL has changed since that pass, but irb_top_host, inside the irb_top level, has.
+In it every unit with a figure keeps its floor except those two, whose current runs do, and the small build's irb_dma fails on -2.3 ps of hold at BC (README, Known issues).
 
 ==================  ===============  ===============  ==================================================
 Run                 Large build      Small build      Note
@@ -1534,7 +1538,8 @@ irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check 
 irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
-The levels with black boxes give these worst setup slacks (netlist timing, no hold check).
+The levels with black boxes give these worst setup slacks on their netlists.
+A level run also reports its hold slack at both corners, and ``make synth`` fails it on a negative one, but the table gives setup only.
 irb_top's row is with the pass-row owners of irb_code_arb kept in ack order (see irb_code row reads), run with ``SYNTH_TOPS=irb_top make synth`` on both builds, and before that its worst path was the table-slot arbiter's owner register (+2,103 ps).
 
 ===========================================  ===========  ==========================================
@@ -1581,7 +1586,7 @@ irb_sched used to fail on a path from the write-back row input (``i_wb_row``) th
 The scheduler now clears its busy bits from its own record of the rows in flight, formed one cycle ahead, because every row in flight has the same L_row and rows write back in issue order exactly L_row after their issue.
 The write-back ports only feed an assertion that checks the record, and the announcements made at an issue leave from registers.
 No event moved, so START_LAT, the issue rule and the planner are unchanged.
-The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched, because the hierarchical run takes over two and a half hours here, against 20 minutes flattened, and it has no hold check.
+The ``flat`` row is the flattened run with netlist timing that ``make synth`` now makes for irb_sched, because the hierarchical run takes over two and a half hours here, against 20 minutes flattened.
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
 
 In the ``table`` row the go still came from a flip-flop in irb_core, through the issue and the leave to the launch output, and passed by only 40.9 ps.
@@ -1749,7 +1754,7 @@ irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_prep, irb_dec and i
 irb_harq's and irb_dma's rows come from their own runs of the same flow steps with an OpenSTA report of the same paths, before ``syn/port_paths.tcl`` was part of ``make synth``, and irb_sched's from a check of its flattened netlist that found no path from an input to an output.
 Every listed path closes with more than 500 ps inside its unit.
 The closest is irb_out's beat ready, which answers the context of the offered beat with the state of that context's buffer.
-irb_code's rows are from release 1.0's RTL. Its row ports are now registered (see Paths between units), so ``i_tab_req``, ``i_tab_slot`` and ``i_pass_slot`` no longer reach ``o_pass_ack``, and its only port-to-port paths are those from the reset and ``i_pass_req`` to ``o_pass_ack`` (+739.8 ps).
+irb_code's rows are from release 1.0's RTL. Its row ports are now registered (see Paths between units), so ``i_tab_req``, ``i_tab_slot`` and ``i_pass_slot`` no longer reach ``o_pass_ack``, and its port-to-port paths are those from the reset and ``i_pass_req`` to ``o_pass_ack`` (+739.8 ps) and from the reset to the six other outputs that it gates (``o_load_ready``, ``o_rd_req_valid``, ``o_rd_rsp_ready``, ``o_done_valid``, ``o_slot_valid`` and ``o_pass_rvalid``).
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -1805,9 +1810,9 @@ Layout
 ------
 
 ``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
-The layout flattens the unit in synthesis and runs in a folder of its own, ``build/pnr/<unit>_<build>``, apart from the unit's hierarchical run of ``make synth`` in ``build/flow``, because the flow does not notice a changed setting in a folder it has already run in.
+The layout flattens the unit in synthesis and runs in a folder of its own, ``build/pnr/<unit>_<build>``, apart from the unit's run of ``make synth`` in ``build/flow``, because the flow does not notice a changed setting in a folder it has already run in.
 ``make gls`` synthesizes the large build's unit netlists the same way and in the same folders.
-``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics, and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
+``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics (``6_final.spef``, without which it fails), and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
 Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (136,349) and irb_host (113,599).
 Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.
 They are signed off on their synthesis slack in the large build (+818.7, +852.4, +511.8, +528.3, +579.2 and +553.3 ps, see Slack floor and Results), and the levels above the units and the whole top of either build are not laid out either.
@@ -1817,7 +1822,7 @@ The large build's irb_enc is not laid out, so ``make synth`` holds it to the flo
 Port delays
 ~~~~~~~~~~~
 
-Every port of a unit meets a register of a neighbouring unit, and that register hangs on the same clock tree as the unit's own.
+A unit's port delays stand for the neighbouring unit across each port, whose registers hang on the same clock tree as the unit's own.
 The constraint therefore takes every port delay from the clock pin of one of the unit's flip-flops (``-reference_pin``, the first flip-flop the timer lists), so the neighbour launches and captures with the propagated insertion delay of that pin at each corner.
 Before the clock tree exists the pin has no latency, so in ``make synth`` the delays count from the ideal edge.
 The same budgets apply to every port of every unit and to the outer ports of each level.
@@ -1835,7 +1840,12 @@ output load            3.898 fF             on every output (the platform's ``AB
 
 The two hold budgets are one promise seen from both sides, so an output that holds until 20 ps after the edge meets every input that expects its driver to.
 The setup budgets do not pair up, because each side of a boundary gets 70 % of the period in its own run.
-Inside a level the units meet on their timing models with no port delay between them, and the level run times the joined path against the whole period.
+
+Not every port meets a register on the other side.
+Some paths pass through a unit from an input to an output in one cycle (irb_code answers ``i_pass_req`` on ``o_pass_ack``, see Port-to-port paths), and irb_harq's column request (``o_col_col``) passes through irb_code_arb into the address of irb_code's column RAM (``i_col_col``).
+A unit run holds its own part of such a path to the budgets above and no more.
+Inside a level the units meet on their timing models with no port delay between them, and the level run times the joined path against the whole period, through every unit that it crosses.
+irb_top's level, for example, holds irb_code_arb and the pass-port loop, from a client's request through irb_code_arb to irb_code and back to the client in one cycle.
 
 With the delays on the ideal clock instead, every input that goes straight into a register fails hold after the clock tree by the whole insertion delay.
 irb_vnu_front then had 1,223 such endpoints at up to -188 ps and irb_vnu_back 1,006 at up to -166 ps, and the flow's hold repair stopped at its buffer limit in both.

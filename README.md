@@ -97,7 +97,7 @@ Outside CI:
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make accuracy-qam` measures the FER 1e-2 crossings of the model and of a floating-point QSPA with exact symbol likelihoods for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, as figures without a target (`dv/accuracy/run.py --qam`; the channel lists come from the Python model and the rest of the decoder from the kernel).
-* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` in their order through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, and fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack of a run signed off on synthesis (a unit signed off on its layout prints its hold there and is held to it by `make pnr`), on a missing figure or on a black box, with each level timed on its units' timing models (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing). `make pnr` lays out the units that `syn/synth_runs.txt` signs off on layout one by one, flattened and in folders of their own (`build/pnr/<unit>_<build>`), times each at both corners on its parasitics (`syn/corners.tcl`) and checks every report (`syn/check_flow.py`).
+* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` in their order through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, and fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack of a run signed off on synthesis (a unit signed off on its layout prints its hold there and is held to it by `make pnr`), on a missing figure or on a black box, with each level timed on its units' timing models (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing). `make pnr` lays out the units that `syn/synth_runs.txt` signs off on layout one by one, flattened and in folders of their own (`build/pnr/<unit>_<build>`), times each at both corners on its extracted parasitics (`syn/corners.tcl`, which fails a layout that has none) and checks every report (`syn/check_flow.py`).
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
 * `make mutants-known` runs the known survivors of `dv/mutants/known.txt`, which the other mutant runs leave out, and fails while they survive. The list is empty today, and the target says so and passes.
 
@@ -159,7 +159,7 @@ The iteration costs are also computed by the planner of the code compiler (`make
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
-The synthesis figures come from the flow's timing report after synthesis, with no wires, so they only bound the logic depth.
+The synthesis figures are timed before placement with no wires, at the floorplan after the flow's setup repair for a hierarchical run and on the netlist as synthesized for a flat run (`doc/architecture.rst`, Synthesis and timing), so they only bound the logic depth.
 
 CI time on the current RTL: `.ci/run` on a clean clone (1456a26) with an empty HOME, on six cores of the eight-core development machine (`taskset -c 2-7`) shared with a layout and synthesis runs, passed in 3,135 s (52 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 331 s (55 killed, 5 proved). It was not run pinned to two cores. The commits after it change documents, move the held-last-beat probe of two stream tests into one helper (both tests run again on the small build) and let `syn/sta_netlist.tcl` skip its reset-buffer walk in runs without black boxes, which no run has exercised since.
 
@@ -224,8 +224,7 @@ The release checks do not all pass on this RTL, so 1.1 is not tagged: `make gls`
 irb_chan, irb_prep, irb_harq and irb_code keep more than the 500 ps floor in `make synth` (+711.0, +991.7, +567.0 and +584.2 ps).
 
 On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
-irb_code registers its row ports, so no path crosses it from the scheduler's table request or through the pass acknowledge in one cycle (row 39).
-`make synth` now holds each run to its sign-off floor and its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models, and every unit's constraint pairs its hold budgets and sets a driving cell and a load.
+irb_code registers its row ports, so no path crosses it from the scheduler's table request, and its pass acknowledge depends only on the pass request and on flip-flops (row 39).
 irb_host ends a stream job whose last beat is in but whose go has not reached the core at its deadline with DEADLINE_PASSED, as a memory job (row 40, `dv/tests/top/test_stream_deadline.py`), and irb_harq and irb_host leave their own outputs ungated by the reset while irb_top_host gates the block's ports (row 41).
 `make synth` now holds each run to its sign-off floor and, for a run signed off on synthesis, its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models with a reset buffer per unit, and every unit's constraint pairs its hold budgets and sets a driving cell and a load. `make pnr` lays out in folders of its own.
 These changes add release checks that have not passed yet: `make synth` has not passed in full on the current RTL (the large irb_pipe and irb_core levels, the small irb_dma's hold), irb_dma and the small irb_enc are not laid out again on the new constraint, and the gate-level targets were not run (Known issues).
@@ -268,9 +267,9 @@ Each issue is given with its reason, and the documents named hold the details.
 
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`), because the list caps of 16 and 24 that the requirements fix cost more than the target on their own (`doc/architecture.rst`, Decoding accuracy).
 * irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
-* irb_cnu, irb_dec, irb_harq, irb_sched, irb_code, irb_host and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on at least 500 ps of setup slack in `make synth` (`doc/architecture.rst`, Slack floor and Layout).
+* irb_cnu, irb_chan, irb_dec, irb_harq, irb_sched, irb_code, irb_host, the levels above the units and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on `make synth` alone, with at least 500 ps of setup slack and no negative hold slack at either corner before placement. The other build of each laid-out unit (the large irb_enc, the small irb_vnu_front, irb_vnu_back, irb_dma and irb_out) is signed off the same way, because `make pnr` lays out one build of each (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
-* `make synth` has not passed in full on the current RTL. Its last whole pass (each top run with `SYNTH_TOPS`, all runs of both builds) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and in it irb_host (+363.5 ps large, +476.5 ps small) and irb_harq (+350.8 ps large, +489.9 ps small) missed the 500 ps floor, which their runs on the current RTL now keep (+553.3, +631.8, +511.8 and +567.4 ps). The levels above them were not timed again on the current RTL, because every unit of a build must run again first, about four hours on this machine (`doc/architecture.rst`, Synthesis and timing).
+* `make synth` has not passed in full on the current RTL. Its last pass over both builds (each top run with `SYNTH_TOPS`, with no figures for the small build's irb_code and irb_out) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and in it irb_host (+363.5 ps large, +476.5 ps small) and irb_harq (+350.8 ps large, +489.9 ps small) missed the 500 ps floor, which their runs on the current RTL now keep (+553.3, +631.8, +511.8 and +567.4 ps). The levels above them were not timed again on the current RTL, because every unit of a build must run again first, about four hours on this machine (`doc/architecture.rst`, Synthesis and timing).
 * irb_pipe of the large build misses the 500 ps floor on its units' models, at +305.9 ps with a reset buffer per unit model (+207.3 ps in the pass without them), on a path from the issue register through one buffer that synthesis left driving 65 RAM macro address pins, and irb_core of the large build was timed only in that pass (-3,263.9 ps, all on the unbuffered reset of its four irb_pipe models). Only the reset buffers have been tried, and a layout's electrical repair or a duplicated address register is the next step (`doc/architecture.rst`, Synthesis and timing).
 * irb_dma and the small build's irb_enc are not laid out again on the current constraint, and their layout rows are from release 1.0, because the machine's 23 GB did not hold irb_dma's detailed routing (18.9 GB before) next to the other runs, and irb_enc's was still running at the end (`doc/architecture.rst`, Layout).
 * The small build's irb_dma, which is signed off on synthesis, has -2.3 ps of hold slack at BC in `make synth`, at a register-file macro's address pin driven straight from a flip-flop with ideal clocks, so `make synth` fails it. The flow repairs such hold after the clock tree (the large irb_dma's release 1.0 layout has +1.5 ps at WC), and the small irb_dma is not laid out.
