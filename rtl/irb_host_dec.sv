@@ -93,6 +93,7 @@ module irb_host_dec
   logic [HARQ_PROCS-1:0] lock_r;
   logic go_seen_r;
   logic due_r;
+  logic beat_late_r;
   logic go_late_r;
   logic passed_r;
   logic last_in_r;
@@ -197,8 +198,9 @@ module irb_host_dec
         passed_r <= 1'b1;
       end
 
-      // A last beat before irb_harq has taken the job is the rest of an earlier job's packet
-      if (i_last_beat && harq_busy_r && !harq_valid_r) begin
+      // A last beat before irb_harq has taken the job is the rest of an earlier job's packet. From D + 2
+      // irb_harq has ended the job's intake with MISSING_PACKET, so a later last beat leaves the job to it.
+      if (i_last_beat && harq_busy_r && !harq_valid_r && !beat_late_r) begin
         last_in_r <= 1'b1;
       end
 
@@ -249,8 +251,7 @@ module irb_host_dec
       {start_info, 3'b000} : ({start_info, 2'b00} + {1'b0, start_info, 1'b0});
   assign out_bytes = (out_bits + (COL_W + 4)'(7)) >> 3;
 
-  // Deadline reached, and reached by the next cycle
-  // The late flag reads the job register alone, to keep the dispatch off its adder, so in the cycle after a
+  // The go's late flag reads the job register alone, to keep the dispatch off its adder, so in the cycle after a
   // dispatch it still holds the previous job's value. No go is pending in that cycle, so it is not read then.
   // It equals ts_due_next(d, now + 1) but is formed from d - now - 1 to avoid an increment ahead of the adder.
   // d - now - 2 is not positive exactly when d - now - 1 is 0 or 1, or negative but not the most negative value.
@@ -260,9 +261,15 @@ module irb_host_dec
     return (d != '0) && ((diff[TS_W-1:1] == '0) || (diff[TS_W-1] && (diff[TS_W-2:0] != '0)));
   endfunction
 
+  // Deadline reached, counter past D + 1 as irb_harq's intake sees it, and deadline reached by the next cycle
   always_ff @(posedge i_clk) begin
-    if (i_disp) due_r <= ts_due_next(i_disp_desc.deadline, i_now);
-    else due_r <= ts_due_next(harq_desc_r.deadline, i_now);
+    if (i_disp) begin
+      due_r <= ts_due_next(i_disp_desc.deadline, i_now);
+      beat_late_r <= (i_disp_desc.deadline != '0) && ts_later(i_now, i_disp_desc.deadline);
+    end else begin
+      due_r <= ts_due_next(harq_desc_r.deadline, i_now);
+      beat_late_r <= (harq_desc_r.deadline != '0) && ts_later(i_now, harq_desc_r.deadline);
+    end
     go_late_r <= due_after_next(harq_desc_r.deadline, i_now);
   end
 
