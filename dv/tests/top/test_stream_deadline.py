@@ -11,10 +11,7 @@ from top_bench import Bench, code_table, ts_diff, ts_later, ts_offset
 
 TESTS = ("queued_last_beat_sweep", "idle_last_beat_sweep")
 
-KNOWN = {"queued_last_beat_sweep": "a dispatched stream job whose held last beat is taken at D + 2 or D + 3 ends "
-                                   "with MISSING_PACKET in the cycle after that beat, before D + 5",
-         "idle_last_beat_sweep": "a stream job on an idle context 1 whose last beat is taken at D + 2 or D + 3 ends "
-                                 "with MISSING_PACKET in the cycle after that beat, before D + 5"}
+KNOWN = {}
 
 # C64[142,71] on both builds keeps every point short
 CODES = {"small": "c64_142_small", "large": "c64_142_large"}
