@@ -221,8 +221,8 @@ A covering test is named with the make target that runs it. None of them is mark
    * - 40
      - A stream job with deadline D whose last beat is accepted in cycle D - 5 has the core's go eight cycles later, in D + 3, because irb_host held back only a memory job's go and the core's deadline rules start at the go. The core cuts the job in D + 4 with zero iterations, so its STOP_TS is after D although its last beat was in before D. On the small build every last beat from D - 8 to D - 1 gave a STOP_TS from D + 1 to D + 8.
      - medium
-     - irb_host holds the go of every decode job back from the cycle before its deadline. A stream job whose last beat is in and whose go has not reached the core ends with DEADLINE_PASSED (DETAIL 2) at its deadline, or in the cycle after a last beat accepted at D or D + 1, as a memory job that waits for the core does. Its samples are in, so with HARQ_EN its record is still written back.
-     - ``dv/tests/top/test_stream_deadline.py`` (both builds, ``make top``), which failed on the RTL before the repair with cuts at D + 1 to D + 8, and ``dv/tests/top/test_stream_timing.py::last_beat_at_deadline``. Its ``queued_last_beat_sweep`` still fails, because a dispatched job whose last beat is accepted after D + 1 now ends before D + 5 (README, Known issues)
+     - irb_host holds the go of every decode job back from the cycle before its deadline. A stream job whose last beat is in and whose go has not reached the core ends with DEADLINE_PASSED (DETAIL 2) at its deadline, or in the cycle after a last beat accepted at D or D + 1, as a memory job that waits for the core does. A last beat counts only while the counter reads at most D + 1, because from D + 2 the sample engine ends the job with MISSING_PACKET. Its samples are in, so with HARQ_EN its record is still written back.
+     - ``dv/tests/top/test_stream_deadline.py`` (both builds, ``make top``), which failed on the RTL before the repair with cuts at D + 1 to D + 8, and ``dv/tests/top/test_stream_timing.py::last_beat_at_deadline``. Its sweeps also hold a last beat accepted at D + 2 or D + 3 to MISSING_PACKET from D + 5, which the first version of the repair ended in the cycle after the beat
    * - 41
      - With a driving cell on every input, the reset reached the output gates of irb_host and irb_harq through the buffer chain that synthesis builds on the reset net, and both units fell below the 500 ps floor on reset-to-port paths (+363.5 and +350.8 ps in the large build). In the level runs the driving cell drove the reset pins of every unit model at once (irb_pipe +207.3 ps, irb_core -3,263.9 ps).
      - medium

@@ -749,7 +749,7 @@ When its packet has been matched to it, the rest of the packet is consumed in th
 A job that is still in the stream queue, or whose packet has been matched to it before its dispatch, ends in the cycle in which the counter reads D + 2.
 A dispatched job is ended by its sample engine, which first finishes the stored HARQ record read of a combining job and lets the samples it has already formed pass to the decoder core.
 It ends at the earliest when the counter reads D + 5, and it does not wait for the rest of its packet, which is consumed afterwards.
-Once its last beat is in, a stream job no longer ends with MISSING_PACKET.
+Once its last beat is in by D + 1, a stream job no longer ends with MISSING_PACKET.
 Until the decoder core has its go, it ends at its deadline with DEADLINE_PASSED (DETAIL 2), and from its go the core's deadline rules apply (see Deadlines of waiting jobs).
 A packet that arrives after its job has ended, including one whose job ended in the stream queue at its deadline, matches no queued job, is dropped and adds one to DROP_COUNT.
 Tags need only be unique among the queued stream jobs, and when two match, the older one takes the packet.

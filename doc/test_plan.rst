@@ -233,16 +233,18 @@ test_qam.py            symbol-level demapping, below
 A job with L before D decodes or is cut with STOP_TS not after D, or ends with DEADLINE_PASSED (DETAIL 2) with all three timestamps at D.
 One with L at D or D + 1 ends with DEADLINE_PASSED (DETAIL 2) in cycle L + 1, and a later last beat gives MISSING_PACKET (DETAIL 2), from D + 5 for a dispatched job.
 A job that ends with an error writes no output, and a decoded or cut one matches the model at the rows it kept.
-``queued_last_beat_sweep`` fails on both builds and is marked ``known_issue``, because a job whose held last beat is taken at D + 2 or D + 3 ends with MISSING_PACKET in the cycle after that beat, before D + 5.
+Each point is aimed at a cycle of the last beat's handshake, from D - 1 to D + 3, and fails when the beat is taken in another cycle, so that both sweeps reach D + 2 and D + 3 on every run.
 
 =========================  =====================================================================================
 Case                       What it runs
 =========================  =====================================================================================
-queued_last_beat_sweep     two urgent stream jobs on one doorbell, the second's last beat held while the first
-                           decodes and its deadline swept from 4 cycles before to 1,500 cycles after the first
-                           job's stop, so that the last beat is taken from D + 6 to well before D
-idle_last_beat_sweep       a stream job on an idle context 1 whose held last beat is first offered 0 to 12
-                           cycles before its deadline
+queued_last_beat_sweep     two urgent jobs on one doorbell, the second from the stream with its last beat held
+                           while the first decodes, and its deadline swept from 4 cycles before to 1,500 cycles
+                           after the first job's stop, so that the last beat is taken from D + 6 to well before
+                           D; once with the first job from the stream and once from memory
+idle_last_beat_sweep       a stream job on an idle context 1 whose held last beat is first offered from 12
+                           cycles before to 6 cycles after its deadline, and one whose packet comes without gaps,
+                           timed so that its last beat is taken from D - 1 to D + 3
 =========================  =====================================================================================
 
 Symbol-level demapping
@@ -313,7 +315,7 @@ Every urgent job of every top-level test that runs without write back-pressure i
 The tests with random write back-pressure check only that their jobs complete correctly, because the output target assumes AW, W, B and the output stream free.
 
 Every test checks from the model that its stimulus reaches its corner, so that it cannot pass without exercising it (for example, that one-entry lists occur and that duplicates meet in one bubble step).
-A test that fails is marked ``known_issue`` and listed in the README, which today is ``test_stream_deadline.py::queued_last_beat_sweep`` on both builds.
+A test that fails is marked ``known_issue`` and listed in the README, and none is marked today.
 The large-build top-level tests of the host, the DMA and the stream protocol (``top_bench.REGRESS_ONLY``) run in CI on the small build only, because that logic and its parameters are the same in both builds, and ``make regress`` runs them on the large build.
 
 Gate-level simulation

@@ -75,7 +75,7 @@ Every shard records its tests and its outcome, and a report fails when a shard o
 A report fails below 90 % of the build's procedural lines or branch arms, on a cover property of `doc/test_plan.rst` (Coverage) that was not hit or that the RTL does not declare, and when a group or a module in scope left no data, and every module left out of its scope is listed with a reason in `dv/coverage/exclude.txt`.
 `make test` runs the same groups and the model's tests on plain models, outside CI.
 Two groups run with `make regress` and not in CI, so that CI stays within the hour on two cores: the decoder-core tests of the large build (`make core-large`, 26 tests, which passed on the release RTL in 424 s of wall time, most of it the build), and the large-build top-level tests of the host, the DMA and the stream protocol (`make top-regress`, the 29 tests of `top_bench.REGRESS_ONLY`), whose RTL and parameters are the same in both builds and which CI runs on the small build. CI's coverage of the large build therefore comes without them.
-A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. One is marked today (`test_stream_deadline.py::queued_last_beat_sweep`, both builds).
+A test that fails is marked `known_issue`, listed below, left out of `make test` and run by `make known`. None is marked today.
 `make mutants` applies the deliberate one-line faults of `dv/mutants/mutants.csv` for the units listed in `dv/mutants/eligible.txt`, each to its own copy of the tree, and fails if one survives its test, unless the row is proved equivalent by `make equiv`.
 It runs after the unit groups, which have just run every row's test on the same tree, so it runs no baselines of its own, and it finds a row's line by its old text and the nearest lines of code around it.
 In CI the same run (`make mutants-ci`) follows the unit groups' coverage runs, which are the same tests on the same RTL with counters added, and its copies build plain models.
@@ -273,7 +273,6 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_pipe of the large build misses the 500 ps floor on its units' models, at +305.9 ps with a reset buffer per unit model (+207.3 ps in the pass without them), on a path from the issue register through one buffer that synthesis left driving 65 RAM macro address pins, and irb_core of the large build was timed only in that pass (-3,263.9 ps, all on the unbuffered reset of its four irb_pipe models). Only the reset buffers have been tried, and a layout's electrical repair or a duplicated address register is the next step (`doc/architecture.rst`, Synthesis and timing).
 * irb_dma and the small build's irb_enc are not laid out again on the current constraint, and their layout rows are from release 1.0, because the machine's 23 GB did not hold irb_dma's detailed routing (18.9 GB before) next to the other runs, and irb_enc's was still running at the end (`doc/architecture.rst`, Layout).
 * The small build's irb_dma, which is signed off on synthesis, has -2.3 ps of hold slack at BC in `make synth`, at a register-file macro's address pin driven straight from a flip-flop with ideal clocks, so `make synth` fails it. The flow repairs such hold after the clock tree (the large irb_dma's release 1.0 layout has +1.5 ps at WC), and the small irb_dma is not laid out.
-* A dispatched stream job whose held last beat is accepted after D + 1 ends with MISSING_PACKET in the cycle after that beat, at D + 3 or D + 4, before the D + 5 that the interface specification gives (Stream jobs). It came with the repair that ends a stream job waiting for its go at its deadline (design review row 40), is not yet traced, and fails `dv/tests/top/test_stream_deadline.py::queued_last_beat_sweep` on both builds, which is marked `known_issue`.
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
 * `make gls-top-small` has not been run since `syn/synth_runs.txt` took its sign-off and flow columns, and irb_ram_sp now sits inside the irb_pipe level's netlist rather than as a unit of its own.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
