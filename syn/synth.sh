@@ -10,7 +10,8 @@ for tool in sta slang python3; do
   command -v "$tool" >/dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 fail=0
-declare -A listed=() run_params=() modeled=()
+runs_made=""
+declare -A listed=() run_params=() run_boxes=() modeled=()
 
 # Runs that a level reads as a black box write timing models
 while read -r build top signoff flow rest; do
@@ -47,12 +48,33 @@ lib_files() {
   echo "$files"
 }
 
-# A model counts only when it is newer than every source of its build and the constraint
+# The models of a unit count when its run had the parameters of its line, and when they are newer than the
+# flow settings, the file list and every file its own run reads, and than the models of its own black boxes,
+# which must count too. The files come from an elaboration of the sources as they are now, so a model
+# written before a change is judged the same way.
 model_current() {
-  local model=$1 build=$2 source
-  [ -s "$model" ] || return 1
-  for source in syn/constraint.sdc rtl/irb_"$build".f $(cat rtl/irb_"$build".f); do
-    [ "$model" -nt "$source" ] || return 1
+  local unit=$1 build=$2 corner model source inner sources
+  local folder="build/flow/${unit}_$build" params=${run_params[${unit}_$build]:-}
+  for corner in WC BC; do
+    [ -s "$folder/model_$corner.lib" ] || { echo "synth: $folder/model_$corner.lib is missing" >&2; return 1; }
+  done
+  # A run records its parameters but not its flow, so a unit moved to the other flow must be run again
+  [ "$(cat "$folder/top_params" 2>/dev/null)" = "${params//,/ }" ] ||
+    { echo "synth: $folder was not synthesized with the top parameters '${params//,/ }'" >&2; return 1; }
+  sources=$(python3 syn/unit_sources.py rtl/irb_"$build".f "$unit" ${params//,/ }) || return 1
+  [ -n "$sources" ] || { echo "synth: no source files found for $unit ($build)" >&2; return 1; }
+  for corner in WC BC; do
+    model="$folder/model_$corner.lib"
+    for source in syn/constraint.sdc syn/config.mk rtl/irb_"$build".f $sources; do
+      [ -e "$source" ] && [ "$model" -nt "$source" ] || { echo "synth: $model is older than $source" >&2; return 1; }
+    done
+    for inner in ${run_boxes[${unit}_$build]:-}; do
+      source="build/flow/${inner}_$build/model_$corner.lib"
+      [ -e "$source" ] && [ "$model" -nt "$source" ] || { echo "synth: $model is older than $source" >&2; return 1; }
+    done
+  done
+  for inner in ${run_boxes[${unit}_$build]:-}; do
+    model_current "$inner" "$build" || return 1
   done
 }
 
@@ -76,8 +98,10 @@ while read -r build top signoff flow rest; do
   done
   listed[$nick]=1
   run_params[$nick]=$(IFS=,; echo "${params[*]}")
+  run_boxes[$nick]="${boxes[*]}"
   [[ " ${builds[*]} " == *" $build "* ]] || continue
   [ -z "${SYNTH_TOPS:-}" ] || [[ " $SYNTH_TOPS " == *" $top "* ]] || continue
+  runs_made="$runs_made $nick"
   if [ -n "$missing" ]; then
     echo "synth: $nick reads the models of$missing, which have no run above it in syn/synth_runs.txt" >&2
     fail=1
@@ -139,14 +163,12 @@ while read -r build top signoff flow rest; do
       fi
       stale=""
       for box in "${boxes[@]}"; do
-        for corner in WC BC; do
-          model_current "build/flow/${box}_$build/model_$corner.lib" "$build" || stale="$stale ${box}_$build/model_$corner.lib"
-        done
+        model_current "$box" "$build" || stale="$stale ${box}_$build"
         wc_models="$wc_models $root/build/flow/${box}_$build/model_WC.lib"
         bc_models="$bc_models $root/build/flow/${box}_$build/model_BC.lib"
       done
       if [ -n "$stale" ]; then
-        echo "synth: $nick has no current timing model for$stale, run them first" >&2
+        echo "synth: $nick has no current timing models for$stale, run them first" >&2
         fail=1
         continue
       fi
@@ -170,4 +192,10 @@ while read -r build top signoff flow rest; do
   done
 done < syn/synth_runs.txt
 
+# A selection that names a build or top with no run makes nothing, which is no pass
+for build in "${builds[@]}"; do
+  for top in ${SYNTH_TOPS:-irb_top}; do
+    [[ "$runs_made " == *" ${top}_$build "* ]] || { echo "synth: syn/synth_runs.txt has no run of $top in build '$build'" >&2; fail=1; }
+  done
+done
 exit "$fail"
