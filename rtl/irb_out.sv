@@ -178,12 +178,16 @@ module irb_out
     assign o_wr_req_valid[c] = i_rst_n && !buf_empty[c] && !req_sent_r[c];
   end
 
-  assign strm_take = beat_to_strm && strm_free;
-  always_comb begin
-    o_beat_ready = 1'b0;
-    if (beat_to_mem) o_beat_ready = !buf_full[i_beat_ctx];
-    else if (beat_to_strm) o_beat_ready = strm_free;
+  // Each context's ready comes from its own head job and buffer, so the beat's context only selects it
+  logic [CTX_N-1:0] ctx_ready;
+
+  for (genvar c = 0; c < CTX_N; c++) begin : g_ctx_ready
+    assign ctx_ready[c] = (unsent_r[c] != '0) &&
+        (job_r[c][send_ptr_r[c]].dst_stream ? strm_free : !buf_full[c]);
   end
+
+  assign strm_take = beat_to_strm && strm_free;
+  assign o_beat_ready = i_beat_valid && ctx_ready[i_beat_ctx];
   assign beat_fire = i_beat_valid && o_beat_ready;
 
   // Stream beat register, one core beat as two stream beats
