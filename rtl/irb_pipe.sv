@@ -383,6 +383,35 @@ module irb_pipe
     end
   end
 
+  // Edge reads
+  // We register each lane's read enable and address a cycle ahead of read_fire, and a lane reads
+  // only below the row's degree. The copies then differ, so synthesis keeps one per lane and no
+  // single enable selects the address of every lane's macros. A lane at or above the degree keeps
+  // its last read, which no stage uses.
+  logic                    read_next;
+  logic       [DC_MAX-1:0] edge_rd_en_r;
+  edge_addr_t [DC_MAX-1:0] edge_rd_addr_r;
+
+  assign read_next = issue_sr_r[FETCH_READ_OFS-2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      edge_rd_en_r <= '0;
+    end else begin
+      for (int lane = 0; lane < DC_MAX; lane++) begin
+        edge_rd_en_r[lane] <= read_next && (DC_W'(lane) < meta_read.row.dc);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < DC_MAX; lane++) begin
+      if (read_next && (DC_W'(lane) < meta_read.row.dc)) begin
+        edge_rd_addr_r[lane] <= edge_addr(meta_read.ctx, meta_read.slot);
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < DC_MAX; lane++) begin : g_lane
     logic edge_write;
 
@@ -393,8 +422,8 @@ module irb_pipe
     ) u_edge_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_rd_en  (read_fire),
-        .i_rd_addr(edge_addr(meta_read.ctx, meta_read.slot)),
+        .i_rd_en  (edge_rd_en_r[lane]),
+        .i_rd_addr(edge_rd_addr_r[lane]),
         .o_rd_data(edge_rd_data[lane]),
         .i_wr_en  (edge_write),
         .i_wr_addr(edge_addr(wb2_meta_r.ctx, wb2_meta_r.slot)),
@@ -628,6 +657,16 @@ module irb_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(ext_tap_r) |-> cnu_sr_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ext_count_r < (EXT_W + 1)'(EXT_DEPTH) || !front_out_valid);
+
+  // Each lane's edge read is the row's read at read_fire, below the row's degree
+  for (genvar lane = 0; lane < DC_MAX; lane++) begin : g_edge_read_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        edge_rd_en_r[lane] == (read_fire && (DC_W'(lane) < meta_read.row.dc)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        edge_rd_en_r[lane] |-> edge_rd_addr_r[lane] == edge_addr(
+        meta_read.ctx, meta_read.slot
+    ));
+  end
 
   // Issue spacing of at least T_row
   irb_trow_check #(
