@@ -230,8 +230,10 @@ elab-%:
 # The units laid out are the runs that syn/synth_runs.txt signs off on layout. An entry is a unit of
 # the large build, or unit:build for another build (irb_enc:small).
 PNR_UNITS ?= $(shell awk '$$1 !~ /^#/ && $$3 == "layout" { print $$2 ($$1 == "large" ? "" : ":" $$1) }' syn/synth_runs.txt)
-# Layouts are flattened and run in build/pnr, apart from the hierarchical runs of make synth in build/flow
-PNR_FLOW := FLOW_FOLDER=pnr SYNTH_HIERARCHICAL=0
+# Layouts are flattened and run in build/pnr, apart from the hierarchical runs of make synth in build/flow.
+# The hold repair after the clock tree and after global routing aims at 20 ps of hold slack, because
+# the detailed route's wires to the macros' clock pins still move the fast corner's hold by several ps.
+PNR_FLOW := FLOW_FOLDER=pnr SYNTH_HIERARCHICAL=0 HOLD_SLACK_MARGIN=20
 
 synth:
 	syn/synth.sh $(BUILDS)
