@@ -341,6 +341,11 @@ Write               WRITE_LAT = 2                          pipeline
 ``L_row = 3 n_m + 48 + 8 (dc_max - 3)``, given by ``irb_pkg::l_row_of``.
 A unit that is faster pads to its latency, because the planner and the model count on it.
 
+In the fetch, each lane reads the edge's old message from its own edge RAM eight cycles after the issue.
+Each lane registers its own read enable and address a cycle before that read, and only a lane below the row's degree reads.
+The copies then differ, so synthesis keeps one per lane, and no single enable selects the address of every lane's macros.
+A lane at or above the degree keeps its last read, which no stage uses.
+
 =========  ==========  ======  =====  ==============
 Field      dc_max      T_row   L_row  L_row budget
 =========  ==========  ======  =====  ==============

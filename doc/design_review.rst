@@ -10,7 +10,8 @@ Rows 27 to 31 (F1 to F5) came from a review of the preemption by pipeline flush 
 Row 32 was found by a proof of the stream matching written after release testing, not by a review of the plan, and it is applied.
 Rows 33 to 37 (Q1 to Q5) came from a review of the symbol-level demapping from 16- and 64-QAM (microarchitecture specification, Symbol-level demapping), done from the requirements and the plan before the change was designed, and they are applied.
 Rows 38 and 39 were found after release testing, row 38 by a top-level probe of the deadline rule and row 39 by joining the port budgets of neighbouring units' synthesis runs, and they are applied.
-Row 40 was found by reading the stream rules of the interface specification against its Latency rule. It is applied, and its top-level test is still to be written.
+Row 40 was found by reading the stream rules of the interface specification against its Latency rule, and row 41 by the first ``make synth`` pass with a driving cell on every input, and both are applied.
+Row 42 was found by ``make synth`` of the large build's irb_pipe level, and it is applied.
 
 A covering test is named with the make target that runs it. None of them is marked as a known issue.
 
@@ -228,3 +229,8 @@ A covering test is named with the make target that runs it. None of them is mark
      - medium
      - irb_harq no longer gates its outputs with the reset, and irb_top_host gates irb_host's interface ports, where the reset has little load. The netlist timing of a level gives each unit model's reset a buffer of its own, the driving cell of the unit's own run.
      - ``dv/tests/unit/test_harq.py::outputs_low_in_reset`` (valids low from the first edge in reset, ``make unit``), the top-level reset checks (``make top``), and ``make synth`` of irb_host and irb_harq on both builds
+   * - 42
+     - In the large build's irb_pipe every lane's edge RAM read its old messages on the same read_fire tap of the issue delay line, so synthesis merged the lanes' write enables (the inverse of the read enable) into one net that drove the write-enable pins of all 56 macros and every lane's address multiplexer through one BUFx2, 942 ps on that stage. The level had +305.9 ps of setup slack against the 500 ps floor.
+     - low
+     - Each lane registers its own read enable and address a cycle ahead of read_fire, and a lane reads only below the row's degree, so the copies differ and synthesis keeps one per lane. A lane at or above the degree keeps its last read, which no stage uses, and its write buffer drains on those cycles.
+     - ``make synth`` of irb_pipe on both builds, the decoder-core tests (``make core``), and irb_pipe's assertions that each lane's enable and address equal the row's read at read_fire
