@@ -1439,7 +1439,7 @@ A model is right only for the parameters its unit was synthesized at.
 ``syn/box_params.py`` elaborates the unit of every black box with slang at its run's parameters and fails the level where an instance has another value for any parameter or localparam.
 irb_core sets irb_dec's INIT_LANES to 3 against its default of 1, so irb_dec runs with ``INIT_LANES=3`` in both builds.
 The flow does not notice a change of top parameters, so ``syn/synth.sh`` records them in the run's folder (``top_params``) and refuses a folder made with others.
-A level also fails when a model is missing or older than any source of its build or the constraint, so after an RTL change the units must run again before their levels.
+A level also fails when a model is missing, when its run had other top parameters, or when it is older than the constraint, ``syn/config.mk``, the build's file list, any file that its own unit's elaboration reads or the models of its own black boxes. ``syn/unit_sources.py`` lists those files from a slang elaboration of the unit at its run's parameters (the modules of its hierarchy, and every package and include file of the build), so after an RTL change only the units that read the changed file, and the levels above them, must run again. A run records its parameters but not its flow, so a unit moved to the other flow must be run again by hand.
 
 The netlist timing reads the Liberty files that the flow reads at each corner, which are the standard cells and the fakeram and fakeregfile macros of ``syn/config.mk``.
 It names every instance that neither a Liberty file nor a model describes, and the check fails a run with such a black box, because the timer drops every path through it.
@@ -1450,10 +1450,10 @@ In a level run the constraint's driving cell would drive the reset pins of all u
 Results
 ~~~~~~~
 
-The table gives the last pass of ``make synth`` over both builds (each top started with ``SYNTH_TOPS``), which was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, with those two units run again on the current RTL.
-It has no figures for the small build's irb_code and irb_out.
-No other unit's RTL has changed since that pass, but irb_top_host, inside the irb_top level, has.
-In it every unit with a figure keeps its floor except those two, whose current runs do, and the small build's irb_dma fails on -2.3 ps of hold at BC (README, Known issues).
+The table gives one pass of ``make synth`` over every run of both builds, on the current RTL and constraint.
+The runs were started in parallel streams with ``BUILDS`` and ``SYNTH_TOPS``, and each level was run after its units and checked their models as current for the sources it reads (``syn/unit_sources.py``).
+Every run keeps its floor except two of the small build, which is signed off on synthesis: irb_code and irb_dma fail on -2.0 and -2.3 ps of hold slack at BC (README, Known issues).
+The figure is the WC setup slack, and the note gives any negative hold slack.
 
 ==================  ===============  ===============  ==================================================
 Run                 Large build      Small build      Note
@@ -1468,20 +1468,26 @@ irb_sched           +528.3 ps        +615.0 ps        flattened
 irb_dec             +852.4 ps        +825.7 ps
 irb_dma             +515.7 ps        +527.8 ps        large signed off on layout, hold -2.3 ps in both
 irb_enc             +622.9 ps        +641.5 ps        small signed off on layout
-irb_code            +579.2 ps
-irb_out             +500.9 ps                         signed off on layout
-irb_host            +553.3 ps        +631.8 ps        current RTL (+363.5 and +476.5 ps in the pass)
-irb_harq            +511.8 ps        +567.4 ps        current RTL (+350.8 and +489.9 ps in the pass)
-irb_pipe            +305.9 ps        +994.9 ps        large below the floor, see below
-irb_core            -3,263.9 ps      +549.9 ps        large without the reset buffers
-irb_top             +550.5 ps        +608.9 ps        with the reset buffers
+irb_code            +579.2 ps        +637.6 ps        small hold -2.0 ps
+irb_out             +668.9 ps        +606.0 ps        large signed off on layout
+irb_host            +553.2 ps        +634.3 ps
+irb_harq            +511.8 ps        +567.4 ps
+irb_pipe            +859.5 ps        +1,005.3 ps      level
+irb_core            +537.5 ps        +549.9 ps        level
+irb_top             +551.3 ps        +585.1 ps        level
 ==================  ===============  ===============  ==================================================
 
-The level figures of the large irb_pipe and of irb_top come from ``syn/sta_netlist.tcl`` with the reset buffers on the pass's netlists and models, which gave +207.3, -7,085.0 and -109.9 ps without them, and the large irb_core was not timed again.
-The large irb_pipe's worst path runs from the issue register through a buffer chain whose last BUFx2 drives 65 RAM macro address pins (942 ps), and it stays below the floor.
+Both hold failures are a flip-flop that drives a register-file macro's pin with no logic between them: the flip-flop's clock-to-output at BC is 48 ps and the macro's Liberty hold time is 50 ps, with ideal clocks.
+The hold repair after the clock tree mends exactly such a path in a layout, and the large irb_dma's layout has 558 hold buffers from it, but the small irb_code is beyond what this machine lays out and the small irb_dma was not laid out, so the two runs stay failed.
 
-The rows below are the runs that led there, each the flow run that ``syn/synth.sh`` makes for the unit, before placement.
-The rows of irb_chan, irb_vnu_front, irb_vnu_back, irb_cnu, irb_ecn, irb_host, irb_out, irb_prep, irb_enc, irb_code and irb_dec are from the current RTL.
+Before its lanes read on registers of their own, the large irb_pipe level had +305.9 ps, on one BUFx2 that drove the write enables of all 56 edge-RAM macros and every lane's address multiplexer, because every lane's read took the same tap of the issue delay line and synthesis merged the lanes' enables (design review row 42).
+Each lane now reads on a register of its own (Row timing).
+
+The pass acknowledge of irb_code is combinational from its pass request, so the row request of a client (irb_enc or irb_core) goes through irb_code_arb and irb_code and back to the client's acknowledge in one cycle.
+The irb_top level times that loop whole on the units' models.
+A query of the level's netlist and models from the pass (``report_checks`` from the clients' clock pins through irb_code's pass pins, not part of the target) gives +1,244.1 ps (small) and +1,320.9 ps (large) from irb_enc's row request register to irb_core's acknowledge, and +883.0 and +931.4 ps on the same loop from the top's reset input.
+
+The rows below are earlier runs of the units on the way to those figures, some on earlier constraints, each the flow run that ``syn/synth.sh`` makes for the unit before placement, and they are kept for the paths they name.
 irb_vnu_front's worst path (``top_r``) does not pass through its running sum, and it moved from +768.7 to +619.8 ps when that sum got a reset, so the move comes from the synthesis mapping a changed netlist differently, not from a longer path.
 irb_host has a row before and after its candidate was picked for both outcomes of the dispatch (see Slack floor).
 irb_ecn's row is the unit at its default parameters (BANKS 2), as it is laid out, while the check nodes hold it at BANKS 3.
@@ -1543,24 +1549,10 @@ irb_dec (before)    403,646  42,353     +783.8 ps    +2.6 ps     syndrome check 
 irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store register (``store_r``)
 ==================  =======  =========  ===========  ==========  =============================================
 
-The levels with black boxes give these worst setup slacks on their netlists.
-A level run also reports its hold slack at both corners, and ``make synth`` fails it on a negative one, but the table gives setup only.
-irb_top's row is with the pass-row owners of irb_code_arb kept in ack order (see irb_code row reads), run with ``SYNTH_TOPS=irb_top make synth`` on both builds, and before that its worst path was the table-slot arbiter's owner register (+2,103 ps).
-
-===========================================  ===========  ==========================================
-Level, build                                 Setup slack  Worst setup endpoint
-===========================================  ===========  ==========================================
-irb_top, large and small                     +1,416 ps    pass-row owner of irb_code_arb from the reset
-irb_core, large (with irb_smp_store)         +739 ps      init ready (output) from the go context (input)
-irb_core, small                              +766 ps      init ready (output) from the go context (input)
-irb_pipe, large                              +991 ps      decision columns (output)
-irb_pipe, small                              +1,027 ps    decision columns (output)
-===========================================  ===========  ==========================================
-
 Before the change, 73 % of irb_dma's area was its flip-flop buffers (``irb_ram_ff``), and after its engines were widened 81 % of irb_harq's area was the flip-flop arrays of its two engines (45 % in flip-flops themselves, the rest their write and read multiplexers).
 With the running sums, counts and places in four banks of register-file RAMs per engine, irb_harq drops to 22,724 um2, 26 % of it flip-flops, and its largest part is now the two load queues (``irb_harq_load``, 42 %).
 irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and eight 32x46 register files, and irb_code grows by 1,412 um2 for the two RAMs of its span computation.
-The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives its address with no logic between, timed with ideal clocks before placement. The flow repairs hold after the clock tree, which was not run for this unit, so ``make synth`` reports it as a failure until then.
+The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives it with no logic between, timed with ideal clocks before placement. The flow repairs such hold after the clock tree in the large irb_dma's layout, and the small irb_dma, which is not laid out, fails ``make synth`` on it.
 In irb_host 89 % of the area is the two rings, and their first dispatch stages (``irb_host_pick``) alone are 27 %.
 
 irb_harq and irb_dma are not laid out, so they are held to the 500 ps floor of ``make synth`` (see Slack floor).

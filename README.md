@@ -142,17 +142,15 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_vnu_back (large build) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 20,410 cells, 2,743 um2, utilization 42.5 %, 0 DRC; WC setup +876.4 ps, hold +57.7 ps; BC setup +1,216 ps, hold +33.5 ps; 198 min on two cores of a machine loaded at 15 to 27, 6.5 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz on the current RTL and constraint, pins one track apart on a die at 40 %: setup and hold slack at WC and BC on extracted parasitics | 33,752 cells, 4,727 um2, utilization 45.6 %, 0 DRC; WC setup +577.7 ps, hold +50.1 ps; BC setup +1,042 ps, hold +30.3 ps; its first detailed routing was stopped by the machine's memory limit and the second went on from the global route | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 14,534 cells, 1,745 um2, utilization 43.2 %, 0 DRC; WC setup +640.9 ps, hold +70.0 ps; BC setup +1,132 ps, hold +34.8 ps; 190 min on two cores of a machine loaded at 15 to 27, 6.3 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
+| Units of the large build on the current RTL and constraint, before placement, at WC (one `make synth` pass over both builds) | irb_cnu +818.7 ps, irb_chan +633.9, irb_vnu_front +619.8, irb_vnu_back +1,186.9, irb_ecn +788.7, irb_prep +1,160.6, irb_dma +515.7 (hold -2.3 ps before the clock tree, signed off on layout), irb_enc +622.9, irb_out +668.9, irb_sched +528.3 (flattened), irb_dec +852.4, irb_code +579.2, irb_host +553.2, irb_harq +511.8; no negative hold slack in a run signed off on synthesis | 500 ps (synthesis sign-off), no negative setup slack (layout sign-off) | `make synth` |
+| Units of the small build, same pass, netlist timing at WC (hold at BC where negative) | irb_cnu +782.6 ps, irb_chan +823.1, irb_vnu_front +1,171.9, irb_vnu_back +1,323.1, irb_sched +615.0, irb_dec +825.7, irb_host +634.3, irb_harq +567.4, irb_code +637.6 (hold -2.0 ps), irb_dma +527.8 (hold -2.3 ps), irb_enc +641.5 (signed off on layout), irb_out +606.0 | 500 ps, no negative hold slack | `make synth` |
+| Levels on their units' timing models, same pass, netlist timing at WC | small irb_pipe +1,005.3 ps, irb_core +549.9, irb_top +585.1; large irb_pipe +859.5, irb_core +537.5, irb_top +551.3; hold +7.6 ps or more at both corners | 500 ps, no negative hold slack | `make synth` |
 | Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
-| Units of the large build on the current constraint, before placement (one `make synth` pass, each top run with `SYNTH_TOPS`, on the RTL before the reset and stream-deadline changes of irb_host and irb_harq) | irb_cnu +818.7 ps, irb_chan +633.9, irb_vnu_front +619.8, irb_vnu_back +1,186.9, irb_ecn +788.7, irb_prep +1,160.6, irb_dma +515.7 (hold -2.3 ps, signed off on layout), irb_enc +622.9, irb_out +500.9, irb_sched +528.3 (flattened), irb_dec +852.4, irb_code +579.2, with no negative hold slack in any run signed off on synthesis; irb_host +363.5 and irb_harq +350.8 before those changes | 500 ps (synthesis sign-off), no negative setup slack (layout sign-off) | `make synth` |
-| irb_host and irb_harq on the current RTL and constraint, before placement | large irb_host +553.3 ps, irb_harq +511.8 ps; small irb_host +631.8 ps, irb_harq +567.4 ps; no negative hold slack | 500 ps | `make synth SYNTH_TOPS="irb_host irb_harq"` |
-| Small build's units on the current constraint, netlist timing at WC and BC (same pass as the large units) | irb_cnu +782.6 ps, irb_chan +823.1, irb_vnu_front +1,171.9, irb_vnu_back +1,323.1, irb_sched +615.0, irb_dec +825.7, irb_enc +641.5 (signed off on layout), irb_dma +527.8 with hold -2.3 ps at BC (Known issues) | 500 ps | `make synth BUILDS=small` |
-| Units synthesized at full size (large build) on the earlier constraint, slow corner, before placement | see `doc/architecture.rst`, Synthesis and timing: setup slack irb_chan +711 ps, irb_vnu_front +620 ps, irb_vnu_back +1,257 ps, irb_cnu +771 ps, irb_ecn +812 ps, irb_host +563 ps, irb_dma +550 ps (hold -2.3 ps before the clock tree), irb_out +547 ps, irb_prep +992 ps, irb_harq +567 ps, irb_enc +710 ps, irb_code +584 ps, irb_dec +808 ps, irb_sched +564 ps (flattened, netlist timing); every port-to-port path +543.6 ps or more, and every unit not laid out above the 500 ps floor of Slack floor | no negative slack | `make synth` |
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
 | Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
 | Small build's whole irb_top as a synthesized netlist in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | release 1.1 (2,570,328 cells): reset passes, the decode fails with m_axis_tvalid at X (Known issues); release 1.0 (2,101,275 cells): both pass | | `make gls-top-small` |
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
-| Levels on their units' timing models, netlist timing (same pass; the figures after the arrow are `syn/sta_netlist.tcl` with a reset buffer per unit model, on the same netlists and models) | small irb_pipe +994.9 ps, irb_core +549.9 ps, irb_top -109.9 -> +608.9 ps; large irb_pipe +207.3 -> +305.9 ps, irb_core -3,263.9 ps (not timed again), irb_top -7,085.0 -> +550.5 ps | 500 ps | `make synth` |
 
 The layout rows of irb_chan, irb_dma and irb_enc are runs on release 1.0's RTL and its constraint, and the others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). Since release 1.0 irb_chan has changed for QAM, and irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
@@ -269,10 +267,8 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * irb_cnu, irb_chan, irb_dec, irb_harq, irb_sched, irb_code, irb_host, the levels above the units and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on `make synth` alone, with at least 500 ps of setup slack and no negative hold slack at either corner before placement. The other build of each laid-out unit (the large irb_enc, the small irb_vnu_front, irb_vnu_back, irb_dma and irb_out) is signed off the same way, because `make pnr` lays out one build of each (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
-* `make synth` has not passed in full on the current RTL. Its last pass over both builds (each top run with `SYNTH_TOPS`, with no figures for the small build's irb_code and irb_out) was on the RTL before irb_host's and irb_harq's reset and stream-deadline changes, and in it irb_host (+363.5 ps large, +476.5 ps small) and irb_harq (+350.8 ps large, +489.9 ps small) missed the 500 ps floor, which their runs on the current RTL now keep (+553.3, +631.8, +511.8 and +567.4 ps). The levels above them were not timed again on the current RTL, because every unit of a build must run again first, about four hours on this machine (`doc/architecture.rst`, Synthesis and timing).
-* irb_pipe of the large build misses the 500 ps floor on its units' models, at +305.9 ps with a reset buffer per unit model (+207.3 ps in the pass without them), on a path from the issue register through one buffer that synthesis left driving 65 RAM macro address pins, and irb_core of the large build was timed only in that pass (-3,263.9 ps, all on the unbuffered reset of its four irb_pipe models). Only the reset buffers have been tried, and a layout's electrical repair or a duplicated address register is the next step (`doc/architecture.rst`, Synthesis and timing).
+* `make synth` fails on two runs of the small build, which is signed off on synthesis: irb_code and irb_dma have -2.0 and -2.3 ps of hold slack at BC before placement, each on a path from a flip-flop (48 ps from clock to output at BC) straight to a register-file macro's address or data pin, whose Liberty hold time is 50 ps, with ideal clocks. Every other run of both builds keeps its floor (Measured results). Such a path is what the hold repair after the clock tree mends in every layout, but the small irb_code is beyond what this machine lays out, and the small irb_dma's layout was not run, for time and for the machine's memory, so neither is signed off, and no change to the RTL was tried, because the only mend is a delay on the path (`doc/architecture.rst`, Synthesis and timing).
 * irb_dma and the small build's irb_enc are not laid out again on the current constraint, and their layout rows are from release 1.0, because the machine's 23 GB did not hold irb_dma's detailed routing (18.9 GB before) next to the other runs, and irb_enc's was still running at the end (`doc/architecture.rst`, Layout).
-* The small build's irb_dma, which is signed off on synthesis, has -2.3 ps of hold slack at BC in `make synth`, at a register-file macro's address pin driven straight from a flip-flop with ideal clocks, so `make synth` fails it. The flow repairs such hold after the clock tree (the large irb_dma's release 1.0 layout has +1.5 ps at WC), and the small irb_dma is not laid out.
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
 * `make gls-top-small` has not been run since `syn/synth_runs.txt` took its sign-off and flow columns, and irb_ram_sp now sits inside the irb_pipe level's netlist rather than as a unit of its own.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
