@@ -342,33 +342,36 @@ irb_out has no model of its own, so its test (``dv/tests/unit/test_out.py::traff
 =============  ===============================================  ==========================================  ======
 Unit           Control outputs checked from X                   Test on the netlist                         Time
 =============  ===============================================  ==========================================  ======
-irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     89 s
+irb_ecn        o_ent_valid, o_done                              ``test_ecn``: gf256_rows, flush_in_row,     107 s
                                                                 gf64_reset_in_row
-irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      33 s
+irb_out        o_job_ready, o_beat_ready, o_wr_req_valid,       ``test_out``: traffic, against the RTL      38 s
                o_wr_data_valid, m_axis_tvalid, o_done_valid,
                o_busy
-irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             172 s
+irb_chan       o_valid                                          ``test_chan``: flush_in_flight,             533 s
+                                                                gf64_reset_in_flight,
+                                                                qam_flush_in_flight
+irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        88 s
                                                                 gf64_reset_in_flight
-irb_vnu_front  o_valid                                          ``test_vnu_front``: flush_in_flight,        80 s
+irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         73 s
                                                                 gf64_reset_in_flight
-irb_vnu_back   o_valid                                          ``test_vnu_back``: flush_in_flight,         53 s
-                                                                gf64_reset_in_flight
-irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              23 s
-irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              113 s
+irb_prep       o_smp_rd_valid, o_pipe_valid                     ``test_prep``: flush_in_flight              260 s
+irb_enc        o_job_ready, o_done_valid, o_row_req,            ``test_enc``: reset_in_mid_job              111 s
                o_col_req, o_rd_req_valid, o_rd_rsp_ready,
                o_wr_req_valid, o_wr_data_valid, o_busy
 =============  ===============================================  ==========================================  ======
 
-In the last run, on release 1.1's RTL with the resets of Registers without reset, every unit passed both checks in 604 s of wall time, which includes synthesizing all seven units, with two units at a time (``GLS_JOBS``) on a machine shared with other work.
-The run before it failed irb_enc's test on the netlist: the rate-matching position of irb_rm_seq had no reset and stayed X through every start in the netlist, so every beat of the job after the reset in mid-job was X, and irb_rm_seq and irb_harq_walk, which has the same position, are now reset.
-irb_chan's netlist also passes ``qam_flush_in_flight``, with 16- and 64-QAM symbols and a flush at every cycle of a row's flight (380 s for its three cases).
+In the last run, on the current RTL, every unit passed both checks (``make gls GLS_JOBS=1``, 2,095 s of wall time).
+That includes synthesizing all seven units again, one at a time, on a machine shared with a layout and other syntheses at a load of about 8 on eight cores.
 The times above are the two checks of each unit in that run, without its synthesis, and irb_out's includes its RTL run.
+The load makes them up to ten times as long as in the run on release 1.1's RTL, which took 604 s in all with two units at a time (irb_chan's three cases 380 s, irb_prep 23 s).
+irb_chan's ``qam_flush_in_flight`` drives 16- and 64-QAM symbols and a flush at every cycle of a row's flight.
 None of these netlists holds a register-file or RAM macro, so the macro models are compiled but not exercised.
 
 The target fails when Icarus 13, ``$FLOW_HOME``, a cell model or a netlist is missing, when a netlist is older than the RTL, when synthesis or the Icarus build fails, or when a test fails or a run holds another number of tests than listed.
 It runs outside CI, because it takes over ten minutes.
 
-The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below), which passes both on the release RTL.
+The release requirement that the synthesized netlist pass one top-level test and leave reset with every control output known is taken up for the small build's whole top by ``make gls-top-small`` (The small top's netlist, below).
+It passed both on release 1.0's RTL, and on release 1.1's and the current RTL the top leaves reset with every control output known but fails the decode, so the requirement is not met today.
 The large build's top is not run at gate level as a whole, so each large unit in ``GLS_UNITS`` is held to the requirement on its own netlist, with its unit test in place of a top-level test.
 The other large units (irb_cnu, irb_dec, irb_sched, irb_host, irb_dma, irb_harq and irb_code, with 53,000 to 468,000 cells each) are not in ``GLS_UNITS`` and have not been simulated at gate level at that size.
 ``make gls`` takes the netlists of synthesis only, and ``dv/gls/run.py --netlist FILE UNIT`` runs the same checks on another netlist of a unit, such as one written after clock tree synthesis.
@@ -382,43 +385,75 @@ The small top's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gls-top-small`` (``dv/gls/top_small.py``) simulates a synthesized netlist of the small build's whole irb_top in Icarus Verilog 13, starting from X.
-On release 1.1's RTL (``make gls-top-small``, 3,186 s) the 17 netlists assemble into 2,570,328 cells with 105 macros, and the top leaves a one-cycle reset from X with every control output known (101 cycles), but the decode test fails.
-The code loads without error, and about 1,700 ns later m_axis_tvalid is X at the port, so the bench stops.
-The cause has not been traced. It is listed in the README's known issues, and the release 1.0 run below passed both tests.
 A flattened synthesis of the whole top does not finish here, so the netlist is assembled from runs of the flow that each finish in minutes (``dv/gls/top_synth.py``).
-The levels of ``syn/synth_runs.txt`` (irb_top with irb_top_host and irb_top_decoder, irb_core and irb_pipe) are synthesized flattened with the units below them as black boxes, top first.
+The levels of ``syn/synth_runs.txt`` (irb_top, irb_core and irb_pipe) are synthesized flattened with the units below them as black boxes, top first.
 A black box keeps the parameter values of its instance, so each level's netlist gives the parameters of the units and levels under it, and every unit is then synthesized on its own with them (``VERILOG_TOP_PARAMS``, a flow variant per parameter set).
 Values equal to a plain default are left out, so most units run at their defaults.
+The RAM wrappers are not black boxes, so irb_pipe's edge and extrinsic RAMs are part of its own netlist.
 The runs go one at a time on two cores, and a run is stopped past 8 GB.
 
 ===================================  ========  ======  ===========
 Run (small build)                    Cells     Time    Peak memory
 ===================================  ========  ======  ===========
-irb_top, units as black boxes        64        5 s     0.0 GB
-irb_core, units as black boxes       148,092   100 s   0.6 GB
-irb_pipe, units as black boxes       76,118    25 s    0.4 GB
-irb_ram_sp, DEPTH 8, WIDTH 254       21,007    10 s    0.2 GB
-irb_ram_sp, DEPTH 96, WIDTH 254      10,793    10 s    0.2 GB
-irb_out                              12,579    10 s    0.2 GB
-irb_chan                             18,296    20 s    0.3 GB
-irb_vnu_front                        14,990    15 s    0.3 GB
-irb_vnu_back                         10,808    15 s    0.2 GB
-irb_enc                              31,475    30 s    0.3 GB
-irb_dma                              53,436    40 s    0.3 GB
-irb_host                             84,068    100 s   0.9 GB
-irb_cnu                              142,608   110 s   0.7 GB
-irb_code                             89,694    80 s    0.4 GB
-irb_harq                             120,635   115 s   0.8 GB
-irb_dec, INIT_LANES 3                130,698   225 s   0.8 GB
-irb_sched, irb_core's values         82,532    65 s    0.5 GB
+irb_top, units as black boxes        90        10 s    0.1 GB
+irb_core, units as black boxes       168,161   361 s   0.8 GB
+irb_pipe, units as black boxes       250,721   391 s   0.9 GB
+irb_out                              12,449    30 s    0.2 GB
+irb_chan                             55,581    226 s   0.5 GB
+irb_vnu_front                        14,990    45 s    0.3 GB
+irb_vnu_back                         10,822    45 s    0.2 GB
+irb_enc                              31,715    105 s   0.3 GB
+irb_dma                              53,600    150 s   0.3 GB
+irb_host                             85,151    316 s   0.9 GB
+irb_cnu                              144,413   446 s   0.6 GB
+irb_code                             82,044    286 s   0.4 GB
+irb_harq                             123,759   552 s   0.9 GB
+irb_dec, INIT_LANES 3                130,698   667 s   0.8 GB
+irb_sched                            82,960    251 s   0.5 GB
 ===================================  ========  ======  ===========
 
-The cell counts include the macros, and the times and memory are the wall time and the largest resident size of each run, polled every 5 s, in the run on the release RTL, which took 16 minutes.
+The cell counts include the macros, and the times and memory are the wall time and the largest resident size of each run, polled every 5 s, in the run on the current RTL.
+That run took 65 minutes for the 15 runs, on a machine shared with a layout and other syntheses, where the same runs on release 1.0's RTL took 16 minutes.
 A netlist is taken only if it is newer than every RTL file that its cells name, every package and the file of each of its black boxes, so that a change to one unit asks for that unit's run and no other (``dv/gls/top_synth.py --only irb_code``).
-Each level's black boxes are then renamed after their parameter sets, and the 17 netlists are read together.
-With two pipelines of six lanes each, the whole top holds 2,101,275 cells and 105 macros on the release RTL, and its 293,198 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
+Each level's black boxes are then renamed after their parameter sets, and the 15 netlists are read together.
+With two pipelines of six lanes each, the whole top holds 2,537,457 cells and 105 macros on the current RTL (2,101,275 on release 1.0's), and its 325,333 flip-flop and macro clock pins are all reached from ``i_clk`` through no buffer, which the script checks across the hierarchy before it builds.
 The clock check matters for the same reason as in ``make gls``.
-Note that a black box connects what its instance connects, so the ext RAMs of irb_pipe (DEPTH 8) take the 7-bit lane address on a 3-bit port, and Icarus warns that it drops the high bits, as the RTL's port connection does.
+
+The macro models of ``rtl/models`` start with every word X.
+A fakeram model returns X for a word never written and holds its output between reads, and a fakeregfile model also gives X in the cycle after one without a read.
+irb_ram_sp and irb_ram_1r1w take a macro's output only in the cycle after a read, so the second case never reaches their users.
+A read of a word never written gives X where the silicon gives some value, which is a fault of the design only if that value reaches control.
+
+On the current RTL the first run of ``make gls-top-small`` (5,199 s) passed synthesis, assembly and the clock check, but its Icarus build did not finish, so neither test ran.
+Its elaboration process was ended by the kernel's out-of-memory handler after 21 minutes at 5.7 GB, while a layout's detailed routing held 18 GB of the machine's 23 GB.
+At the 2.3 KB per cell of the earlier builds this netlist needs about 5.8 GB to elaborate, a gigabyte more than release 1.0's, so the target needs about 7 GB free through its build.
+The target's own stop at 8 GB was not reached, and its wait for 8 GB free before the build had passed while the layout was still smaller.
+The second run (2,041 s), after the layout had ended, took the same netlists (each synthesis step found its netlist up to date in 5 s), and its Icarus build took 1,181 s at a peak of 6.2 GB on a machine loaded by other work.
+The top then left a one-cycle reset from X with every control output known through 100 cycles (101 cycles at 2.6 cycles per second, 322 of 381 output bits unknown before the first edge, 2.2 GB).
+The decode test failed as on release 1.1's RTL (632 s, 2.2 GB).
+The code loaded without error in the same cycle as on the RTL (its record's timestamps 111, 667 and 667), and at 2,349 ns, about 950 ns after the frame's job began, ``m_axis_tvalid`` was X at the port, so the bench stopped.
+This is a known issue, and the trace below is as far as it has been followed.
+
+On release 1.1's RTL (3,186 s, 17 netlists, 2,570,328 cells) the target gave the same result, with ``m_axis_tvalid`` X about 1,700 ns after the code load, and that failure was traced into the pipelines' check nodes.
+Since then irb_pipe reads each lane's edge RAM only below the row's weight, so a lane at or above it keeps an X old message from reset, as it kept one from a read of a word never written before.
+To see whether such lanes could reach the others through the check node, we ran ``dv/tests/unit/test_cnu.py`` on the small build's irb_cnu netlist alone in Icarus from X, with every lane at or above the row's weight, and every lane between rows, driven X.
+Its gf64_rows case (every row weight under every table dc_max from 3 to 6) and its gf64_reset_in_flight case passed, with the lanes above the weight empty and known.
+In a control run with lane 0 of every row also X, the first row's output was X and the case failed.
+So X on unused lanes does not cross the small check node.
+
+We then replayed one pipeline on its own.
+The small top's RTL ran the decode test's steps under Verilator, and every input and output of pipeline 0's irb_pipe was recorded at every falling edge (3,147 cycles, the frame converged in three iterations as on the netlist run of release 1.0).
+The netlist of the irb_pipe level with its units' netlists (about 880,000 cells) was then driven from X with the recorded inputs in Icarus, and its outputs were compared with the RTL's wherever a valid bit was set.
+Lanes at or above the row's weight of ``o_dec_sym`` and ``o_wb_post`` are X there, which the RTL's users ignore.
+One write-back of a used lane is not: about 1,110 cycles after reset, in the first iteration, ``o_wb_post`` of lanes 1 and 3 holds X in its last two entries and, for lane 1, in its length, where the RTL writes a full list of 16 entries.
+A backward trace through the gates on a dump of the last 177 cycles before it gives this chain: the write-back registers of irb_pipe, ``o_post`` of lane 3's irb_vnu_back, its registered check-node message values ``msg_val_r``, and the output bank registers of irb_cnu's ECNs (``o_list`` of ``g_chain[].u_forward`` and ``g_high[].u_merge``), which hold X from reset in entries that no row has written yet.
+As we read irb_ecn, an ECN writes only the entries that it accepts, so the entries of a bank at and above the row's output length keep whatever they held, which is X after reset in the netlist and an old value in the RTL and in silicon.
+The posterior of that row therefore takes an X from a message entry beyond the message's length.
+We have not followed it through irb_vnu_back's merge, so whether the RTL also reads such an entry (a real fault) or only the netlist's logic lets it through (X pessimism) is not settled.
+The RTL runs of the top-level tests, which start every register at random and match the model, make the second more likely.
+In the whole top the X would go into the posterior store and spread from there through the decisions to ``m_axis_tvalid``, which fits both failures, but that path has not been traced on the top's netlist.
+The copies of the check node's test with X lanes and the replay and trace scripts were one-off debugging aids and are not kept in the project.
+The release 1.0 run in the table below passed both tests.
 
 Icarus needs too much memory for this netlist with the library's cell models as they are.
 It took 8.8 KB per cell to elaborate a module instance per cell (eight copies of irb_chan, 146,000 cells, 1.29 GB), which would be about 18 GB here.
@@ -428,17 +463,19 @@ A UDP gives x for the rows it does not list, so the X behaviour is the gates' ow
 The timing checks' delayed copies of the flip-flop pins become the pins, as Icarus makes them when it skips the specify blocks, and the never-driven notifier is one register per module.
 The first attempt, with every cell's gates in place and no UDPs, was still elaborating after 92 s when the memory stop was taken at 8.3 GB.
 That stop reached only the iverilog driver, and its elaboration process went on to 8.9 GB before it was ended by hand, so the script now ends every process below it.
-With the UDPs the whole top took 2.3 KB per cell, and the build 64 to 112 s at 4.7 to 4.8 GB.
+With the UDPs release 1.0's top took 2.3 KB per cell, and the build 64 to 112 s at 4.7 to 4.8 GB.
 
 ``dv/gls/check_inline.py --cells`` holds every combinational cell of the library to its inlined copy on every input in 0, 1 and x, 192,603 outputs with no difference, and it finds the 16 rows that differ when one gate of AO21x1 is changed.
 ``dv/gls/check_inline.py NETLIST UNIT`` runs a unit's netlist and its inlined copy side by side for 2,000 cycles from X on random inputs (rarely raising the reset and flush inputs) and compares every output in every cycle with ``!==``.
-We ran it on the 14 unit netlists of the top (every unit, and irb_ram_sp at both of its parameter sets), and on irb_code's netlist again after its change, and none showed a difference in any cycle.
+We ran it on the 14 unit netlists of release 1.0's top (every unit, and irb_ram_sp at both of its parameter sets), and on irb_code's netlist again after its change, and none showed a difference in any cycle.
+It has not been run on the current RTL's netlists.
 The level netlists hold black boxes, so their cells are checked only by the cell check.
 
 Two tests run on the assembled netlist (``dv/gls/test_top_small.py``), each from X in its own simulation.
 The first holds every input at 0 and ``i_rst_n`` low for one rising edge, and then asks the 13 control outputs of irb_top (``o_irq``, the AXI-Lite readies and valids, the valids and readies of the AXI manager, ``s_axis_tready`` and ``m_axis_tvalid``) to be 0 or 1 through 100 idle cycles.
 It first requires an unknown output bit before the first edge.
 The second uses the top-level testbench (``dv/tests/top/top_bench.py``) unchanged: after a five-cycle reset it reads the identity registers, configures the rings, loads C64[142,71] into slot 0 and decodes one frame at Eb/N0 3.0 dB with at most three iterations, against the model.
+Both passed on release 1.0's RTL:
 
 ================  ======  ===================================================================  ============  =====
 Test              Result  Detail                                                               Memory        Time
@@ -451,7 +488,7 @@ decode            pass    the table load, then the frame decoded in three iterat
 
 The simulation runs at about 6 to 7 cycles per second (101 cycles in 15 s after a load of about 20 s), because each edge of the clock evaluates the two UDPs of each of about 292,000 flip-flops.
 
-Both X failures found so far come from the same pattern, a register without reset that the design clears with an enable before it reads it.
+The two X failures traced to their cause, both before release 1.0, come from the same pattern, a register without reset that the design clears with an enable before it reads it.
 Synthesis folds the clear and the enable into the register's next-state logic, and for some bits that logic takes the register's own output twice, once inverted (for example ``q & ~q`` through an OA21 and an OAI21).
 That gives 0 for 0 and 1 but x for x, so a register that starts in X keeps X in that bit through its clear, where the RTL and a random start give a known value.
 This is X pessimism of the netlist simulation, not a use of an unwritten value by the design, and we fix it in the RTL by resetting the register, which costs little logic and takes the netlist's start out of the question.
@@ -495,8 +532,8 @@ Then the six C64[142,71] frames of ``test_decode.py``'s awgn_frames (``dv/gls/te
 The netlists' flip-flops must take ``i_clk`` with no buffer in front, as the RTL's do, so that both update on the same edge.
 irb_ecn's netlist from ``make gls`` is at BANKS = 2, and every ECN of the large check node has BANKS = 3, so ``dv/gls/top.py --units irb_ecn`` synthesizes two more variants (BANKS 3, SCALED 0 and 1) and a wrapper picks one per instance; that path has been linted inside irb_cnu but not simulated.
 
-In its last run, on release 1.1's RTL, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
-The Verilator build took 839 s and the ten runs about a minute (1,293 s for the whole target), with the netlists already synthesized (``dv/gls/top.py``, two cores of a loaded machine).
+In its last run, on the current RTL, with the netlists of irb_out, irb_enc and irb_prep, every check passed: the reset under all four seeds with 31 control outputs, and both tests on the RTL and on the netlists.
+The Verilator build took 1,065 s and the ten runs under two minutes (1,613 s for the whole target), with the netlists already synthesized by ``make gls`` (``dv/gls/top.py``, four build jobs on a machine shared with a layout and other syntheses).
 
 Registers without reset
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -537,8 +574,8 @@ That module had no reset input, so it now takes ``i_rst_n`` from irb_host_ring.
 
 With the resets in place, ``make lint`` and ``make elab`` pass, and so do the unit tests of the changed units and of the units that hold them (``test_ecn``, ``test_cnu``, ``test_vnu_back``, ``test_sched``, ``test_enc``, ``test_dma`` and ``test_harq``, 8 runs per build, 276 s on the small build and 349 s on the large build on plain models), and CI's run of Coverage below ran every test on this RTL.
 The last five rows of the table were reset after that run, and with them ``make lint`` and ``make elab`` pass on both builds, as do ``test_code``, ``test_chan``, ``test_harq`` and ``test_harq_qam`` (8 runs over both builds, 163 s on plain models) and the small build's ``dv/tests/top/test_host.py`` (3 tests, 150 s).
-The last two rows came from the gate-level run below.
-Since the resets, ``make gls`` and ``make gls-top`` have run and passed, and irb_chan, irb_prep, irb_harq and irb_code have been synthesized again (microarchitecture specification, Synthesis and timing), while the layouts of Layout and the other units' synthesis rows are those of the RTL before the resets.
+The last two rows came from a run of ``make gls``.
+Since the resets, ``make gls`` and ``make gls-top`` have run and passed, the last time on the current RTL, and irb_chan, irb_prep, irb_harq and irb_code have been synthesized again (microarchitecture specification, Synthesis and timing), while the layouts of Layout and the other units' synthesis rows are those of the RTL before the resets.
 
 Coverage
 --------
