@@ -1428,7 +1428,7 @@ A hierarchical run is timed at the floorplan, after the flow's own setup repair 
 
 For every run the script prints the cell count (and the area for a hierarchical run), the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
 It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on a run that gives no setup or no hold figure, and, for a run signed off on synthesis, on negative hold slack at either corner.
-A run signed off on layout only prints its hold slack here, because its hold is signed off by ``make pnr`` after the clock tree and the flow's hold repair (irb_dma has -2.3 ps before placement and +1.5 ps after layout).
+A run signed off on layout only prints its hold slack here, because its hold is signed off by ``make pnr`` after the clock tree and the flow's hold repair (irb_dma has -2.3 ps before placement and +1.9 ps at BC after layout).
 
 Every run that a level lists as a black box also writes a Liberty timing model of its netlist at each corner (OpenSTA's ``write_timing_model``, ``model_WC.lib`` and ``model_BC.lib`` in the run's folder under ``build/flow``).
 A model gives each input its setup and hold constraint against the clock, each output its delay from the clock, and each combinational path between two ports its delay, all as the unit's own netlist times them.
@@ -1871,10 +1871,12 @@ irb_prep (new)       33,752  4,727     45.6 %       +577.7 ps  +50.1 ps  +1,042 
 irb_ecn              14,225  1,716     42.8 %       +671.8 ps  +65.0 ps  +1,143 ps  +34.2 ps  0    42 min    5.1 GB
 irb_ecn (new)        14,534  1,745     43.2 %       +640.9 ps  +70.0 ps  +1,132 ps  +34.8 ps  0    190 min   6.3 GB
 irb_out              30,186  4,166     41.4 %       +333.4 ps  +44.5 ps  +633.5 ps  +25.7 ps  0    32 min    9.6 GB
-irb_out (new)        30,212  4,166     41.5 %       +300.6 ps  +53.2 ps  +624.3 ps  +31.6 ps  0    partial   partial
+irb_out (new)        30,214  4,194     41.0 %       +358.9 ps  +54.9 ps  +710.0 ps  +33.4 ps  0    68 min    10.2 GB
 irb_chan             30,724  4,159     41.0 %       +687.9 ps  +55.0 ps  +1,269 ps  +33.4 ps  0    17 min    10.1 GB
 irb_enc, small       32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 ps  +9.6 ps   0    18 min    10.7 GB
+irb_enc small (new)  32,723  4,472     41.6 %       +567.7 ps  +30.6 ps  +718.3 ps  +21.5 ps  0    partial   10.3 GB
 irb_dma              57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +8.1 ps   0    30 min    18.9 GB
+irb_dma (new)        57,300  8,928     42.1 %       +230.5 ps  +32.1 ps  +653.1 ps  +1.9 ps   0    partial   18.7 GB
 ===================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
@@ -1882,8 +1884,9 @@ The rows of irb_vnu_front and irb_chan are their runs on the release RTL, with t
 irb_prep's run stopped once in detailed placement and went on from there, on three cores from that step, and 132 of its 174 minutes are detailed routing, which ends with no violation. Its 7,875 pins at one track apart are routed without a DRC violation.
 irb_ecn ran on three cores and is laid out at the large build's default parameters (BANKS 2, unscaled), while the check nodes hold it at BANKS 3, scaled and unscaled.
 The ``new`` rows are the current RTL on the current constraint, with paired hold budgets, a driving cell and an output load (see Port delays), irb_ecn and irb_vnu_back on two cores and the others on three, of a machine shared with synthesis runs and tests.
-The first runs of irb_out and irb_prep on it were stopped in detailed routing when the machine ran out of memory (at 8.8 and 11.1 GB). irb_out was run again from the start, and irb_prep went on from its global route, so their run time and peak memory are given as partial.
-irb_out and irb_enc ran on three and four cores.
+The first run of irb_prep on it was stopped in detailed routing when the machine ran out of memory (at 11.1 GB), and it went on from its global route, so its run time and peak memory are given as partial. irb_out's row is its run on four cores with its beat ready taken from each context's own state.
+irb_dma's new row is the first layout with the hold repair's 20 ps margin (``HOLD_SLACK_MARGIN`` in the Makefile's ``PNR_FLOW``), on six cores for its detailed routing (68 minutes of a run whose stages waited on other layouts, so its whole run time is not given). Its run without the margin ended with -7.3 ps of hold at BC, from a read-data register to a register-file macro's write data, because the routed clock net of a leaf that drives four macros' clock pins added 64 ps of wire delay after the repair had left the path at zero. With the margin the repair inserts 566 hold buffers, and the layout has +1.9 ps at BC. irb_out, irb_vnu_front, irb_vnu_back, irb_prep and irb_ecn were laid out before the margin, with their hold repaired to 0 ps.
+irb_enc's new row is with the 20 ps hold margin, on four cores for its detailed routing (57 minutes, which ended at 0 violations after passes with up to 6,914), and its earlier run on this constraint was stopped in its second routing pass.
 irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine, and was stopped by hand when the machine's free memory fell to 1 GB, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).
 

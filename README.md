@@ -134,10 +134,10 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Decoding accuracy at FER 1e-2, C256[106,53]: gap to QSPA | 0.83 dB (2.38 dB against 1.56 dB) | 0.3 dB | `make accuracy` |
 | Model against a floating-point QSPA with exact symbol likelihoods at FER 1e-2, C64[142,71] on 64-QAM (dmax 16) | Eb/N0 6.60 dB against 6.16 dB (0.44 dB) | no target | `make accuracy-qam` |
 | The same, C256[106,53] on 16-QAM (dmax 64) | Eb/N0 4.53 dB against 3.79 dB (0.74 dB) | no target | `make accuracy-qam` |
-| irb_out (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 30,212 cells, 4,166 um2, utilization 41.5 %, 0 DRC; WC setup +300.6 ps, hold +53.2 ps; BC setup +624.3 ps, hold +31.6 ps; second run, the first was stopped by the machine's memory limit in detailed routing | no negative slack | `make pnr PNR_UNITS=irb_out` |
+| irb_out (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 30,214 cells, 4,194 um2, utilization 41.0 %, 0 DRC; WC setup +358.9 ps, hold +54.9 ps; BC setup +710.0 ps, hold +33.4 ps; 68 min on four cores, 10.2 GB, hold repaired to 0 ps | no negative slack | `make pnr PNR_UNITS=irb_out` |
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
-| irb_enc (small build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 32,359 cells, 4,454 um2, utilization 41.6 %, 0 DRC; WC setup +544.9 ps, hold +4.6 ps; BC setup +710.4 ps, hold +9.6 ps; 18 min, 10.7 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
-| irb_dma (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 57,002 cells, 8,900 um2, utilization 42.0 %, 0 DRC; WC setup +277.1 ps, hold +1.5 ps; BC setup +637.4 ps, hold +8.1 ps; 30 min, 18.9 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
+| irb_enc (small build) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | 32,723 cells, 4,472 um2, utilization 41.6 %, 0 DRC, 266 hold buffers; WC setup +567.7 ps, hold +30.6 ps; BC setup +718.3 ps, hold +21.5 ps; detailed routing 57 min on four cores, 10.3 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
+| irb_dma (large build) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | 57,300 cells, 8,928 um2, utilization 42.1 %, 0 DRC, 566 hold buffers; WC setup +230.5 ps, hold +32.1 ps; BC setup +653.1 ps, hold +1.9 ps; detailed routing 68 min on six cores, 18.7 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
 | irb_vnu_front (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 25,363 cells, 3,241 um2, utilization 41.5 %, 0 DRC; WC setup +253.2 ps, hold +56.5 ps; BC setup +1,067 ps, hold +32.5 ps; 102 min on three cores of a loaded machine | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 20,410 cells, 2,743 um2, utilization 42.5 %, 0 DRC; WC setup +876.4 ps, hold +57.7 ps; BC setup +1,216 ps, hold +33.5 ps; 198 min on two cores of a machine loaded at 15 to 27, 6.5 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz on the current RTL and constraint, pins one track apart on a die at 40 %: setup and hold slack at WC and BC on extracted parasitics | 33,752 cells, 4,727 um2, utilization 45.6 %, 0 DRC; WC setup +577.7 ps, hold +50.1 ps; BC setup +1,042 ps, hold +30.3 ps; its first detailed routing was stopped by the machine's memory limit and the second went on from the global route | no negative slack | `make pnr PNR_UNITS=irb_prep` |
@@ -148,18 +148,18 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
 | Coverage: the same, every group of each build, on the release RTL before the resets of Registers without reset | small 98.9 %, 99.3 %, 43 of 43; large 98.2 %, 99.2 %, 47 of 47 | 90 %, 90 %, all | `make coverage` |
-| Small build's whole irb_top as a synthesized netlist in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | release 1.1 (2,570,328 cells): reset passes, the decode fails with m_axis_tvalid at X (Known issues); release 1.0 (2,101,275 cells): both pass | | `make gls-top-small` |
-| Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass | | `make gls` |
-| Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass (build 839 s) | | `make gls-top` |
+| Small build's whole irb_top as a synthesized netlist in Icarus from X: control outputs known after a one-cycle reset, one C64[142,71] frame decoded against the model | current RTL (2,537,457 cells): reset passes, the decode fails with m_axis_tvalid at X (Known issues); release 1.0 (2,101,275 cells): both pass | | `make gls-top-small` |
+| Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass on the current RTL (2,095 s with one unit at a time) | | `make gls` |
+| Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass on the current RTL (build 1,065 s) | | `make gls-top` |
 
-The layout rows of irb_chan, irb_dma and irb_enc are runs on release 1.0's RTL and its constraint, and the others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). Since release 1.0 irb_chan has changed for QAM, and irb_dma and irb_enc for the resets of Registers without reset (`doc/test_plan.rst`).
+The layout row of irb_chan is a run on release 1.0's RTL and its constraint, and the others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). Since release 1.0 irb_chan has changed for QAM and for the resets of Registers without reset (`doc/test_plan.rst`).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures are timed before placement with no wires, at the floorplan after the flow's setup repair for a hierarchical run and on the netlist as synthesized for a flat run (`doc/architecture.rst`, Synthesis and timing), so they only bound the logic depth.
 
-CI time on the current RTL: `.ci/run` on a clean clone (1456a26) with an empty HOME, on six cores of the eight-core development machine (`taskset -c 2-7`) shared with a layout and synthesis runs, passed in 3,135 s (52 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 331 s (55 killed, 5 proved). It was not run pinned to two cores. The commits after it change documents, move the held-last-beat probe of two stream tests into one helper (both tests run again on the small build) and let `syn/sta_netlist.tcl` skip its reset-buffer walk in runs without black boxes, which no run has exercised since.
+CI time on the current RTL: `.ci/run` on a clean clone (a2e18d7) with an empty HOME, on the eight-core development machine shared with a layout, passed in 3,178 s (53 min, 8.5 GB peak), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 302 s (55 killed, 5 proved). It was not run pinned to two cores. The commits after it change documents only.
 
 CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run took 3,973 s in all, with mutants-ci 547 s (55 killed, 2 waived, the three known survivors left out), so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
 
@@ -218,14 +218,14 @@ Every BPSK test of release 1.0 passes unchanged, and the QAM tests run every fie
 The release also resets every register that some event clears without a reset (`doc/test_plan.rst`, Registers without reset), runs CI's test groups once on coverage models with the coverage thresholds in `make check`, and draws twenty mutant rows over the logic added since release 1.0's timing work, of which sixteen are killed and four are proved equivalent (`make equiv`).
 The README's known issues are one line each, with the detail in the documents they name.
 
-The release checks do not all pass on this RTL, so 1.1 is not tagged: `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`, not yet traced), and irb_chan, now 83,942 cells, is not laid out (`make pnr`).
-irb_chan, irb_prep, irb_harq and irb_code keep more than the 500 ps floor in `make synth` (+711.0, +991.7, +567.0 and +584.2 ps).
+The release checks do not all pass on this RTL, so 1.1 is not tagged. `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`). `make synth` fails on the hold slack of the small build's irb_code and irb_dma before placement, and irb_chan, now 84,285 cells, is not laid out (`make pnr`). Every other run of `make synth` keeps its floor, and the other layouts pass on the current RTL and constraint (Measured results, Known issues).
 
 On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
 irb_code registers its row ports, so no path crosses it from the scheduler's table request, and its pass acknowledge depends only on the pass request and on flip-flops (row 39).
 irb_host ends a stream job whose last beat is in but whose go has not reached the core at its deadline with DEADLINE_PASSED, as a memory job (row 40, `dv/tests/top/test_stream_deadline.py`), and irb_harq and irb_host leave their own outputs ungated by the reset while irb_top_host gates the block's ports (row 41).
-`make synth` now holds each run to its sign-off floor and, for a run signed off on synthesis, its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models with a reset buffer per unit, and every unit's constraint pairs its hold budgets and sets a driving cell and a load. `make pnr` lays out in folders of its own.
-These changes add release checks that have not passed yet: `make synth` has not passed in full on the current RTL (the large irb_pipe and irb_core levels, the small irb_dma's hold), irb_dma and the small irb_enc are not laid out again on the new constraint, and the gate-level targets were not run (Known issues).
+A stream job's last beat counts only while the counter reads at most D + 1, so one accepted later ends with MISSING_PACKET from D + 5 (row 40).
+irb_pipe registers each lane's edge read a cycle ahead (row 42), and irb_out forms its beat ready from each context's own state.
+`make synth` now holds each run to its sign-off floor and, for a run signed off on synthesis, its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models with a reset buffer per unit, and a level takes a unit's model as current on the sources of that unit alone. Every unit's constraint pairs its hold budgets and sets a driving cell and a load. `make pnr` lays out in folders of its own and repairs hold to a 20 ps margin.
 
 
 ### 1.0
@@ -268,12 +268,10 @@ Each issue is given with its reason, and the documents named hold the details.
 * irb_cnu, irb_chan, irb_dec, irb_harq, irb_sched, irb_code, irb_host, the levels above the units and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on `make synth` alone, with at least 500 ps of setup slack and no negative hold slack at either corner before placement. The other build of each laid-out unit (the large irb_enc, the small irb_vnu_front, irb_vnu_back, irb_dma and irb_out) is signed off the same way, because `make pnr` lays out one build of each (`doc/architecture.rst`, Slack floor and Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
 * `make synth` fails on two runs of the small build, which is signed off on synthesis: irb_code and irb_dma have -2.0 and -2.3 ps of hold slack at BC before placement, each on a path from a flip-flop (48 ps from clock to output at BC) straight to a register-file macro's address or data pin, whose Liberty hold time is 50 ps, with ideal clocks. Every other run of both builds keeps its floor (Measured results). Such a path is what the hold repair after the clock tree mends in every layout, but the small irb_code is beyond what this machine lays out, and the small irb_dma's layout was not run, for time and for the machine's memory, so neither is signed off, and no change to the RTL was tried, because the only mend is a delay on the path (`doc/architecture.rst`, Synthesis and timing).
-* irb_dma and the small build's irb_enc are not laid out again on the current constraint, and their layout rows are from release 1.0, because the machine's 23 GB did not hold irb_dma's detailed routing (18.9 GB before) next to the other runs, and irb_enc's was still running at the end (`doc/architecture.rst`, Layout).
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
-* `make gls-top-small` has not been run since `syn/synth_runs.txt` took its sign-off and flow columns, and irb_ram_sp now sits inside the irb_pipe level's netlist rather than as a unit of its own.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
-* `make gls-top-small` fails its decode test on release 1.1's RTL (traced into the pipelines' check nodes, cause not yet found, not rerun on the current RTL): the small top's netlist leaves reset from X with every control output known, but m_axis_tvalid goes X about 1,700 ns after the code load, which has not been traced for time; release 1.0's netlist passed it (`doc/test_plan.rst`, The small top's netlist).
-* The layouts of irb_chan, irb_dma and irb_enc predate the resets of Registers without reset (`doc/architecture.rst`, Layout).
+* `make gls-top-small` fails its decode test on the current RTL, as on release 1.1: the small top's netlist leaves a one-cycle reset from X with every control output known, but m_axis_tvalid goes X about 950 ns after the decode starts. A replay of one pipeline's ports on its level netlist traces the first X on a used lane to irb_cnu's ECN output-bank entries that no row has written since reset, which reach irb_vnu_back's posterior through the entries beyond a message's length that it captures before its length qualifier. Whether the RTL can use such a stale entry in silicon or this is X pessimism of the gates is not settled, and capturing those entries as zero in irb_vnu_back, a laid-out unit, is the candidate repair (`doc/test_plan.rst`, The small top's netlist). The target also needs about 7 GB free for its Icarus build (6.2 GB peak).
+* The layout of irb_chan predates the resets of Registers without reset (`doc/architecture.rst`, Layout).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
 * A stream job's deadline is taken two cycles after a memory job's, because its last beat can still be accepted at D + 1 and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
 * The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
