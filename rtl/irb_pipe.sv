@@ -388,27 +388,27 @@ module irb_pipe
   // only below the row's degree. The copies then differ, so synthesis keeps one per lane and no
   // single enable selects the address of every lane's macros. A lane at or above the degree keeps
   // its last read, which no stage uses.
-  logic                    read_next;
+  logic       [DC_MAX-1:0] read_next;
   logic       [DC_MAX-1:0] edge_rd_en_r;
   edge_addr_t [DC_MAX-1:0] edge_rd_addr_r;
 
-  assign read_next = issue_sr_r[FETCH_READ_OFS-2];
+  always_comb begin
+    for (int lane = 0; lane < DC_MAX; lane++) begin
+      read_next[lane] = issue_sr_r[FETCH_READ_OFS-2] && (DC_W'(lane) < meta_read.row.dc);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       edge_rd_en_r <= '0;
     end else begin
-      for (int lane = 0; lane < DC_MAX; lane++) begin
-        edge_rd_en_r[lane] <= read_next && (DC_W'(lane) < meta_read.row.dc);
-      end
+      edge_rd_en_r <= read_next;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DC_MAX; lane++) begin
-      if (read_next && (DC_W'(lane) < meta_read.row.dc)) begin
-        edge_rd_addr_r[lane] <= edge_addr(meta_read.ctx, meta_read.slot);
-      end
+      if (read_next[lane]) edge_rd_addr_r[lane] <= edge_addr(meta_read.ctx, meta_read.slot);
     end
   end
 
