@@ -29,7 +29,7 @@ module irb_chan
   localparam int unsigned DIFF_W = QSUM_W + 2;
   localparam int unsigned SQ_W = 2 * DIFF_W - 2;
   localparam int unsigned DHD_W = DIST_W + 2;
-  localparam int unsigned PSUM_W = 16;
+  localparam int unsigned PSUM_W = irb_cfg_pkg::PATTERN_SUM_W;
   localparam int unsigned COUNT_SCALE_W = COUNT_W + 2;
   localparam int unsigned FLIP_W = COUNT_SCALE_W + PSUM_W;
   localparam int unsigned WIDE_W = DIST_W + 2;

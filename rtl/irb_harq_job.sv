@@ -111,10 +111,10 @@ module irb_harq_job
     output logic o_busy
 );
 
-  localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned ACC_BANK_W = 2;
+  localparam int unsigned OUT_DEPTH = irb_cfg_pkg::HARQ_WORD_QUEUE_DEPTH;
+  localparam int unsigned ACC_BANK_W = irb_cfg_pkg::HARQ_ACCUMULATOR_BANK_W;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned WB_DEPTH = 4;
+  localparam int unsigned WB_DEPTH = irb_cfg_pkg::HARQ_WRITE_BACK_DEPTH;
   localparam int unsigned WB_CNT_W = $clog2(WB_DEPTH + 1);
   localparam int unsigned REC_W = SYM_W * SUM_W + COUNT_W;
   localparam int unsigned SMP_BITS_W = 20;

@@ -42,7 +42,7 @@ module irb_harq_load
 );
 
   localparam int unsigned BANKS = DC_MAX;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = irb_cfg_pkg::HARQ_BANK_QUEUE_DEPTH;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
 

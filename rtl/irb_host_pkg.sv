@@ -53,10 +53,10 @@ package irb_host_pkg;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned BANKS_TAB = 2;
   localparam int unsigned BANK_BIT = 1;
-  localparam int unsigned LOADS_MAX = 4;
+  localparam int unsigned LOADS_MAX = irb_cfg_pkg::PENDING_LOADS;
   localparam int unsigned LOAD_ID_W = $clog2(LOADS_MAX);
   localparam int unsigned LOAD_CNT_W = $clog2(LOADS_MAX + 1);
-  localparam int unsigned STREAM_QUEUE = 4;
+  localparam int unsigned STREAM_QUEUE = irb_cfg_pkg::STREAM_QUEUE_DEPTH;
   localparam int unsigned CTX_N = 2;
   localparam int unsigned CHAN_PARS = COUNT_MAX + 1;
 
@@ -65,7 +65,7 @@ package irb_host_pkg;
   localparam int unsigned IDX_W = RING_SIZE_MAX;
   localparam int unsigned SIZE_W = 4;
   localparam int unsigned RING_SIZE_MIN = 2;
-  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned SEQ_W = irb_cfg_pkg::SEQUENCE_W;
   localparam int unsigned DESC_SHIFT = 6;
   localparam int unsigned CPL_SHIFT = 5;
   localparam int unsigned DESC_FETCH_BYTES = 32;
@@ -73,13 +73,13 @@ package irb_host_pkg;
   localparam int unsigned CPL_BEATS = 2;
 
   // Doorbells of one ring whose entries are not fetched yet
-  localparam int unsigned DB_LOG_DEPTH = 16;
+  localparam int unsigned DB_LOG_DEPTH = irb_cfg_pkg::DOORBELL_LOG_DEPTH;
   localparam int unsigned DB_LOG_W = $clog2(DB_LOG_DEPTH);
 
   // Job window of the bulk ring and the decode jobs in flight per stage
-  localparam int unsigned JOBS = 8;
+  localparam int unsigned JOBS = irb_cfg_pkg::JOB_WINDOW;
   localparam int unsigned JOB_W = $clog2(JOBS);
-  localparam int unsigned DEC_FIFO_DEPTH = 4;
+  localparam int unsigned DEC_FIFO_DEPTH = irb_cfg_pkg::DECODE_FIFO_DEPTH;
   localparam int unsigned DEC_FIFO_W = $clog2(DEC_FIFO_DEPTH);
 
   localparam int unsigned ROWS_W = 16;

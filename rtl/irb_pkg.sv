@@ -20,11 +20,11 @@ package irb_pkg;
 
   localparam int unsigned SYM_W = GF256_EN ? 8 : 6;
   localparam int unsigned VAL_W = GF256_EN ? 10 : 9;
-  localparam int unsigned NM_MAX = GF256_EN ? 24 : 16;
+  localparam int unsigned NM_GF64 = LIST_CAP_GF64;
+  localparam int unsigned NM_GF256 = LIST_CAP_GF256;
+  localparam int unsigned NM_MAX = GF256_EN ? NM_GF256 : NM_GF64;
   localparam int unsigned LEN_W = $clog2(NM_MAX + 1);
 
-  localparam int unsigned NM_GF64 = 16;
-  localparam int unsigned NM_GF256 = 24;
   localparam int unsigned VMAX_GF64 = 511;
   localparam int unsigned VMAX_GF256 = 1023;
   localparam int unsigned MBITS_GF64 = 6;
@@ -53,7 +53,7 @@ package irb_pkg;
   localparam int unsigned SAMPLE_W = 8;
   localparam int unsigned SUM_W = 10;
   localparam int unsigned COUNT_W = 4;
-  localparam int unsigned COUNT_MAX = 15;
+  localparam int unsigned COUNT_MAX = COUNT_LIMIT;
   localparam int unsigned CHAN_AMP = 32;
   localparam int unsigned DIST_W = 25;
   localparam int unsigned RECIP_W = 19;
@@ -72,7 +72,7 @@ package irb_pkg;
   localparam int unsigned DIM_W = $clog2(DIMS_MAX + 1);
 
   // Sample path into the core: symbols per cycle, enough for a 128-bit beat of GF(64) samples
-  localparam int unsigned SMP_LANES = 3;
+  localparam int unsigned SMP_LANES = SAMPLE_LANES;
   localparam int unsigned SMP_LANE_W = $clog2(SMP_LANES + 1);
 
   // Check node parameters

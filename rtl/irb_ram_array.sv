@@ -1,5 +1,6 @@
 // Single-port storage array with one cycle of read latency.
-// Arrays over 4,096 bits are tiled from ASAP7 fakeram macros, the rest are flip-flops.
+// Arrays over RAM_FF_BITS_MAX bits (4,096 in the shipped builds) are tiled from ASAP7 fakeram
+// macros, the rest are flip-flops.
 // We pick the macro whose tiling covers the array with the least area, counting the
 // 2 um placement halo around each macro, so a few large macros beat many small ones.
 module irb_ram_array
@@ -17,7 +18,7 @@ module irb_ram_array
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-  localparam int unsigned FF_BITS_MAX = 4096;
+  localparam int unsigned FF_BITS_MAX = irb_cfg_pkg::RAM_FF_BITS_MAX;
 
   if (DEPTH * WIDTH <= FF_BITS_MAX) begin : g_ff
     logic [WIDTH-1:0] mem[DEPTH];

@@ -368,9 +368,12 @@ def test_ring_limits(header, package, build):
     assert header["RING_SIZE_MAX"] == config["RING_SIZE_LIMIT"]
     assert header["RING_INDEX_MASK"] == (1 << config["RING_SIZE_LIMIT"]) - 1
     assert header["RING_SIZE_MASK"] == (1 << package["SIZE_W"]) - 1
-    assert header["LOADS_MAX"] == package["LOADS_MAX"]
-    assert header["DOORBELL_LOG_DEPTH"] == package["DB_LOG_DEPTH"]
-    assert header["STREAM_QUEUE_DEPTH"] == package["STREAM_QUEUE"]
+    for name, knob in (("LOADS_MAX", "PENDING_LOADS"), ("DB_LOG_DEPTH", "DOORBELL_LOG_DEPTH"),
+                       ("STREAM_QUEUE", "STREAM_QUEUE_DEPTH")):
+        assert f"{name} = irb_cfg_pkg::{knob};" in HOST_PKG.read_text(), f"{name} no longer comes from the build"
+    assert header["LOADS_MAX"] == config["PENDING_LOADS"]
+    assert header["DOORBELL_LOG_DEPTH"] == config["DOORBELL_LOG_DEPTH"]
+    assert header["STREAM_QUEUE_DEPTH"] == config["STREAM_QUEUE_DEPTH"]
     assert header["RING_BULK_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
     assert header["RING_URG_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["DESC_SHIFT"]) - 1)
     assert header["RING_CPL_BASE_MASK"] == 0xFFFFFFFF & ~((1 << package["CPL_SHIFT"]) - 1)
@@ -378,4 +381,4 @@ def test_ring_limits(header, package, build):
     text = " ".join(INTERFACE.read_text().split())
     match = re.search(r"Each ring keeps the numbers of at most (\d+) doorbell writes", text)
     assert match, f"the doorbell log depth is not stated in {INTERFACE.name}"
-    assert int(match.group(1)) == package["DB_LOG_DEPTH"], "doorbell log depth"
+    assert int(match.group(1)) == config["DOORBELL_LOG_DEPTH"], "doorbell log depth"
