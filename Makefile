@@ -225,29 +225,73 @@ elab-%:
 # ASAP7 at 450 MHz through the OpenROAD flow: synthesis and timing before placement of the runs in
 # syn/synth_runs.txt, each held to the floor of its sign-off, and layout unit by unit (the decoder is
 # far past what this flow lays out in an hour). Each layout is timed at both corners on its extracted
-# parasitics (syn/corners.tcl), and syn/check_flow.py fails on negative slack, DRC or a missing or
-# unparsed report.
-# The units laid out are the runs that syn/synth_runs.txt signs off on layout. An entry is a unit of
-# the large build, or unit:build for another build (irb_enc:small).
-PNR_UNITS ?= $(shell awk '$$1 !~ /^#/ && $$3 == "layout" { print $$2 ($$1 == "large" ? "" : ":" $$1) }' syn/synth_runs.txt)
-# Layouts are flattened and run in build/pnr, apart from the hierarchical runs of make synth in build/flow.
-# The hold repair after the clock tree and after global routing aims at 20 ps of hold slack, because
-# the detailed route's wires to the macros' clock pins still move the fast corner's hold by several ps.
-PNR_FLOW := FLOW_FOLDER=pnr SYNTH_HIERARCHICAL=0 HOLD_SLACK_MARGIN=20
+# parasitics (syn/corners.tcl), the flow stops on an unrouted net, and syn/check_flow.py fails on
+# negative slack, DRC or a missing or unparsed report.
+
+# Each run of make synth is a make job of its own (synth-<build>-<top>), and a level waits for the runs
+# of its black boxes when both are selected. A failed run does not stop the others, and make synth
+# fails at the end if any run failed. A job is a flow run on two cores, and SYNTH_JOBS defaults to one
+# job per two cores and per 5 GB of free memory.
+SYNTH_TOPS ?=
+SYNTH_JOBS ?= $(shell echo $$(( $$(nproc) / 2 )) $$(awk '/^MemAvailable/ { print int($$2 / 5242880) }' /proc/meminfo) | \
+	awk '{ n = $$1 < $$2 ? $$1 : $$2; print n < 1 ? 1 : n }')
+SYNTH_LINES := $(shell awk '$$1 !~ /^\#/ && NF >= 4 { print $$1 "-" $$2 }' syn/synth_runs.txt)
+SYNTH_RUNS := $(foreach line,$(SYNTH_LINES),$(if $(filter $(firstword $(subst -, ,$(line))),$(BUILDS)),\
+	$(if $(strip $(SYNTH_TOPS)),$(if $(filter $(lastword $(subst -, ,$(line))),$(SYNTH_TOPS)),synth-$(line)),synth-$(line))))
+synth_boxes = $(shell awk -v build=$(1) -v top=$(2) '$$1 == build && $$2 == top { \
+	for (i = 5; i <= NF; i++) if ($$i !~ /=/) print $$i }' syn/synth_runs.txt)
+$(foreach run,$(SYNTH_RUNS),$(eval $(run): $(filter $(SYNTH_RUNS),$(addprefix synth-$(word 2,$(subst -, ,$(run)))-,\
+	$(call synth_boxes,$(word 2,$(subst -, ,$(run))),$(word 3,$(subst -, ,$(run))))))))
+SYNTH_FAILED := build/flow/failed_runs
 
 synth:
-	syn/synth.sh $(BUILDS)
+	@mkdir -p build/flow
+	@rm -f $(SYNTH_FAILED)
+	@[ -n "$(strip $(SYNTH_RUNS))" ] || { echo "synth: syn/synth_runs.txt has no run of '$(SYNTH_TOPS)' in '$(BUILDS)'" >&2; exit 1; }
+	@echo "synth: $(words $(SYNTH_RUNS)) runs, $(SYNTH_JOBS) at a time"
+	@$(MAKE) --no-print-directory -Otarget -j$(SYNTH_JOBS) SYNTH_RECORD=$(CURDIR)/$(SYNTH_FAILED) $(SYNTH_RUNS) || \
+	  echo "make of the runs" >>$(SYNTH_FAILED)
+	@if [ -s $(SYNTH_FAILED) ]; then echo "synth: failed: $$(tr '\n' ' ' <$(SYNTH_FAILED))" >&2; exit 1; fi
+
+# One run; inside make synth a failure is recorded, so that the levels above still run and report
+$(addprefix synth-,$(SYNTH_LINES)): synth-%:
+	@began=$$(date +%s); \
+	SYNTH_TOPS=$(lastword $(subst -, ,$*)) syn/synth.sh $(firstword $(subst -, ,$*)); status=$$?; \
+	echo "synth-$*: $$(( $$(date +%s) - began )) s"; \
+	[ $$status -eq 0 ] || { [ -n "$(SYNTH_RECORD)" ] && echo "$*" >>"$(SYNTH_RECORD)"; }
+
+# make pnr lays out every entry of syn/pnr_units.txt (build and unit) with syn/pnr.sh, flattened and in a
+# folder of its own (build/pnr/<unit>_<build>), apart from the hierarchical runs of make synth in
+# build/flow. PNR_UNITS selects entries (unit for the large build, unit:build for another). Layouts run
+# PNR_JOBS at a time, one per 12 GB of free memory by default, because a detailed route of 40,000 cells
+# peaks near 13 GB, and share the cores. A unit of PNR_WHOLE runs alone on every core.
+# The hold repair after the clock tree and after global routing aims at 20 ps of hold slack, because
+# the detailed route's wires to the macros' clock pins still move the fast corner's hold by several ps.
+PNR_ENTRIES := $(shell awk '$$1 !~ /^\#/ && NF >= 2 { print $$2 ($$1 == "large" ? "" : ":" $$1) }' syn/pnr_units.txt)
+PNR_UNITS ?= $(PNR_ENTRIES)
+PNR_JOBS ?= $(shell awk '/^MemAvailable/ { n = int($$2 / 12582912); print n < 1 ? 1 : n }' /proc/meminfo)
+PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n < 1 ? 1 : n )))
+PNR_WHOLE ?= irb_dma:large irb_harq:reduced
+PNR_FAILED := build/pnr/failed_units
+pnr_name = $(subst :,-,$(1))
 
 pnr:
-	status=0; for entry in $(PNR_UNITS); do \
-	  unit=$${entry%%:*}; build=large; case $$entry in *:*) build=$${entry#*:};; esac; \
-	  if $(PNR_FLOW) syn/flow.sh $$unit $$build finish && \
-	    $(PNR_FLOW) RUN_SCRIPT=$$PWD/syn/corners.tcl RUN_LOG_NAME_STEM=corners syn/flow.sh $$unit $$build run; then \
-	    python3 syn/check_flow.py build/pnr/$${unit}_$$build $${unit}_$$build finish || status=1; \
-	  else \
-	    echo "pnr: flow failed on $$entry" >&2; status=1; \
-	  fi; \
-	done; exit $$status
+	@mkdir -p build/pnr
+	@rm -f $(PNR_FAILED)
+	@[ -n "$(strip $(PNR_UNITS))" ] || { echo "pnr: no unit selected" >&2; exit 1; }
+	@for entry in $(PNR_UNITS); do \
+	  echo " $(PNR_ENTRIES) " | grep -q " $$entry " || { echo "pnr: $$entry is not in syn/pnr_units.txt" >&2; exit 1; }; \
+	done
+	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	@$(MAKE) --no-print-directory -Otarget -j$(PNR_JOBS) PNR_RECORD=$(CURDIR)/$(PNR_FAILED) \
+	  $(addprefix pnr-,$(call pnr_name,$(PNR_UNITS))) || echo "make of the layouts" >>$(PNR_FAILED)
+	@if [ -s $(PNR_FAILED) ]; then echo "pnr: failed: $$(tr '\n' ' ' <$(PNR_FAILED))" >&2; exit 1; fi
+
+# One layout, pnr-<unit> for the large build or pnr-<unit>-<build>
+pnr-%:
+	@entry=$*; unit=$${entry%%-*}; build=large; case $$entry in *-*) build=$${entry#*-};; esac; \
+	PNR_CORES=$(PNR_CORES) PNR_WHOLE="$(PNR_WHOLE)" syn/pnr.sh $$unit $$build || \
+	  { [ -n "$(PNR_RECORD)" ] && echo "$$unit:$$build" >>"$(PNR_RECORD)"; }
 
 # Gate-level simulation in Icarus of the large build's unit netlists, outside CI (dv/gls/run.py).
 # Each netlist is first brought up to date through the flow of make pnr and in its folders (build/pnr),

@@ -116,17 +116,21 @@ def main():
     failures = []
 
     if stage == "floorplan":
+        # Cells and area of the floorplan, slacks after the hold repair of syn/paths.tcl
         metrics = load(nick, logs / "2_1_floorplan.json")
         cells = int(figure(nick, metrics, "floorplan__design__instance__count", stage))
         area = figure(nick, metrics, "floorplan__design__instance__area", stage)
-        setup = figure(nick, metrics, "floorplan__timing__setup__ws", stage)
-        hold = figure(nick, metrics, "floorplan__timing__hold__ws", stage)
-        print(f"{nick} {stage}: {cells} cells, {area:.1f} um2, setup slack {setup:.1f} ps, "
-              f"hold slack {hold:.1f} ps, {args.signoff} sign-off, floor {floor:.0f} ps{hold_note(args.signoff)}")
-        if setup < floor:
-            failures.append(f"setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
-        if hold < 0 and args.signoff in HOLD_HERE:
-            failures.append(f"hold slack {hold:.1f} ps")
+        path = work / "paths.log"
+        slacks = corner_slacks(nick, path, read_lines(nick, path))
+        line = f"{nick} {stage}: {cells} cells, {area:.1f} um2"
+        for corner in CORNERS:
+            setup, hold = slacks[corner]
+            line += f", {corner} setup {setup:.1f} ps hold {hold:.1f} ps"
+            if setup < floor:
+                failures.append(f"{corner} setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
+            if hold < 0 and args.signoff in HOLD_HERE:
+                failures.append(f"{corner} hold slack {hold:.1f} ps")
+        print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps{hold_note(args.signoff)}")
 
     elif stage == "netlist":
         path = work / "paths.log"

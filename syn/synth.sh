@@ -6,7 +6,7 @@ root=$PWD
 builds=("$@")
 [ ${#builds[@]} -gt 0 ] || builds=(small large)
 [ -n "${FLOW_HOME:-}" ] || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-for tool in sta slang python3; do
+for tool in sta slang yosys python3; do
   command -v "$tool" >/dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 fail=0
@@ -78,6 +78,35 @@ model_current() {
   done
 }
 
+# Yosys elaborations of one unit in two builds, compared as written
+same_netlist() {
+  local unit=$1 first=$2 second=$3 build model models=""
+  for model in rtl/models/*.sv; do models="$models --blackboxed-module $(basename "$model" .sv)"; done
+  mkdir -p build/flow/same
+  for build in "$first" "$second"; do
+    yosys -q -p "read_slang -D SYNTHESIS --ignore-assertions $models -f rtl/irb_$build.f --top $unit; \
+        hierarchy -top $unit; proc; flatten; opt_clean; write_verilog -noattr build/flow/same/${unit}_$build.v" \
+        >/dev/null 2>&1 || { echo "synth: yosys failed to elaborate $unit ($build)" >&2; return 1; }
+  done
+  cmp -s "build/flow/same/${unit}_$first.v" "build/flow/same/${unit}_$second.v"
+}
+
+# A run signed off on layout needs a layout in make pnr, of its own build or of another shipped build
+# in which the unit elaborates to the same netlist (irb_dma reads no build parameter)
+layout_of() {
+  local unit=$1 build=$2 other
+  awk -v unit="$unit" -v build="$build" '$1 !~ /^#/ && $1 == build && $2 == unit { found = 1 } END { exit !found }' \
+    syn/pnr_units.txt && return 0
+  for other in $(awk -v unit="$unit" '$1 !~ /^#/ && $2 == unit && $1 != "reduced" { print $1 }' syn/pnr_units.txt); do
+    if same_netlist "$unit" "$build" "$other"; then
+      echo "synth: ${unit}_$build is signed off on the layout of ${unit}_$other, the same netlist"
+      return 0
+    fi
+  done
+  echo "synth: ${unit}_$build is signed off on layout, and syn/pnr_units.txt lays out no build of it with the same netlist" >&2
+  return 1
+}
+
 while read -r build top signoff flow rest; do
   case "$build" in ''|'#'*) continue ;; esac
   nick="${top}_${build}"
@@ -87,7 +116,7 @@ while read -r build top signoff flow rest; do
     case "$item" in *=*) params+=("$item") ;; *) boxes+=("$item") ;; esac
   done
   case "$signoff" in synth|layout) ;; *) echo "synth: $nick has no sign-off kind (synth or layout)" >&2; fail=1; continue ;; esac
-  case "$flow:${#boxes[@]}" in hier:0|flat:*) ;; *) echo "synth: $nick has flow '$flow' with black boxes '${boxes[*]}'" >&2; fail=1; continue ;; esac
+  case "$flow:${#boxes[@]}" in hier:0|plan:0|flat:*) ;; *) echo "synth: $nick has flow '$flow' with black boxes '${boxes[*]}'" >&2; fail=1; continue ;; esac
 
   # Each black box of a flat run is the model of a run above, and must match its parameters
   box_specs=()
@@ -102,6 +131,7 @@ while read -r build top signoff flow rest; do
   [[ " ${builds[*]} " == *" $build "* ]] || continue
   [ -z "${SYNTH_TOPS:-}" ] || [[ " $SYNTH_TOPS " == *" $top "* ]] || continue
   runs_made="$runs_made $nick"
+  [ "$signoff" != layout ] || layout_of "$top" "$build" || fail=1
   if [ -n "$missing" ]; then
     echo "synth: $nick reads the models of$missing, which have no run above it in syn/synth_runs.txt" >&2
     fail=1
@@ -131,7 +161,7 @@ while read -r build top signoff flow rest; do
   model_stem=""
   [ -z "${modeled[$nick]:-}" ] || model_stem="$root/$work/model"
 
-  if [ "$flow" = hier ]; then
+  if [ "$flow" != flat ]; then
     if ! syn/flow.sh "$top" "$build" "$results/2_1_floorplan.odb" </dev/null >"$work/flow.log" 2>&1; then
       echo "synth: flow failed on $nick, see $work/flow.log" >&2
       fail=1
