@@ -271,7 +271,7 @@ PNR_ENTRIES := $(shell awk '$$1 !~ /^\#/ && NF >= 2 { print $$2 ($$1 == "large" 
 PNR_UNITS ?= $(PNR_ENTRIES)
 PNR_JOBS ?= $(shell awk '/^MemAvailable/ { n = int($$2 / 12582912); print n < 1 ? 1 : n }' /proc/meminfo)
 PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n < 1 ? 1 : n )))
-PNR_WHOLE ?= irb_dma:large irb_harq:reduced
+PNR_WHOLE ?= irb_dma:large irb_harq:reduced irb_sched:reduced
 PNR_FAILED := build/pnr/failed_units
 pnr_name = $(subst :,-,$(1))
 
