@@ -1403,7 +1403,10 @@ Synthesis and timing
 --------------------
 
 We synthesize with the OpenROAD flow scripts for ASAP7 (``$FLOW_HOME``) and the slang front end, on one clock at 450 MHz (2,222 ps), and time every run before placement at the slow (WC) and the fast (BC) corner.
-``make synth`` (``syn/synth.sh``) takes the runs of ``syn/synth_runs.txt`` in their order, and ``SYNTH_TOPS`` limits it to the tops named there (for example ``make synth BUILDS=large SYNTH_TOPS=irb_out``).
+``make synth`` runs every line of ``syn/synth_runs.txt`` as a make job of its own (``make synth-large-irb_out`` runs one), ``SYNTH_JOBS`` at a time, each through ``syn/synth.sh`` and the flow on two cores, and a level starts after the runs of its black boxes.
+``SYNTH_JOBS`` defaults to one job per two cores and per 5 GB of free memory, so an eight-core machine with 24 GB runs four at a time.
+``BUILDS`` and ``SYNTH_TOPS`` limit it to the builds and tops named (for example ``make synth BUILDS=large SYNTH_TOPS=irb_out``).
+A failed run does not stop the others, and the target fails at the end and names every failed run.
 There are no wires and no clock tree at this point, so the slack bounds the logic depth of a stage and nothing more.
 No timing exception is set, so the reset input is timed like every other input, and in a level run each unit model's reset gets a buffer of its own (see below).
 
@@ -1416,6 +1419,7 @@ A line of ``syn/synth_runs.txt`` gives the build, the top, what the run is signe
 Flow   Synthesis                                        Timing
 =====  ===============================================  ====================================================
 hier   every module kept as its own hierarchy           by the flow at the floorplan (``syn/paths.tcl``)
+plan   flattened                                        by the flow at the floorplan (``syn/paths.tcl``)
 flat   flattened, the listed modules as black boxes     OpenSTA on the netlist (``syn/sta_netlist.tcl``)
 =====  ===============================================  ====================================================
 
@@ -1424,7 +1428,14 @@ irb_sched and the small build's units are flattened too, because that is much fa
 On a machine shared with several layouts, the Yosys step of the small units took from 37 s (irb_vnu_back) to 16 minutes (irb_dec) in ``make synth BUILDS=small``.
 On one netlist the two timings agree: irb_out's hierarchical netlist gives +500.9 ps of setup and +26.1 ps of hold slack both at the floorplan and in OpenSTA.
 Note that the two flows do not time the same netlist.
-A hierarchical run is timed at the floorplan, after the flow's own setup repair there (gate sizing, pin and threshold-voltage swaps and buffer removal, ``$FLOW_HOME/scripts/floorplan.tcl``), while a flat run, and so every level, is timed on the netlist as Yosys and ABC left it, with no repair.
+A hierarchical run is timed at the floorplan, after the flow's own setup repair there (gate sizing, pin and threshold-voltage swaps and buffer removal, ``$FLOW_HOME/scripts/floorplan.tcl``) and after its hold repair (``repair_timing -hold`` in ``syn/paths.tcl``), while a flat run, and so every level, is timed on the netlist as Yosys and ABC left it, with no repair.
+
+The hold repair is there for one kind of path.
+Every flip-flop of the ASAP7 netlist is a DFFHQx4, whose clock-to-output time at BC is 48 ps, and a register-file macro's address and write-data pins have a Liberty hold time of 50 ps, so a flip-flop that drives such a pin with no logic between fails hold by 2 ps with ideal clocks.
+Every layout mends such a path after the clock tree, and the floorplan runs now mend it the same way, with buffers that stay in the timed netlist and its models.
+The repair inserts no buffer where hold is met, so it changes no other run.
+The small build's irb_code has such a path (its span unit's issue RAM takes its write address from ``s3_pos_r``) and runs flattened but timed at the floorplan (``plan``), where the repair inserts 8 buffers and leaves +7.5 ps of hold slack at BC.
+The small build's irb_dma has such a path too (``r2_data_r`` to its receive buffer's write data), and it is the same netlist as the large build's irb_dma, because irb_dma reads no build parameter, so it is signed off on the large build's layout (see Layout).
 
 For every run the script prints the cell count (and the area for a hierarchical run), the worst setup endpoints, and every combinational path from an input port to an output port with the worst slack of each pair of ports (``syn/port_paths.tcl``).
 It fails when the flow, a report or a section of one is missing or does not parse, and ``syn/check_flow.py`` fails the run on setup slack below its floor, on a run that gives no setup or no hold figure, and, for a run signed off on synthesis, on negative hold slack at either corner.
@@ -1450,10 +1461,10 @@ In a level run the constraint's driving cell would drive the reset pins of all u
 Results
 ~~~~~~~
 
-The table gives one pass of ``make synth`` over every run of both builds, on the current RTL and constraint.
-The runs were started in parallel streams with ``BUILDS`` and ``SYNTH_TOPS``, and each level was run after its units and checked their models as current for the sources it reads (``syn/unit_sources.py``).
-Every run keeps its floor except two of the small build, which is signed off on synthesis: irb_code and irb_dma fail on -2.0 and -2.3 ps of hold slack at BC (README, Known issues).
-The figure is the WC setup slack, and the note gives any negative hold slack.
+The table gives one plain ``make synth`` (with ``SYNTH_JOBS=2``) on a clean clone of the current RTL and constraint, which passed every run of both builds in 15,392 s (4.3 hours) on an eight-core machine shared with layouts and CI.
+Its longest run was the large irb_dec (7,310 s), ahead of the large irb_core and irb_top, and no flow step of any run took more than 2.7 GB (the large irb_cnu's floorplan).
+Every unit's setup slack is the one the runs gave before the configuration knobs of the reduced build, whose netlists are the same (see Layout).
+The figure is the WC setup slack, and the note gives what each run is signed off on.
 
 ==================  ===============  ===============  ==================================================
 Run                 Large build      Small build      Note
@@ -1466,9 +1477,9 @@ irb_ecn             +788.7 ps                         signed off on layout
 irb_prep            +1,160.6 ps                       signed off on layout
 irb_sched           +528.3 ps        +615.0 ps        flattened
 irb_dec             +852.4 ps        +825.7 ps
-irb_dma             +515.7 ps        +527.8 ps        large signed off on layout, hold -2.3 ps in both
+irb_dma             +515.7 ps        +527.8 ps        both signed off on the large layout
 irb_enc             +622.9 ps        +641.5 ps        small signed off on layout
-irb_code            +579.2 ps        +637.6 ps        small hold -2.0 ps
+irb_code            +579.2 ps        +637.6 ps        small timed at the floorplan
 irb_out             +668.9 ps        +606.0 ps        large signed off on layout
 irb_host            +553.2 ps        +634.3 ps
 irb_harq            +511.8 ps        +567.4 ps
@@ -1477,8 +1488,8 @@ irb_core            +537.5 ps        +549.9 ps        level
 irb_top             +551.3 ps        +585.1 ps        level
 ==================  ===============  ===============  ==================================================
 
-Both hold failures are a flip-flop that drives a register-file macro's pin with no logic between them: the flip-flop's clock-to-output at BC is 48 ps and the macro's Liberty hold time is 50 ps, with ideal clocks.
-The hold repair after the clock tree mends exactly such a path in a layout, and the large irb_dma's layout has 558 hold buffers from it, but the small irb_code is beyond what this machine lays out and the small irb_dma was not laid out, so the two runs stay failed.
+The hold repair of the floorplan runs inserts 8 buffers in the small irb_code, which now has +7.5 ps of hold slack at BC, inserts 128 in the large irb_dma, which goes from -2.3 to +1.4 ps, and finds no hold violation in any other floorplan run.
+The small irb_dma, timed on its netlist, still prints -2.3 ps at BC, which its layout sign-off does not count, because the layout of the same netlist repairs it (+1.9 ps at BC).
 
 Before its lanes read on registers of their own, the large irb_pipe level had +305.9 ps, on one BUFx2 that drove the write enables of all 56 edge-RAM macros and every lane's address multiplexer, because every lane's read took the same tap of the issue delay line and synthesis merged the lanes' enables (design review row 42).
 Each lane now reads on a register of its own (Row timing).
@@ -1552,10 +1563,10 @@ irb_dec             342,480  37,003     +808.4 ps    +2.6 ps     decision store 
 Before the change, 73 % of irb_dma's area was its flip-flop buffers (``irb_ram_ff``), and after its engines were widened 81 % of irb_harq's area was the flip-flop arrays of its two engines (45 % in flip-flops themselves, the rest their write and read multiplexers).
 With the running sums, counts and places in four banks of register-file RAMs per engine, irb_harq drops to 22,724 um2, 26 % of it flip-flops, and its largest part is now the two load queues (``irb_harq_load``, 42 %).
 irb_dma drops to 8,214 um2 (36 % flip-flops) with its buffers on two 128x64 and eight 32x46 register files, and irb_code grows by 1,412 um2 for the two RAMs of its span computation.
-The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives it with no logic between, timed with ideal clocks before placement. The flow repairs such hold after the clock tree in the large irb_dma's layout, and the small irb_dma, which is not laid out, fails ``make synth`` on it.
+The -2.3 ps of hold slack in irb_dma is a register-file macro's input hold time against a flip-flop that drives it with no logic between, timed with ideal clocks before placement. The flow repairs such hold after the clock tree in irb_dma's layout, and the floorplan runs of ``make synth`` repair it too (see above).
 In irb_host 89 % of the area is the two rings, and their first dispatch stages (``irb_host_pick``) alone are 27 %.
 
-irb_harq and irb_dma are not laid out, so they are held to the 500 ps floor of ``make synth`` (see Slack floor).
+irb_harq and irb_dma were not laid out then, so they were held to the 500 ps floor of ``make synth`` (see Slack floor).
 In the ``RAMs`` rows irb_harq missed it by its stream ready and irb_dma by its write request ready.
 irb_harq formed TREADY from the job's beat count, which it computed from E every cycle (1,116 ps from the clock edge at ``e_r`` to the port), and its core sample write left through the round-robin choice of bank queues (+463.6 ps).
 irb_dma's write request ready came from the round-robin arbiter of its write queue, a path of 553 ps from ``i_wr_req_valid`` to ``o_wr_req_ready`` between two ports.
@@ -1587,7 +1598,7 @@ The ``flat`` row is the flattened run with netlist timing that ``make synth`` no
 Its worst path runs from the urgent go input to the table position output, again between two ports, with 85 ps to spare.
 
 In the ``table`` row the go still came from a flip-flop in irb_core, through the issue and the leave to the launch output, and passed by only 40.9 ps.
-irb_sched is too large to be laid out here, so it is held to the 500 ps floor (see Slack floor).
+irb_sched is too large to be laid out here at full size, so it is held to the 500 ps floor (see Slack floor).
 The go flip-flop of each context is now in irb_sched (see Start and status), so the go path starts inside the unit and its launch and table outputs have 70 % of the period.
 That alone gave +331.7 ps, with the issuer's context register fanning out to both contexts' busy and touched bits on its way to the first-touch output, and with the write-back input reaching the launch and stop outputs through the count of rows in flight (+402.5 ps).
 So the scheduler now also takes its write-backs from its own record, as it already did the columns they free, checks the head row against both contexts and selects the active one last, and decides a launch on the stops of a cycle without an issue, which is all that the wait state sees.
@@ -1620,8 +1631,8 @@ None of these is built.
 Slack floor
 ~~~~~~~~~~~
 
-A unit that is laid out here is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative setup slack.
-The other units and the levels above them are not laid out, and they are signed off on the timing of ``make synth`` alone.
+A unit that is laid out here at its own size is signed off on its routed timing at both corners (see Layout), and its synthesis run must only close with no negative setup slack.
+The other units, whose layouts are at reduced sizes, and the levels above them, which are not laid out, are signed off at full size on the timing of ``make synth``.
 Each of them must close there with at least 500 ps of setup slack and with no negative hold slack at either corner.
 That is about what the laid-out units lost between synthesis and routing at the slow corner, where the wires, the clock tree and its skew add delay that synthesis does not see.
 The floor is an estimate from those losses and not a routed figure.
@@ -1646,8 +1657,8 @@ irb_out's row among them had the port delays on the ideal clock.
 The last four rows are the release RTL with the reference pin, on which irb_vnu_front, irb_chan, irb_out and irb_dma lost 213 to 372 ps.
 The floor applies to a run's worst path, whether it starts and ends at a register or at a port, and whether the run is timed at the floorplan or on its netlist.
 In a level run it also covers every path between two units, timed on their models (see Port-to-port paths).
-The third column of ``syn/synth_runs.txt`` gives each run's sign-off (``synth`` or ``layout``), ``make pnr`` lays out exactly the ``layout`` runs, and ``syn/check_flow.py`` holds the 500 ps (``SYNTH_FLOOR_PS``).
-The runs signed off on synthesis are every level, irb_cnu, irb_chan (too large to route since its QAM growth), irb_dec, irb_sched, irb_host, irb_harq and irb_code in both builds, irb_enc in the large build, and the small build's irb_vnu_front, irb_vnu_back, irb_dma and irb_out, whose large netlists are the ones laid out.
+The third column of ``syn/synth_runs.txt`` gives each run's sign-off (``synth`` or ``layout``), ``syn/synth.sh`` accepts a ``layout`` run only when ``syn/pnr_units.txt`` lays out the unit at that size, and ``syn/check_flow.py`` holds the 500 ps (``SYNTH_FLOOR_PS``).
+The runs signed off on synthesis are every level, irb_cnu, irb_chan, irb_dec, irb_sched, irb_host, irb_harq and irb_code in both builds, irb_enc in the large build, and the small build's irb_vnu_front, irb_vnu_back and irb_out, whose large netlists are the ones laid out.
 
 irb_host fell below the floor on the current RTL, at +250.2 ps, on a path from a slot's valid bit (``i_slot_valid``) through the urgent ring's engine checks, which hold the bulk ring's HARQ offer in the same cycle, and the bulk ring's engine checks to the candidate register of its first dispatch stage (``irb_host_pick``).
 The first stage now picks the next candidate twice, once with the entry being dispatched in this cycle and once without it, and the dispatch decision only selects between the two at the candidate registers.
@@ -1806,15 +1817,56 @@ irb_cnu     297,376             276,666             49,225              56,283
 Layout
 ------
 
-``make pnr`` takes each unit of ``PNR_UNITS`` in the large build, or in the build named after it (``irb_enc:small``), through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report, one unit at a time.
-The layout flattens the unit in synthesis and runs in a folder of its own, ``build/pnr/<unit>_<build>``, apart from the unit's run of ``make synth`` in ``build/flow``, because the flow does not notice a changed setting in a folder it has already run in.
+``make pnr`` lays out every unit of the block, one layout per line of ``syn/pnr_units.txt``, through the same flow, config (``syn/config.mk``) and constraint (``syn/constraint.sdc``) as synthesis, on to placement, the clock tree, routing and the final report.
+Each layout flattens its unit in synthesis and runs in a folder of its own, ``build/pnr/<unit>_<build>``, apart from the unit's run of ``make synth`` in ``build/flow``, because the flow does not notice a changed setting in a folder it has already run in.
 ``make gls`` synthesizes the large build's unit netlists the same way and in the same folders.
-``syn/corners.tcl`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics (``6_final.spef``, without which it fails), and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
-Six units are beyond what this machine routes and are not laid out: irb_cnu (472,016 cells), irb_dec (342,480), irb_harq (169,978), irb_sched (166,055), irb_code (136,349) and irb_host (113,599).
-Even the small build has them at 80,000 to 143,000 cells (the unit runs of ``make gls-top-small``), so no shipped size brings them under 60,000 cells.
-They are signed off on their synthesis slack in the large build (+818.7, +852.4, +511.8, +528.3, +579.2 and +553.3 ps, see Slack floor and Results), and the levels above the units and the whole top of either build are not laid out either.
-irb_enc is laid out at the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
-The large build's irb_enc is not laid out, so ``make synth`` holds it to the floor of Slack floor.
+``syn/pnr.sh`` then times the routed unit at the slow (WC) and the fast (BC) corner on its extracted parasitics (``syn/corners.tcl``, which fails without ``6_final.spef``), and ``syn/check_flow.py`` fails the unit on a missing report or figure, on negative setup or hold slack at either corner, or on any routing DRC violation.
+The flow itself stops on a net that detailed routing leaves unrouted.
+
+Seven units are laid out at a shipped size: irb_ecn, irb_vnu_front, irb_vnu_back, irb_prep, irb_out and irb_dma of the large build, and irb_enc of the small build, where it has 32,000 cells against 67,500 in the large build, because its encoder and rate matcher are the same logic over narrower fields and fewer rows.
+The other seven have more than 40,000 cells in both shipped builds, up to 472,016 (irb_cnu, large build), which is beyond what this machine routes, so they are laid out at reduced sizes (see Reduced build).
+Each unit's full size in either build is signed off on its ``make synth`` run, with at least 500 ps of setup slack and no negative hold slack at either corner (Slack floor), and a layout signs off only its own size.
+The small build's irb_dma is the large build's netlist (``syn/synth.sh`` compares the two elaborations before it accepts the sign-off), so its layout is the large build's.
+The levels above the units (irb_pipe, irb_core and irb_top) and their own logic, such as irb_code_arb, the sample and posterior stores and the pipelines' RAM wrappers, are timed in ``make synth`` but not laid out.
+
+Layouts run ``PNR_JOBS`` at a time, by default one per 12 GB of free memory, and share the cores (``PNR_CORES``).
+A unit of ``PNR_WHOLE`` (irb_dma and the reduced irb_harq and irb_sched, whose detailed routes need 14 to 19 GB) takes the memory lock of ``syn/pnr.sh`` alone and runs on every core, so it waits until no other layout runs and no other layout starts while it runs.
+``PNR_UNITS`` selects layouts by name (``make pnr PNR_UNITS="irb_out irb_enc:small irb_cnu:reduced"``).
+
+Reduced build
+~~~~~~~~~~~~~
+
+The reduced build (``rtl/irb_reduced.f`` with ``rtl/cfg/irb_cfg_reduced_pkg.sv``) exists for layout alone.
+It keeps the GF(64) logic of the small build and lowers the sizes that set most of the large units' area.
+The knobs are constants of the configuration package that the other packages and units read, and the shipped builds hold each at the value the block had as a fixed constant, so both shipped builds elaborate to the same netlists as before the knobs (Yosys elaborations of every unit and level of both builds, compared byte by byte).
+
+Its code sizes are those of a short GF(64) code on two pipelines (N_MAX 48, M_MAX 24, E_MAX 96, DC_MAX 4, DV_MAX 2 and BANK_DEPTH 16), and the knobs below are lowered with them.
+
+==========================  =======  =======  ==================================================================
+Knob                        Shipped  Reduced  What it sizes
+==========================  =======  =======  ==================================================================
+LIST_CAP_GF64, _GF256       16, 24   4, 6     list cap n_m, so the lists of every unit that carries them
+PATTERN_SUM_W               16       7        flip-pattern sums of the channel generator
+COUNT_LIMIT                 15       3        receive counts with channel constants (irb_code, irb_prep, irb_harq)
+RAM_FF_BITS_MAX             4,096    2,048    largest array kept in flip-flops, so irb_code's row tables stay macros
+JOB_WINDOW                  8        2        job window of each host ring
+DECODE_FIFO_DEPTH           4        2        irb_host_dec's status and output index FIFOs
+DOORBELL_LOG_DEPTH          16       4        doorbell log of each ring
+PENDING_LOADS               4        2        table loads held by irb_host_loads
+STREAM_QUEUE_DEPTH          4        2        stream jobs queued in the urgent ring
+SEQUENCE_W                  16       8        sequence numbers
+SAMPLE_LANES                3        2        symbols per cycle from irb_harq into the core
+HARQ_ACCUMULATOR_BANK_W     2        1        accumulator banks of each irb_harq engine
+HARQ_WORD_QUEUE_DEPTH       4        2        irb_harq's word queue
+HARQ_BANK_QUEUE_DEPTH       4        2        irb_harq's bank queues
+HARQ_WRITE_BACK_DEPTH       4        2        irb_harq's write-back queue
+==========================  =======  =======  ==================================================================
+
+A reduced unit has every kind of logic of the full-size one, every pipeline stage, port and register kind, and only fewer copies, shallower queues, narrower lists and fewer entries.
+Its critical paths are therefore the same paths as at full size, with the multiplexers and searches that scale with a knob shallower.
+irb_chan's worst paths (the hard-decision distance square and the reciprocal multiply) do not depend on any knob and keep their full width, the check node keeps all six ECNs of row weight 4 with both scalers and the 64-bit flag vectors, and irb_code's row tables are RAM macros as at full size.
+Note that the reduced build is not a working configuration: a row of n_m + 2 = 6 cycles is shorter than the check node's level lag and the channel generator's front, and the pattern sums can wrap, so it is never simulated, and a reduced layout shows only that the unit's kinds of logic place, route and close timing at 450 MHz.
+irb_harq stays at about 50,000 cells even reduced, because each of its two engines carries the 128-bit bus and samples of eight sums, so ``make pnr`` lays it out whole, with the machine's memory to itself.
 
 Port delays
 ~~~~~~~~~~~
@@ -1877,6 +1929,11 @@ irb_enc, small       32,359  4,454     41.6 %       +544.9 ps  +4.6 ps   +710.4 
 irb_enc small (new)  32,723  4,472     41.6 %       +567.7 ps  +30.6 ps  +718.3 ps  +21.5 ps  0    partial   10.3 GB
 irb_dma              57,002  8,900     42.0 %       +277.1 ps  +1.5 ps   +637.4 ps  +8.1 ps   0    30 min    18.9 GB
 irb_dma (new)        57,300  8,928     42.1 %       +230.5 ps  +32.1 ps  +653.1 ps  +1.9 ps   0    partial   18.7 GB
+irb_cnu, reduced     26,231  3,578     41.1 %       +729.7 ps  +30.5 ps  +1,148 ps  +22.0 ps  0    95 min    8.5 GB
+irb_code, reduced    29,157  6,814     41.9 %       +406.0 ps  +44.4 ps  +751.7 ps  +13.5 ps  0    101 min   11.1 GB
+irb_host, reduced    31,272  4,238     42.4 %       +359.1 ps  +45.0 ps  +733.9 ps  +21.6 ps  0    partial   10.0 GB
+irb_chan, reduced    29,090  3,775     40.4 %       +345.9 ps  +57.8 ps  +1,264 ps  +30.7 ps  0    65 min    9.2 GB
+irb_dec, reduced     25,990  3,006     40.6 %       +506.2 ps  +41.5 ps  +1,029 ps  +30.2 ps  0    83 min    9.0 GB
 ===================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
@@ -1890,11 +1947,10 @@ irb_enc's new row is with the 20 ps hold margin, on four cores for its detailed 
 irb_dma's first run reached 16 GB in its detailed routing while a CI run shared the machine, and was stopped by hand when the machine's free memory fell to 1 GB, and its row is the second run, which took the first one's global route and routed it in 17 minutes on six cores, at 18.9 GB.
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).
 
-The rows are those of release 1.0's RTL.
-Since then the QAM change has grown irb_chan to 84,913 cells in the large build, past what this machine routes, and to 55,201 in the small build.
-``make pnr PNR_UNITS=irb_chan:small`` on the QAM RTL (before the last resets) placed it at 40 % utilization and finished the clock tree and global routing, and its detailed routing ended its first pass with 11,206 violations and stood at 11,673 half-way through its second pass after 55 minutes of the flow, at 15.4 GB, when it was stopped to free the memory for the gate-level runs.
-So irb_chan has no layout on the current RTL, and it is signed off on its synthesis slack like the units above.
-The QAM RTL gave irb_prep the QAM constants of every table slot as 5,040 more input bits, and it was not laid out on that RTL.
-With one set of constants per context (see irb_prep) it has 5,869 pins, which ``make pnr PNR_UNITS=irb_prep`` placed one track apart on a die at 40 % (8,424 pin positions).
-Its global route has no overflow and +501.3 ps of setup slack at WC, with the worst path from a lane's receive count to the lane's constants register, but its detailed routing had not ended when these figures were taken, so it has no row above.
-The resets of Registers without reset (test plan) also postdate every row.
+The ``reduced`` rows are the reduced build on the current RTL and constraint, with the hold repair's 20 ps margin, each run by ``make pnr PNR_UNITS=<unit>:reduced`` or by the same steps of ``syn/pnr.sh``, two or three at a time on a machine that also ran ``make synth``.
+irb_cnu ran on two cores, irb_code on three, and irb_chan and irb_dec on four, and the hold repair inserted 344 buffers in irb_code, 127 in irb_host, 23 in irb_chan, 3 in irb_dec and none in irb_cnu.
+irb_host's first detailed route was stopped by the machine's memory limit when three routes ran at once, and its row is the second run, which went on from its global route (65 minutes on three cores, 61 of them detailed routing).
+irb_sched's reduced layout (44,520 cells) closed the clock tree at +376.3 ps and the global route at +342.7 ps of setup and +22.7 ps of hold slack, but its detailed route was stopped by the memory limit at 13.5 GB in the same run, and it has not been run again.
+The reduced irb_harq (51,220 cells after synthesis) has not been laid out, because its detailed route needs the machine to itself for over an hour.
+The earlier layouts (irb_ecn, irb_vnu_front, irb_vnu_back, irb_prep, irb_out, irb_dma and the small irb_enc) were not run again after the configuration knobs, which leave those units' netlists unchanged (see Reduced build).
+The resets of Registers without reset (test plan) postdate irb_vnu_front's and irb_chan's release 1.0 rows, and irb_chan's current layout is its reduced row.

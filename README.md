@@ -37,6 +37,8 @@ irb_top holds irb_dma and the wiring of its clients, and groups the other units 
 | row pipelines | 2 | 4 |
 | file list | `rtl/irb_small.f` | `rtl/irb_large.f` |
 
+A third file list, `rtl/irb_reduced.f`, sizes the units for layout only and is never simulated (`doc/architecture.rst`, Reduced build).
+
 The design is described in `doc/architecture.rst` (arithmetic, timing and unit contracts) and `doc/interface.rst` (ports, registers, descriptors and records).
 `doc/design_review.rst` keeps the faults found in the plan and how each is covered.
 Software sees the block through `sw/irb_regs.h`.
@@ -97,7 +99,8 @@ Outside CI:
 * `make codes` regenerates the code tables in `dv/codes` and prints their iteration costs.
 * `make accuracy` measures the decoding accuracy against the floating-point QSPA (`dv/accuracy/run.py`, a compiled kernel that `dv/model/tests/test_kernel.py` holds bit-identical to the model).
 * `make accuracy-qam` measures the FER 1e-2 crossings of the model and of a floating-point QSPA with exact symbol likelihoods for C64[142,71] on 64-QAM and C256[106,53] on 16-QAM, as figures without a target (`dv/accuracy/run.py --qam`; the channel lists come from the Python model and the rest of the decoder from the kernel).
-* `make synth` synthesizes and times the runs of `syn/synth_runs.txt` in their order through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, and fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack of a run signed off on synthesis (a unit signed off on its layout prints its hold there and is held to it by `make pnr`), on a missing figure or on a black box, with each level timed on its units' timing models (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing). `make pnr` lays out the units that `syn/synth_runs.txt` signs off on layout one by one, flattened and in folders of their own (`build/pnr/<unit>_<build>`), times each at both corners on its extracted parasitics (`syn/corners.tcl`, which fails a layout that has none) and checks every report (`syn/check_flow.py`).
+* `make synth` synthesizes and times every run of `syn/synth_runs.txt` through the OpenROAD flow for ASAP7 from `$FLOW_HOME`, at both corners, each run a make job of its own (`make synth-small-irb_code` runs one), `SYNTH_JOBS` at a time (one per two cores and per 5 GB of free memory by default), with each level after the runs of its black boxes and timed on their timing models. It fails a run below its sign-off floor (500 ps of setup slack for a unit or level signed off on synthesis, 0 ps for a unit signed off on its layout), on negative hold slack at either corner of a run signed off on synthesis (a unit signed off on its layout prints its hold there and is held to it by `make pnr`), on a missing figure or on a black box (`syn/check_flow.py`, `doc/architecture.rst`, Synthesis and timing), goes on with the other runs, and names every failed run at the end.
+* `make pnr` lays out every unit of the block, one line of `syn/pnr_units.txt` each, flattened and in a folder of its own (`build/pnr/<unit>_<build>`), times each at both corners on its extracted parasitics (`syn/corners.tcl`, which fails a layout that has none) and checks every report (`syn/pnr.sh`, `syn/check_flow.py`). Seven units are laid out at a shipped size. irb_cnu, irb_chan, irb_sched, irb_dec, irb_host, irb_harq and irb_code have more than 40,000 cells in both builds and are laid out from the layout-only reduced build (`rtl/irb_reduced.f`), with shorter lists, fewer entries and shallower queues but the same logic, while `make synth` signs off their full sizes (`doc/architecture.rst`, Layout). Layouts run `PNR_JOBS` at a time (one per 12 GB of free memory by default), and those of `PNR_WHOLE` (irb_dma and the reduced irb_harq and irb_sched) alone on every core.
 * `make mutants-all` also runs the mutant rows caught by decoder-core and top-level tests, and writes each row's result and the tests that caught it to `build/mutants/results.csv`.
 * `make mutants-known` runs the known survivors of `dv/mutants/known.txt`, which the other mutant runs leave out, and fails while they survive. The list is empty today, and the target says so and passes.
 
@@ -138,12 +141,13 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | 32,723 cells, 4,472 um2, utilization 41.6 %, 0 DRC, 266 hold buffers; WC setup +567.7 ps, hold +30.6 ps; BC setup +718.3 ps, hold +21.5 ps; detailed routing 57 min on four cores, 10.3 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
 | irb_dma (large build) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | 57,300 cells, 8,928 um2, utilization 42.1 %, 0 DRC, 566 hold buffers; WC setup +230.5 ps, hold +32.1 ps; BC setup +653.1 ps, hold +1.9 ps; detailed routing 68 min on six cores, 18.7 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
+| irb_cnu, irb_code, irb_host, irb_chan and irb_dec of the reduced build (`rtl/irb_reduced.f`) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | irb_cnu 26,231 cells, WC +729.7 / +30.5 ps, BC +1,147.6 / +22.0 ps; irb_code 29,157 cells, WC +406.0 / +44.4 ps, BC +751.7 / +13.5 ps; irb_host 31,272 cells, WC +359.1 / +45.0 ps, BC +733.9 / +21.6 ps; irb_chan 29,090 cells, WC +345.9 / +57.8 ps, BC +1,264.0 / +30.7 ps; irb_dec 25,990 cells, WC +506.2 / +41.5 ps, BC +1,028.6 / +30.2 ps; each 0 DRC, 8.5 to 11.1 GB, 65 to 101 min on two to four cores | no negative slack | `make pnr PNR_UNITS=irb_cnu:reduced` (and `irb_code:reduced`, `irb_host:reduced`, `irb_chan:reduced`, `irb_dec:reduced`) |
 | irb_vnu_front (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 25,363 cells, 3,241 um2, utilization 41.5 %, 0 DRC; WC setup +253.2 ps, hold +56.5 ps; BC setup +1,067 ps, hold +32.5 ps; 102 min on three cores of a loaded machine | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 20,410 cells, 2,743 um2, utilization 42.5 %, 0 DRC; WC setup +876.4 ps, hold +57.7 ps; BC setup +1,216 ps, hold +33.5 ps; 198 min on two cores of a machine loaded at 15 to 27, 6.5 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz on the current RTL and constraint, pins one track apart on a die at 40 %: setup and hold slack at WC and BC on extracted parasitics | 33,752 cells, 4,727 um2, utilization 45.6 %, 0 DRC; WC setup +577.7 ps, hold +50.1 ps; BC setup +1,042 ps, hold +30.3 ps; its first detailed routing was stopped by the machine's memory limit and the second went on from the global route | no negative slack | `make pnr PNR_UNITS=irb_prep` |
 | irb_ecn (large build, BANKS 2) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 14,534 cells, 1,745 um2, utilization 43.2 %, 0 DRC; WC setup +640.9 ps, hold +70.0 ps; BC setup +1,132 ps, hold +34.8 ps; 190 min on two cores of a machine loaded at 15 to 27, 6.3 GB | no negative slack | `make pnr PNR_UNITS=irb_ecn` |
-| Units of the large build on the current RTL and constraint, before placement, at WC (one `make synth` pass over both builds) | irb_cnu +818.7 ps, irb_chan +633.9, irb_vnu_front +619.8, irb_vnu_back +1,186.9, irb_ecn +788.7, irb_prep +1,160.6, irb_dma +515.7 (hold -2.3 ps before the clock tree, signed off on layout), irb_enc +622.9, irb_out +668.9, irb_sched +528.3 (flattened), irb_dec +852.4, irb_code +579.2, irb_host +553.2, irb_harq +511.8; no negative hold slack in a run signed off on synthesis | 500 ps (synthesis sign-off), no negative setup slack (layout sign-off) | `make synth` |
-| Units of the small build, same pass, netlist timing at WC (hold at BC where negative) | irb_cnu +782.6 ps, irb_chan +823.1, irb_vnu_front +1,171.9, irb_vnu_back +1,323.1, irb_sched +615.0, irb_dec +825.7, irb_host +634.3, irb_harq +567.4, irb_code +637.6 (hold -2.0 ps), irb_dma +527.8 (hold -2.3 ps), irb_enc +641.5 (signed off on layout), irb_out +606.0 | 500 ps, no negative hold slack | `make synth` |
+| Units of the large build on the current RTL and constraint, before placement, at WC (one plain `make synth` over both builds on a clean clone, every run passed) | irb_cnu +818.7 ps, irb_chan +633.9, irb_vnu_front +619.8, irb_vnu_back +1,186.9, irb_ecn +788.7, irb_prep +1,160.6, irb_dma +515.7 (signed off on layout, hold +1.4 ps after the floorplan's hold repair), irb_enc +622.9, irb_out +668.9, irb_sched +528.3 (flattened), irb_dec +852.4, irb_code +579.2, irb_host +553.2, irb_harq +511.8; no negative hold slack in a run signed off on synthesis | 500 ps (synthesis sign-off), no negative setup slack (layout sign-off) | `make synth` |
+| Units of the small build, same pass, netlist timing at WC (irb_code timed at the floorplan) | irb_cnu +782.6 ps, irb_chan +823.1, irb_vnu_front +1,171.9, irb_vnu_back +1,323.1, irb_sched +615.0, irb_dec +825.7, irb_host +634.3, irb_harq +567.4, irb_code +637.6 (hold +7.5 ps at BC after the floorplan's hold repair), irb_dma +527.8 (the large build's netlist, signed off on its layout), irb_enc +641.5 (signed off on layout), irb_out +606.0 | 500 ps, no negative hold slack | `make synth` |
 | Levels on their units' timing models, same pass, netlist timing at WC | small irb_pipe +1,005.3 ps, irb_core +549.9, irb_top +585.1; large irb_pipe +859.5, irb_core +537.5, irb_top +551.3; hold +7.6 ps or more at both corners | 500 ps, no negative hold slack | `make synth` |
 | Deadline cut of a decode behind the previous job of its context, deadline 1 to 500 cycles after that job's stop, both rings | STOP_TS at most the deadline at every point, cut in the cycle after the go, urgent END_TS 21 cycles after the cut (small build); a deadline by the go ends with DEADLINE_PASSED at the deadline | no deadline overrun by more than the 64-cycle output | `make top` (`test_deadline_cut.py`, figures in `build/measure/top_deadline_cut_<ring>_<build>.txt`) |
 | Coverage: procedural lines, branch arms, cover points, CI's groups of each build (no large decoder-core group), release 1.1 | small 98.8 %, 99.1 %, 54 of 54; large 98.1 %, 98.8 %, 58 of 58 | 90 %, 90 %, all | `make check` (`make coverage-ci-small`, `coverage-ci-large`) |
@@ -152,14 +156,14 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass on the current RTL (2,095 s with one unit at a time) | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass on the current RTL (build 1,065 s) | | `make gls-top` |
 
-The layout row of irb_chan is a run on release 1.0's RTL and its constraint, and the others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). Since release 1.0 irb_chan has changed for QAM and for the resets of Registers without reset (`doc/test_plan.rst`).
+The layout row of irb_chan at full size is a run on release 1.0's RTL and its constraint, and its current layout is the reduced one. The others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). The layouts at shipped sizes were not run again after the configuration knobs of the reduced build, which leave every netlist of both shipped builds unchanged (Yosys elaborations of every unit and level compared byte by byte). Of the reduced layouts, irb_sched's detailed route was stopped by the machine's memory limit after its global route had closed at +342.7 ps, and irb_harq's has not been run (Known issues).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures are timed before placement with no wires, at the floorplan after the flow's setup repair for a hierarchical run and on the netlist as synthesized for a flat run (`doc/architecture.rst`, Synthesis and timing), so they only bound the logic depth.
 
-CI time on the current RTL: `.ci/run` on a clean clone (2aa7083) with an empty HOME, on the eight-core development machine with no other work, passed in 2,193 s (37 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 342 s (55 killed, 5 proved). It was not run pinned to two cores.
+CI time on the current RTL: `.ci/run` on a clean clone (839c3d3) with an empty HOME, on the eight-core development machine while `make synth` ran its last levels, passed in 1,937 s (32 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 262 s (55 killed, 5 proved). Only documents changed after that commit. It was not run pinned to two cores.
 
 CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run took 3,973 s in all, with mutants-ci 547 s (55 killed, 2 waived, the three known survivors left out), so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
 
@@ -218,7 +222,7 @@ Every BPSK test of release 1.0 passes unchanged, and the QAM tests run every fie
 The release also resets every register that some event clears without a reset (`doc/test_plan.rst`, Registers without reset), runs CI's test groups once on coverage models with the coverage thresholds in `make check`, and draws twenty mutant rows over the logic added since release 1.0's timing work, of which sixteen are killed and four are proved equivalent (`make equiv`).
 The README's known issues are one line each, with the detail in the documents they name.
 
-The release checks do not all pass on this RTL, so 1.1 is not tagged. `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`). `make synth` fails on the hold slack of the small build's irb_code and irb_dma before placement, and irb_chan, now 84,285 cells, is not laid out (`make pnr`). Every other run of `make synth` keeps its floor, and the other layouts pass on the current RTL and constraint (Measured results, Known issues).
+The release checks do not all pass on this RTL, so 1.1 is not tagged. `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`). A plain `make synth` on a clean clone passes every run of both builds. `make pnr` has not passed as a whole: its layouts at shipped sizes and five of its seven reduced layouts pass, but the reduced irb_sched's detailed route was stopped by the machine's memory limit and the reduced irb_harq has not been laid out (Measured results, Known issues).
 
 On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
 irb_code registers its row ports, so no path crosses it from the scheduler's table request, and its pass acknowledge depends only on the pass request and on flip-flops (row 39).
@@ -226,6 +230,7 @@ irb_host ends a stream job whose last beat is in but whose go has not reached th
 A stream job's last beat counts only while the counter reads at most D + 1, so one accepted later ends with MISSING_PACKET from D + 5 (row 40).
 irb_pipe registers each lane's edge read a cycle ahead (row 42), and irb_out forms its beat ready from each context's own state.
 `make synth` now holds each run to its sign-off floor and, for a run signed off on synthesis, its hold slack at both corners, reads the RAM macros' timing, and times the levels on their units' timing models with a reset buffer per unit, and a level takes a unit's model as current on the sources of that unit alone. Every unit's constraint pairs its hold budgets and sets a driving cell and a load. `make pnr` lays out in folders of its own and repairs hold to a 20 ps margin.
+`make synth` runs every run as a make job of its own, several at a time, and repairs hold at the floorplan before timing it, and `make pnr` lays out every unit, those past 40,000 cells in both builds from the layout-only reduced build, whose sizes the configuration package sets.
 
 
 ### 1.0
@@ -264,14 +269,14 @@ None of these is a data corruption or a hang.
 Each issue is given with its reason, and the documents named hold the details.
 
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`), because the list caps of 16 and 24 that the requirements fix cost more than the target on their own (`doc/architecture.rst`, Decoding accuracy).
-* irb_chan has no layout on the QAM RTL (84,913 cells in the large build; the small build's run, 55,201 cells, was stopped in detailed routing at 11,673 violations for memory), and its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
-* irb_cnu, irb_chan, irb_dec, irb_harq, irb_sched, irb_code, irb_host, the levels above the units and the whole top are not laid out, because they are beyond what this machine routes, so they are signed off on `make synth` alone, with at least 500 ps of setup slack and no negative hold slack at either corner before placement. The other build of each laid-out unit (the large irb_enc, the small irb_vnu_front, irb_vnu_back, irb_dma and irb_out) is signed off the same way, because `make pnr` lays out one build of each (`doc/architecture.rst`, Slack floor and Layout).
+* irb_cnu, irb_chan, irb_sched, irb_dec, irb_host, irb_harq and irb_code are laid out only at the reduced build's sizes (irb_harq at about 51,000 cells), because their shipped sizes, 55,000 to 472,000 cells, are beyond what this machine routes. Their full sizes in both builds are signed off on `make synth` alone, with at least 500 ps of setup slack and no negative hold slack at either corner before placement, and the reduced build is not a working configuration, so it is never simulated and its layouts show only that each unit's kinds of logic close at 450 MHz (`doc/architecture.rst`, Layout).
+* `make pnr` has not been shown to pass as a whole. Of the reduced layouts, irb_cnu, irb_code, irb_host, irb_chan and irb_dec pass, irb_sched's detailed route was stopped by the machine's memory limit when three routes ran at once (after its global route closed at +342.7 ps of setup and +22.7 ps of hold slack), and irb_harq (51,220 cells after synthesis) has not been laid out, because each of the two needs the machine to itself for over an hour. The seven layouts at shipped sizes pass but were not run again after the configuration knobs, which leave their netlists unchanged (`doc/architecture.rst`, Layout).
+* A whole `make pnr` takes many hours on an eight-core machine with 24 GB: a reduced layout of 26,000 to 31,000 cells took 65 to 101 minutes on two to four cores and 8.5 to 11.1 GB, and irb_sched's detailed route reached 14 GB, so the default runs one or two layouts at a time (`PNR_JOBS`) and irb_dma and the reduced irb_harq and irb_sched alone.
+* The levels above the units (irb_pipe, irb_core, irb_top) and their own logic, such as irb_code_arb and the sample and posterior stores, are not laid out, and the other build of each unit laid out at a shipped size (the large irb_enc, the small irb_vnu_front, irb_vnu_back and irb_out) is signed off on `make synth` (`doc/architecture.rst`, Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
-* `make synth` fails on two runs of the small build, which is signed off on synthesis: irb_code and irb_dma have -2.0 and -2.3 ps of hold slack at BC before placement, each on a path from a flip-flop (48 ps from clock to output at BC) straight to a register-file macro's address or data pin, whose Liberty hold time is 50 ps, with ideal clocks. Every other run of both builds keeps its floor (Measured results). Such a path is what the hold repair after the clock tree mends in every layout, but the small irb_code is beyond what this machine lays out, and the small irb_dma's layout was not run, for time and for the machine's memory, so neither is signed off, and no change to the RTL was tried, because the only mend is a delay on the path (`doc/architecture.rst`, Synthesis and timing).
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
 * The top's netlist is simulated for the small build only (`make gls-top-small`), because the large top with all its netlists did not finish building in 26 minutes at 12 GB, so the large units run on their own (`make gls`) and three of them in the RTL top (`make gls-top`, `doc/test_plan.rst`, Gate-level simulation).
 * `make gls-top-small` fails its decode test on the current RTL, as on release 1.1: the small top's netlist leaves a one-cycle reset from X with every control output known, but m_axis_tvalid goes X about 950 ns after the decode starts. A replay of one pipeline's ports on its level netlist traces the first X on a used lane to irb_cnu's ECN output-bank entries that no row has written since reset, which reach irb_vnu_back's posterior through the entries beyond a message's length that it captures before its length qualifier. Whether the RTL can use such a stale entry in silicon or this is X pessimism of the gates is not settled, and capturing those entries as zero in irb_vnu_back, a laid-out unit, is the candidate repair (`doc/test_plan.rst`, The small top's netlist). The target also needs about 7 GB free for its Icarus build (6.2 GB peak).
-* The layout of irb_chan predates the resets of Registers without reset (`doc/architecture.rst`, Layout).
 * The urgent latency targets are checked only in the top-level tests without write back-pressure, because the output target assumes AW, W, B and the output stream free (`top_bench.Bench.check_urgent_targets`).
 * A stream job's deadline is taken two cycles after a memory job's, because its last beat can still be accepted at D + 1 and a queued stream job ends at D + 2 (`doc/interface.rst`, Stream jobs, pinned by `dv/tests/top/test_stream_timing.py`).
 * The channel list floor's clamp at 0 is not covered by a test, because the p and dmax that the loader accepts never reach it.
@@ -283,7 +288,6 @@ Each issue is given with its reason, and the documents named hold the details.
 * The five mutant rows proved equivalent (d1-08, d4-12, d4-05, d4-17 and d4-18) use SymbiYosys miters, while the requirements name eqy or mcy. They are not counted as waived, and counted as waived, as the test plan did before, they would exceed the requirements' limit of two (`doc/test_plan.rst`, Mutants).
 * The model is 0.44 dB from the exact-likelihood QSPA on 64-QAM (C64[142,71], dmax 16) and 0.74 dB on 16-QAM (C256[106,53], dmax 64) (`make accuracy-qam`, no target), and a screen of the 16-QAM dmax down to the least that PARAMS takes found no gain below 64 (`doc/architecture.rst`, Decoding accuracy, QAM).
 * A QAM job from memory takes its samples at about half the engine's rate (a 142-symbol 64-QAM job takes its 19 read beats over 70 cycles), because irb_harq paces its reads so that the urgent start holds from the last read beat (`doc/architecture.rst`, irb_harq, Sample pacing).
-* irb_prep now takes one set of channel constants per context, picked by irb_core at each launch, and its layout on that RTL had not finished when this was written, so its release 1.0 layout is the one given (`doc/architecture.rst`, Layout).
 * The generated weight-8 test code c64_w8_large costs 993 cycles per iteration (`make codes`), close to the 1,000-cycle target, which is set for the C64[378,197] shape only.
 * irb_code parses one image word per cycle, so a table load holds its DMA read slots about four times longer than a full-rate client.
 * Each ring refuses a doorbell write while 16 earlier ones still have entries to request, because it keeps at most 16 sequence numbers (`doc/interface.rst`, Sequence numbers and table loads, `dv/tests/top/test_doorbells.py`).
