@@ -1830,7 +1830,7 @@ The small build's irb_dma is the large build's netlist (``syn/synth.sh`` compare
 The levels above the units (irb_pipe, irb_core and irb_top) and their own logic, such as irb_code_arb, the sample and posterior stores and the pipelines' RAM wrappers, are timed in ``make synth`` but not laid out.
 
 Layouts run ``PNR_JOBS`` at a time, by default one per 12 GB of free memory, and share the cores (``PNR_CORES``).
-A unit of ``PNR_WHOLE`` (irb_dma and the reduced irb_harq and irb_sched, whose detailed routes need 14 to 19 GB) takes the memory lock of ``syn/pnr.sh`` alone and runs on every core, so it waits until no other layout runs and no other layout starts while it runs.
+A unit of ``PNR_WHOLE`` (irb_dma and the reduced irb_harq and irb_sched, whose detailed routes need 15 to 19 GB) takes the memory lock of ``syn/pnr.sh`` alone and runs on every core, so it waits until no other layout runs and no other layout starts while it runs.
 ``PNR_UNITS`` selects layouts by name (``make pnr PNR_UNITS="irb_out irb_enc:small irb_cnu:reduced"``).
 
 Reduced build
@@ -1934,6 +1934,7 @@ irb_code, reduced    29,157  6,814     41.9 %       +406.0 ps  +44.4 ps  +751.7 
 irb_host, reduced    31,272  4,238     42.4 %       +359.1 ps  +45.0 ps  +733.9 ps  +21.6 ps  0    partial   10.0 GB
 irb_chan, reduced    29,090  3,775     40.4 %       +345.9 ps  +57.8 ps  +1,264 ps  +30.7 ps  0    65 min    9.2 GB
 irb_dec, reduced     25,990  3,006     40.6 %       +506.2 ps  +41.5 ps  +1,029 ps  +30.2 ps  0    83 min    9.0 GB
+irb_sched, reduced   44,520  6,245     41.2 %       +377.8 ps  +30.5 ps  +1,019 ps  +21.6 ps  0    partial   15.4 GB
 ===================  ======  ========  ===========  =========  ========  =========  ========  ===  ========  ===========
 
 irb_out was first laid out with the port delays on the ideal clock (33,685 cells, 3,447 of them hold buffers, WC setup +77.5 ps), and its row is now the run with the reference pin on the current RTL, which needs no hold buffers and keeps 333 ps of setup slack at WC.
@@ -1948,9 +1949,9 @@ irb_dma's first run reached 16 GB in its detailed routing while a CI run shared 
 Its -2.3 ps of hold slack before placement is gone after the clock tree and the flow's hold repair (+1.5 ps at WC, +8.1 ps at BC).
 
 The ``reduced`` rows are the reduced build on the current RTL and constraint, with the hold repair's 20 ps margin, each run by ``make pnr PNR_UNITS=<unit>:reduced`` or by the same steps of ``syn/pnr.sh``, two or three at a time on a machine that also ran ``make synth``.
-irb_cnu ran on two cores, irb_code on three, and irb_chan and irb_dec on four, and the hold repair inserted 344 buffers in irb_code, 127 in irb_host, 23 in irb_chan, 3 in irb_dec and none in irb_cnu.
+irb_cnu ran on two cores, irb_code on three, and irb_chan and irb_dec on four, and the hold repair inserted 344 buffers in irb_code, 127 in irb_host, 23 in irb_chan, 7 in irb_sched, 3 in irb_dec and none in irb_cnu.
 irb_host's first detailed route was stopped by the machine's memory limit when three routes ran at once, and its row is the second run, which went on from its global route (65 minutes on three cores, 61 of them detailed routing).
-irb_sched's reduced layout (44,520 cells) closed the clock tree at +376.3 ps and the global route at +342.7 ps of setup and +22.7 ps of hold slack, but its detailed route was stopped by the memory limit at 13.5 GB in the same run, and it has not been run again.
+irb_sched's first detailed route was stopped the same way at 13.5 GB, and its row is the second run, which went on from its global route alone on eight cores (30 minutes, 26 of them detailed routing, at 15.4 GB).
 The reduced irb_harq (51,220 cells after synthesis) has not been laid out, because its detailed route needs the machine to itself for over an hour.
 The earlier layouts (irb_ecn, irb_vnu_front, irb_vnu_back, irb_prep, irb_out, irb_dma and the small irb_enc) were not run again after the configuration knobs, which leave those units' netlists unchanged (see Reduced build).
 The resets of Registers without reset (test plan) postdate irb_vnu_front's and irb_chan's release 1.0 rows, and irb_chan's current layout is its reduced row.

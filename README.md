@@ -141,7 +141,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | irb_chan (large build) placed and routed at 450 MHz, port delays from a register's clock pin: setup and hold slack at WC and BC on extracted parasitics | 30,724 cells, 4,159 um2, utilization 41.0 %, 0 DRC; WC setup +687.9 ps, hold +55.0 ps; BC setup +1,269 ps, hold +33.4 ps; 17 min, 10.1 GB | no negative slack | `make pnr PNR_UNITS=irb_chan` |
 | irb_enc (small build) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | 32,723 cells, 4,472 um2, utilization 41.6 %, 0 DRC, 266 hold buffers; WC setup +567.7 ps, hold +30.6 ps; BC setup +718.3 ps, hold +21.5 ps; detailed routing 57 min on four cores, 10.3 GB | no negative slack | `make pnr PNR_UNITS=irb_enc:small` |
 | irb_dma (large build) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | 57,300 cells, 8,928 um2, utilization 42.1 %, 0 DRC, 566 hold buffers; WC setup +230.5 ps, hold +32.1 ps; BC setup +653.1 ps, hold +1.9 ps; detailed routing 68 min on six cores, 18.7 GB | no negative slack | `make pnr PNR_UNITS=irb_dma` |
-| irb_cnu, irb_code, irb_host, irb_chan and irb_dec of the reduced build (`rtl/irb_reduced.f`) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | irb_cnu 26,231 cells, WC +729.7 / +30.5 ps, BC +1,147.6 / +22.0 ps; irb_code 29,157 cells, WC +406.0 / +44.4 ps, BC +751.7 / +13.5 ps; irb_host 31,272 cells, WC +359.1 / +45.0 ps, BC +733.9 / +21.6 ps; irb_chan 29,090 cells, WC +345.9 / +57.8 ps, BC +1,264.0 / +30.7 ps; irb_dec 25,990 cells, WC +506.2 / +41.5 ps, BC +1,028.6 / +30.2 ps; each 0 DRC, 8.5 to 11.1 GB, 65 to 101 min on two to four cores | no negative slack | `make pnr PNR_UNITS=irb_cnu:reduced` (and `irb_code:reduced`, `irb_host:reduced`, `irb_chan:reduced`, `irb_dec:reduced`) |
+| irb_cnu, irb_code, irb_host, irb_chan, irb_dec and irb_sched of the reduced build (`rtl/irb_reduced.f`) placed and routed at 450 MHz on the current RTL and constraint, hold repaired to 20 ps: setup and hold slack at WC and BC on extracted parasitics | irb_cnu 26,231 cells, WC +729.7 / +30.5 ps, BC +1,147.6 / +22.0 ps; irb_code 29,157 cells, WC +406.0 / +44.4 ps, BC +751.7 / +13.5 ps; irb_host 31,272 cells, WC +359.1 / +45.0 ps, BC +733.9 / +21.6 ps; irb_chan 29,090 cells, WC +345.9 / +57.8 ps, BC +1,264.0 / +30.7 ps; irb_dec 25,990 cells, WC +506.2 / +41.5 ps, BC +1,028.6 / +30.2 ps; irb_sched 44,520 cells, WC +377.8 / +30.5 ps, BC +1,018.7 / +21.6 ps; each 0 DRC, 8.5 to 15.4 GB, 65 to 101 min on two to four cores (irb_sched's route from its global route 30 min on eight) | no negative slack | `make pnr PNR_UNITS=irb_cnu:reduced` (and `irb_code:reduced`, `irb_host:reduced`, `irb_chan:reduced`, `irb_dec:reduced`, `irb_sched:reduced`) |
 | irb_vnu_front (large build) placed and routed at 450 MHz on the current RTL and constraint: setup and hold slack at WC and BC on extracted parasitics | 25,363 cells, 3,241 um2, utilization 41.5 %, 0 DRC; WC setup +253.2 ps, hold +56.5 ps; BC setup +1,067 ps, hold +32.5 ps; 102 min on three cores of a loaded machine | no negative slack | `make pnr PNR_UNITS=irb_vnu_front` |
 | irb_vnu_back (large build) placed and routed at 450 MHz on the current RTL and constraint (paired hold budgets, driving cell and load): setup and hold slack at WC and BC on extracted parasitics | 20,410 cells, 2,743 um2, utilization 42.5 %, 0 DRC; WC setup +876.4 ps, hold +57.7 ps; BC setup +1,216 ps, hold +33.5 ps; 198 min on two cores of a machine loaded at 15 to 27, 6.5 GB | no negative slack | `make pnr PNR_UNITS=irb_vnu_back` |
 | irb_prep (large build) placed and routed at 450 MHz on the current RTL and constraint, pins one track apart on a die at 40 %: setup and hold slack at WC and BC on extracted parasitics | 33,752 cells, 4,727 um2, utilization 45.6 %, 0 DRC; WC setup +577.7 ps, hold +50.1 ps; BC setup +1,042 ps, hold +30.3 ps; its first detailed routing was stopped by the machine's memory limit and the second went on from the global route | no negative slack | `make pnr PNR_UNITS=irb_prep` |
@@ -156,7 +156,7 @@ Figures from the tests and flows named beside them, on this repository as commit
 | Gate-level simulation of seven unit netlists (large build): control outputs known after a one-cycle reset from X, and a unit test on each netlist (irb_chan's with QAM symbols) | all pass on the current RTL (2,095 s with one unit at a time) | | `make gls` |
 | Large top in Verilator with the netlists of irb_out, irb_enc and irb_prep in place of their RTL: control outputs equal under four random starts through reset, six C64[142,71] frames decoded, reset in mid-traffic | all pass on the current RTL (build 1,065 s) | | `make gls-top` |
 
-The layout row of irb_chan at full size is a run on release 1.0's RTL and its constraint, and its current layout is the reduced one. The others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). The layouts at shipped sizes were not run again after the configuration knobs of the reduced build, which leave every netlist of both shipped builds unchanged (Yosys elaborations of every unit and level compared byte by byte). Of the reduced layouts, irb_sched's detailed route was stopped by the machine's memory limit after its global route had closed at +342.7 ps, and irb_harq's has not been run (Known issues).
+The layout row of irb_chan at full size is a run on release 1.0's RTL and its constraint, and its current layout is the reduced one. The others are the current RTL on the current constraint, whose port delays pair their hold budgets and set a driving cell and an output load (`doc/architecture.rst`, Port delays). The layouts at shipped sizes were not run again after the configuration knobs of the reduced build, which leave every netlist of both shipped builds unchanged (Yosys elaborations of every unit and level compared byte by byte). Of the reduced layouts, irb_harq's has not been run (Known issues).
 The iteration costs are also computed by the planner of the code compiler (`make codes`), which gives the same figures.
 The costs are exact: every issue cycle of the decoder-core tests equals the model's planner, including across preemption.
 L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural row order, where every row waits for the one before it, so STOP_TS - START_TS is M L_row.
@@ -222,7 +222,7 @@ Every BPSK test of release 1.0 passes unchanged, and the QAM tests run every fie
 The release also resets every register that some event clears without a reset (`doc/test_plan.rst`, Registers without reset), runs CI's test groups once on coverage models with the coverage thresholds in `make check`, and draws twenty mutant rows over the logic added since release 1.0's timing work, of which sixteen are killed and four are proved equivalent (`make equiv`).
 The README's known issues are one line each, with the detail in the documents they name.
 
-The release checks do not all pass on this RTL, so 1.1 is not tagged. `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`). A plain `make synth` on a clean clone passes every run of both builds. `make pnr` has not passed as a whole: its layouts at shipped sizes and five of its seven reduced layouts pass, but the reduced irb_sched's detailed route was stopped by the machine's memory limit and the reduced irb_harq has not been laid out (Measured results, Known issues).
+The release checks do not all pass on this RTL, so 1.1 is not tagged. `make gls` and `make gls-top` pass, and the small top's netlist leaves reset from X with every control output known, but its decode test fails with m_axis_tvalid at X (`make gls-top-small`). A plain `make synth` on a clean clone passes every run of both builds. `make pnr` has not passed as a whole: its layouts at shipped sizes and six of its seven reduced layouts pass, but the reduced irb_harq has not been laid out (Measured results, Known issues).
 
 On the way to the tag, the scheduler cuts a waiting job on its slot's span from the cycle after its start and on L_row when it has no plan, and irb_host holds a memory job's go back from the cycle before its deadline, so a job whose go comes before its deadline is cut by it (design review row 38, `dv/tests/top/test_deadline_cut.py`).
 irb_code registers its row ports, so no path crosses it from the scheduler's table request, and its pass acknowledge depends only on the pass request and on flip-flops (row 39).
@@ -270,8 +270,8 @@ Each issue is given with its reason, and the documents named hold the details.
 
 * Decoding accuracy misses the 0.3 dB target, at 0.52 dB (C64[142,71]) and 0.83 dB (C256[106,53]) from the QSPA (`make accuracy`), because the list caps of 16 and 24 that the requirements fix cost more than the target on their own (`doc/architecture.rst`, Decoding accuracy).
 * irb_cnu, irb_chan, irb_sched, irb_dec, irb_host, irb_harq and irb_code are laid out only at the reduced build's sizes (irb_harq at about 51,000 cells), because their shipped sizes, 55,000 to 472,000 cells, are beyond what this machine routes. Their full sizes in both builds are signed off on `make synth` alone, with at least 500 ps of setup slack and no negative hold slack at either corner before placement, and the reduced build is not a working configuration, so it is never simulated and its layouts show only that each unit's kinds of logic close at 450 MHz (`doc/architecture.rst`, Layout).
-* `make pnr` has not been shown to pass as a whole. Of the reduced layouts, irb_cnu, irb_code, irb_host, irb_chan and irb_dec pass, irb_sched's detailed route was stopped by the machine's memory limit when three routes ran at once (after its global route closed at +342.7 ps of setup and +22.7 ps of hold slack), and irb_harq (51,220 cells after synthesis) has not been laid out, because each of the two needs the machine to itself for over an hour. The seven layouts at shipped sizes pass but were not run again after the configuration knobs, which leave their netlists unchanged (`doc/architecture.rst`, Layout).
-* A whole `make pnr` takes many hours on an eight-core machine with 24 GB: a reduced layout of 26,000 to 31,000 cells took 65 to 101 minutes on two to four cores and 8.5 to 11.1 GB, and irb_sched's detailed route reached 14 GB, so the default runs one or two layouts at a time (`PNR_JOBS`) and irb_dma and the reduced irb_harq and irb_sched alone.
+* `make pnr` has not been shown to pass as a whole. Of the reduced layouts, irb_cnu, irb_code, irb_host, irb_chan, irb_dec and irb_sched pass, and irb_harq (51,220 cells after synthesis) has not been laid out, because it needs the machine to itself for over an hour and there was no time left for it. The seven layouts at shipped sizes pass but were not run again after the configuration knobs, which leave their netlists unchanged (`doc/architecture.rst`, Layout).
+* A whole `make pnr` takes many hours on an eight-core machine with 24 GB: a reduced layout of 26,000 to 31,000 cells took 65 to 101 minutes on two to four cores and 8.5 to 11.1 GB, and irb_sched's detailed route reached 15.4 GB, so the default runs one or two layouts at a time (`PNR_JOBS`) and irb_dma and the reduced irb_harq and irb_sched alone.
 * The levels above the units (irb_pipe, irb_core, irb_top) and their own logic, such as irb_code_arb and the sample and posterior stores, are not laid out, and the other build of each unit laid out at a shipped size (the large irb_enc, the small irb_vnu_front, irb_vnu_back and irb_out) is signed off on `make synth` (`doc/architecture.rst`, Layout).
 * The whole design has not been synthesized in one run, because that run does not finish here, so the levels above the units are timed on the units' timing models (`doc/architecture.rst`, Synthesis and timing).
 * The top-level bench matches output packets to jobs in ring order (`top_bench.Bench.settle_outputs`), while a stream job that passes one held by a pending load sends its packet first (`doc/interface.rst`, Output stream), so no test can run that case yet.
