@@ -97,6 +97,20 @@ def black_boxes(nick, path, lines):
     return found, cells
 
 
+def judge_corners(slacks, floor, signoff, failures):
+    """Text of both corners' slacks, adding to failures the setup below the floor and, where this run
+    signs off hold, the negative hold."""
+    text = ""
+    for corner in CORNERS:
+        setup, hold = slacks[corner]
+        text += f", {corner} setup {setup:.1f} ps hold {hold:.1f} ps"
+        if setup < floor:
+            failures.append(f"{corner} setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
+        if hold < 0 and signoff in HOLD_HERE:
+            failures.append(f"{corner} hold slack {hold:.1f} ps")
+    return text
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="the run's work folder")
@@ -123,13 +137,7 @@ def main():
         path = work / "paths.log"
         slacks = corner_slacks(nick, path, read_lines(nick, path))
         line = f"{nick} {stage}: {cells} cells, {area:.1f} um2"
-        for corner in CORNERS:
-            setup, hold = slacks[corner]
-            line += f", {corner} setup {setup:.1f} ps hold {hold:.1f} ps"
-            if setup < floor:
-                failures.append(f"{corner} setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
-            if hold < 0 and args.signoff in HOLD_HERE:
-                failures.append(f"{corner} hold slack {hold:.1f} ps")
+        line += judge_corners(slacks, floor, args.signoff, failures)
         print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps{hold_note(args.signoff)}")
 
     elif stage == "netlist":
@@ -138,13 +146,7 @@ def main():
         slacks = corner_slacks(nick, path, lines)
         found, cells = black_boxes(nick, path, lines)
         line = f"{nick} {stage}: {cells} cells"
-        for corner in CORNERS:
-            setup, hold = slacks[corner]
-            line += f", {corner} setup {setup:.1f} ps hold {hold:.1f} ps"
-            if setup < floor:
-                failures.append(f"{corner} setup slack {setup:.1f} ps below the floor of {floor:.0f} ps")
-            if hold < 0 and args.signoff in HOLD_HERE:
-                failures.append(f"{corner} hold slack {hold:.1f} ps")
+        line += judge_corners(slacks, floor, args.signoff, failures)
         named = ", ".join(f"{module} x{len(instances)}" for module, instances in sorted(found.items()))
         line += f", {sum(map(len, found.values()))} black boxes ({named or 'none'})"
         print(line + f", {args.signoff} sign-off, floor {floor:.0f} ps{hold_note(args.signoff)}")

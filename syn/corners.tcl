@@ -6,8 +6,5 @@ if { ![file exists $::env(RESULTS_DIR)/6_final.spef] } {
 }
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-foreach scene $::env(CORNERS) {
-  set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
-  set hold [expr {[sta::worst_slack_scene $scene min] * 1e12}]
-  puts [format "corner %s setup %.1f ps hold %.1f ps" $scene $setup $hold]
-}
+source [file join [file dirname [info script]] corner_slacks.tcl]
+report_corner_slacks $::env(CORNERS)

@@ -8,11 +8,8 @@ load_design 2_1_floorplan.odb 2_1_floorplan.sdc
 # as it does in every layout after the clock tree, so the figures below are of the repaired netlist.
 repair_timing -hold
 
-foreach scene $::env(CORNERS) {
-  set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
-  set hold [expr {[sta::worst_slack_scene $scene min] * 1e12}]
-  puts [format "corner %s setup %.1f ps hold %.1f ps" $scene $setup $hold]
-}
+source [file join [file dirname [info script]] corner_slacks.tcl]
+report_corner_slacks $::env(CORNERS)
 
 puts "worst setup paths"
 report_checks -path_delay max -group_path_count $::env(PATH_COUNT) -endpoint_path_count 1 \

@@ -64,11 +64,8 @@ report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -digits
 source [file join [file dirname [info script]] port_paths.tcl]
 report_port_paths
 
-foreach corner {WC BC} {
-  set setup [expr {[sta::worst_slack_scene $corner max] * 1e12}]
-  set hold [expr {[sta::worst_slack_scene $corner min] * 1e12}]
-  puts [format "corner %s setup %.1f ps hold %.1f ps" $corner $setup $hold]
-}
+source [file join [file dirname [info script]] corner_slacks.tcl]
+report_corner_slacks {WC BC}
 
 # Timing models
 # A level above reads these in place of this run's black box, one per corner.
