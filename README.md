@@ -163,7 +163,7 @@ L_row at row weights 6 and 8 comes from one-iteration jobs on tables in natural 
 The accuracy run took 1,991 s on four processes (`make accuracy ACCURACY_ARGS="--processes 4"`), with at least 50 frame errors per point, and `doc/architecture.rst` (Decoding accuracy) has the points, where the loss comes from, the earlier run of the former out-of-list rule (0.81 and 1.32 dB), the sweep of the out-of-list offsets and the scale, and the cost of the list caps.
 The synthesis figures are timed before placement with no wires, at the floorplan after the flow's setup repair for a hierarchical run and on the netlist as synthesized for a flat run (`doc/architecture.rst`, Synthesis and timing), so they only bound the logic depth.
 
-CI time on the current RTL: `.ci/run` on a clean clone (839c3d3) with an empty HOME, on the eight-core development machine while `make synth` ran its last levels, passed in 1,937 s (32 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 262 s (55 killed, 5 proved). Only documents changed after that commit. It was not run pinned to two cores.
+CI time on the current RTL: `.ci/run` on a clean clone (e851dd5) with an empty HOME, on the otherwise idle eight-core development machine, passed in 1,624 s (27 min), with coverage small 98.8 % lines, 99.1 % branches, 60 of 60 points and large 98.1 %, 98.9 %, 64 of 64, and mutants-ci 240 s (55 killed, 5 proved). It was not run pinned to two cores.
 
 CI time with coverage: `.ci/run` on a clean clone of release 1.1's RTL with an empty HOME, pinned to two cores of the eight-core development machine (`taskset -c 0,1`) while gate-level runs and syntheses used the others, ran every group. Its test groups took, in wall time: coverage-top-large 2,946 s, coverage-top-small 1,348 s, coverage-core-small 673 s, coverage-unit-large 475 s and coverage-unit-small 265 s, then elab-large 258 s, equiv 144 s, model 129 s, lint 111 s and 43 s, elab-small 71 s and the 17 proofs 94 s or less each. Both coverage reports failed in that run only because eleven new cover properties were missing from the test plan's table and one cover of irb_chan could not be reached, and both pass on that run's data once the table lists them and the cover is removed, which is the committed state. The run took 3,973 s in all, with mutants-ci 547 s (55 killed, 2 waived, the three known survivors left out), so it is over the half hour that the requirements aim at on two cores under this load, and it was not repeated on the committed state for time.
 
